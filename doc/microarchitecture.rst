@@ -1,0 +1,351 @@
+Slice microarchitecture
+=======================
+
+This document gives the internal interfaces of ``bbl_slice`` and of the shared
+primitives. Every name below is a port name. Encodings, field positions and
+widths come from ``rtl/include/bbl_defs.vh``. Clock is ``clk``, reset is
+``rst`` (synchronous, active high) on every module.
+
+Shared primitives
+-----------------
+
+Credit links
+~~~~~~~~~~~~
+
+Every plane link is ``valid``, ``flit`` (and ``pool`` on the request plane)
+from the sender, a ``credit`` pulse per pool from the receiver, and two
+levels: ``tx_ready`` driven by the sender and ``rx_ready`` driven by the
+receiver. Both levels come from flops that reset low and rise in the first
+cycle after reset ends. The link is up while both are high.
+
+While the link is down the sender holds its credit counters at zero and sends
+nothing. The receiver keeps a count of credits it owes: while the link is
+down the count is the free space of its buffer, and once the link is up it
+returns one credit per cycle per pool until the count is zero, then one for
+every entry it frees. So either end can be reset alone, and a flit sent in a
+cycle when the link is up is always accepted.
+
+``bbl_credit_tx`` (parameters ``POOLS``, ``CREDITS``)
+
+==================  ======  ===================================================
+port                dir     meaning
+==================  ======  ===================================================
+``s_valid``         in      sender logic offers a flit (flit wires bypass)
+``s_pool``          in      pool of the offered flit (width ``$clog2(POOLS)``, min 1)
+``s_ready``         out     link up and a credit is held for ``s_pool``
+``m_valid``         out     ``s_valid && s_ready``
+``m_tx_ready``      out     level, high from the first cycle after reset
+``m_credit``        in      ``POOLS`` bits, one pulse per credit
+``m_rx_ready``      in      level from the receiver
+``link_up``         out     both levels high
+``credits``         out     ``POOLS * CREDIT_W`` current counts (for assertions)
+==================  ======  ===================================================
+
+``bbl_credit_rx`` (parameters ``POOLS``, ``DEPTH``)
+
+==================  ======  ===================================================
+port                dir     meaning
+==================  ======  ===================================================
+``s_valid``         in      flit arrives (sampled by the consumer this cycle)
+``s_pool``          in      its pool
+``s_tx_ready``      in      level from the sender
+``s_rx_ready``      out     level, high from the first cycle after reset
+``s_credit``        out     ``POOLS`` bits, credit pulses
+``release``         in      ``POOLS`` bits, the consumer freed one entry
+``link_up``         out     both levels high
+==================  ======  ===================================================
+
+A flit that arrives while the link is down is a protocol error and is caught
+by an assertion.
+
+Other primitives
+~~~~~~~~~~~~~~~~
+
+=========================  ====================================================
+module                     ports
+=========================  ====================================================
+``bbl_fifo``               ``WIDTH``, ``DEPTH``; ``s_valid``, ``s_data``,
+                           ``s_ready``, ``m_valid``, ``m_data``, ``m_ready``,
+                           ``count``. First-word fall-through, flops.
+``bbl_ram_1rw``            ``WIDTH``, ``DEPTH``, ``MACRO`` (string, "" for
+                           flops); ``en``, ``we``, ``addr``, ``wdata``,
+                           ``rdata``. Read data registered, valid the cycle
+                           after ``en && !we``.
+``bbl_ram_1r1w``           ``WIDTH``, ``DEPTH``, ``WMASK_W``; ``rd_en``,
+                           ``rd_addr``, ``rd_data`` (valid next cycle),
+                           ``wr_en``, ``wr_addr``, ``wr_data``, ``wr_mask``
+                           (``WMASK_W`` bits, each covering
+                           ``WIDTH/WMASK_W`` bits). A read and a write of the
+                           same address in one cycle return the old data.
+``bbl_secded_enc``         ``DATA_W``; ``data``, ``check``. Check width is
+                           ``$clog2(DATA_W + $clog2(DATA_W) + 1) + 1``.
+``bbl_secded_dec``         ``DATA_W``; ``data``, ``check``, ``data_out``,
+                           ``single`` (corrected), ``double``
+                           (uncorrectable), ``syndrome``.
+=========================  ====================================================
+
+Arrays above 4,096 bits map to the ASAP7 macros when the synthesis define
+``BBL_ASAP7_MACROS`` is set. Without it the wrappers use behavioural models.
+
+Operations in the pipeline
+--------------------------
+
+Every lookup in the directory pipeline is an operation with a kind.
+
+=============  ===  ===========================================================
+kind           code meaning
+=============  ===  ===========================================================
+``OP_REQ``     0    new request from an ingress class slot
+``OP_WAKE``    1    replay of a TSB waiter
+``OP_DONE``    2    TSB entry whose responses and fill are complete
+``OP_MAINT``   3    maintenance lookup (later)
+``OP_SCRUB``   4    scrub of a corrected word (later)
+``OP_AMO``     5    write of an atomic result (later)
+=============  ===  ===========================================================
+
+Operation fields travel from S0 to S4 in flops: ``kind`` (3), ``type`` (5),
+``src`` (4), ``class`` (2), ``txn`` (5), ``addr`` (34, line address),
+``mask`` (16), ``amo`` (4), ``tsb`` (5, entry for WAKE and DONE), ``slot``
+(3, ingress payload slot), ``has_slot`` (1), ``illegal`` (4, error code, zero
+when legal). Payloads never travel down the pipeline. S3 issues the reads of
+the ingress payload RAM (by class and slot) and of the TSB payload RAM (by
+entry), and S4 uses their data.
+
+Ingress (``bbl_ingress``)
+-------------------------
+
+Each class has eight slots. A slot holds the header in flops and the payload
+in a RAM. A request takes a slot on arrival. A request without data frees its
+slot when it leaves S0. A request with data (ReqWT, ReqWTdata, ReqWB,
+ReqWTfwd) keeps it until the pipeline frees it in S4, either because the
+operation completed or because its TSB entry retired. The pool credit is
+returned when the slot is freed.
+
+S0 selects one operation per cycle. TSB completions and wakeups come first,
+then fills (none today: fills go to the TSB payload directly), then
+maintenance, then the weighted deficit arbiter over the three class heads. A
+candidate is not eligible while an older operation to the same set is in S1
+to S4 (``pipe_set_busy``). A class head is not eligible while its class has no
+TSB entry under quota, the forward queue has no free slot, the response link
+of its requester has fewer than two free flits, or the write-back buffer has
+no free slot. Internal operations reserve the response flits and forward slot
+only; DONE and WAKE already hold their entry.
+
+``bbl_ingress`` ports toward the pipeline and TSB:
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``s0_valid``             out  an operation is issued into S0 this cycle
+``s0_op_*``              out  the operation fields listed above
+``s0_set``               out  set index of ``s0_op_addr`` (for the hazard)
+``pipe_set_busy_mask``   in   per candidate, set matches an op in S1 to S4
+``tsb_op_valid``         in   TSB offers a DONE or WAKE operation
+``tsb_op_*``             in   its fields
+``tsb_op_ready``         out  taken this cycle
+``rel_tsb_valid``        in   S4 releases an unused TSB reservation
+``rel_tsb_class``        in   of this class (``3`` is the internal pool)
+``tsb_retire_valid``     in   TSB retired an entry
+``tsb_retire_class``     in   charged to this class
+``rel_fwd``              in   S4 releases an unused forward slot
+``fwd_slot_free``        in   forward engine freed a slot
+``rel_rsp_valid``        in   S4 releases response flits
+``rel_rsp_link``         in   link 0 or 1
+``rel_rsp_count``        in   0, 1 or 2 flits
+``rsp_flit_sent``        in   2 bits, a flit left a response FIFO
+``rel_wb``               in   S4 releases an unused write-back reservation
+``wb_slot_free``         in   memory unit freed a write-back slot
+``slot_free_valid``      in   S4 frees an ingress slot
+``slot_free_class``      in   its class
+``slot_free_index``      in   its slot
+``pay_rd_en``            in   S3 reads an ingress payload
+``pay_rd_class``         in
+``pay_rd_slot``          in
+``pay_rd_data``          out  512 bits, valid in S4
+``pay_rd_poison``        out  16 bits, valid in S4
+``err_rsp_*``            out  none: illegal requests go down the pipe with
+                              ``illegal`` set and are answered in S4
+=======================  ===  ==================================================
+
+Directory pipeline (``bbl_dir_pipe``)
+-------------------------------------
+
+S0 issues the tag and NRU reads. S1 compares tags, checks tag SECDED, asks the
+TSB which ways of the set it holds (``tsb_held_ways``), chooses the victim
+within the class's way mask, looks up the TSB by line address, and issues the
+directory read at the hit way or the victim way. S2 corrects the directory
+entry. S3 decides the protocol action and issues the payload reads. S4 writes
+tags, directory and NRU, performs the one data-array access and hands the
+actions to the TSB, forward engine, data path and memory unit.
+
+Toward the TSB:
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``s1_lookup_addr``       out  line address of the op in S1
+``s1_lookup_set``        out  its set
+``tsb_held_ways``        in   ways of that set held as line or victim
+``tsb_match``            in   some entry holds the line (owner or waiter)
+``tsb_match_owner``      in   an owner entry holds the line or its victim
+``tsb_match_idx``        in   that entry (for the op's own entry check)
+``s4_tsb_alloc``         out  S4 writes an entry (new owner or waiter)
+``s4_tsb_idx``           out  for WAKE/DONE the op's entry; for REQ the
+                              entry the TSB chose (``tsb_free_idx``)
+``tsb_free_idx``         in   lowest free entry, valid when reserved
+``s4_tsb_waiter``        out  1 waiter on a line, 0 owner
+``s4_tsb_set_waiter``    out  waiter on a set with no free way
+``s4_tsb_fields``        out  op fields, ``count`` (5), ``wait_mem``,
+                              ``has_victim``, ``victim_addr`` (34),
+                              ``victim_way`` (4), ``way`` (4), ``wb_slot``
+                              (3), ``write_mask`` (16), ``rvk_class_cpu``
+``s4_tsb_retire``        out  the op's entry (WAKE or DONE) retires
+``s4_tsb_retire_idx``    out
+``tsb_pay_rd_en``        out  S3 reads a TSB payload
+``tsb_pay_rd_idx``       out
+``tsb_pay_rd_data``      in   512 bits, S4
+``tsb_pay_rd_poison``    in   16 bits, S4
+=======================  ===  ==================================================
+
+Toward the forward engine, one job at most per operation:
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``fwd_job_valid``        out  S4 enqueues a job (slot reserved in S0)
+``fwd_job_kind``         out  0 multicast to ``sharers``, 1 split by owner
+                              over ``mask``, 2 single message to ``dst``
+``fwd_job_type``         out  forward message type
+``fwd_job_addr``         out  line address
+``fwd_job_mask``         out  words concerned
+``fwd_job_sharers``      out  16-bit sharer vector (already excludes the
+                              requester where the rule says so)
+``fwd_job_owners``       out  16 x 4-bit owner table
+``fwd_job_dst``          out  agent for a single message
+``fwd_job_req``          out  requester agent for the header
+``fwd_job_txn``          out  requester transaction
+``fwd_job_htxn``         out  TSB entry the answers go to
+``fwd_job_data``         out  512 bits for FwdWTfwd (later)
+=======================  ===  ==================================================
+
+Toward the data path, at most one response per operation, and the victim
+read:
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``s4_rsp_valid``         out  S4 sends a response (space reserved in S0)
+``s4_rsp_type``          out
+``s4_rsp_dst``           out  agent
+``s4_rsp_txn``           out
+``s4_rsp_addr``          out
+``s4_rsp_mask``          out  words answered; data flits only for halves
+                              that the mask touches
+``s4_rsp_code``          out  error code for RspErr
+``s4_rsp_src_array``     out  1 data from this cycle's data-array read,
+                              0 from ``s4_line_data``
+``s4_line_data``         out  512 bits merged line written this cycle
+``s4_line_poison``       out  16 bits
+``s4_victim_valid``      out  this cycle's array read is a victim for
+                              write-back slot ``s4_victim_wb_slot``
+``s4_victim_mask``       out  words valid at home (not owned elsewhere)
+``s4_victim_wb_slot``    out
+=======================  ===  ==================================================
+
+The data array (sixteen 39-bit word banks) is driven by the data path:
+``s4_data_en``, ``s4_data_we``, ``s4_data_addr`` ({set, way}),
+``s4_data_wmask`` (16), ``s4_line_data``, ``s4_line_poison`` from the pipe.
+The data path encodes, writes, reads, checks and corrects in S5, and puts
+response flits in S6 and S7 into the link FIFO chosen by ``dst[0]``.
+
+Toward the memory unit:
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``mem_rd_valid``         out  S4 misses: fetch this line for this entry
+``mem_rd_addr``          out
+``mem_rd_tsb``           out
+``wb_alloc_idx``         in   lowest free write-back slot (reserved in S0)
+``s4_wb_alloc``          out  S4 uses it for a victim
+``s4_wb_addr``           out  victim line address
+``s4_wb_dirty``          out  victim must be written to memory
+=======================  ===  ==================================================
+
+Transient-state buffer (``bbl_tsb``)
+------------------------------------
+
+An entry is free, an owner (of a line, with an optional victim) or a waiter
+(on a line, or on a set whose permitted ways are all held). Waiters keep age
+order. When an owner entry retires, the oldest waiter on its line is marked
+ready; if none, the oldest set waiter on its set is marked ready. Ready
+entries are offered to ingress as WAKE operations, oldest first. An owner
+entry whose ``count`` is zero and whose ``wait_mem`` is clear is offered as a
+DONE operation, and DONE wins over WAKE.
+
+The response sink takes every flit from the response-plane ejection link in
+the cycle it arrives. ``htxn`` selects the entry. A flit whose line address is
+the entry's victim goes to the write-back slot of the entry, merged under its
+mask; any other goes to the entry's payload, merged under its mask less the
+entry's ``write_mask``. The count is decremented once per message, on the flit
+of the last half that the message mask touches. When a victim's count reaches
+zero the TSB tells the memory unit (``wb_ready``, ``wb_ready_slot``).
+
+The fill port writes one half-line beat into the payload, merged under the
+words not in ``write_mask``, and clears ``wait_mem`` on the second beat. The
+sink has the payload write port first, so ``fill_ready`` is low in a cycle when
+a response flit arrives.
+
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``rsp_valid``            in   response flit from the ejection link
+``rsp_flit``             in   348 bits
+``wbd_valid``            out  recalled words for a write-back slot
+``wbd_slot``             out
+``wbd_half``             out
+``wbd_mask``             out  8 bits
+``wbd_data``             out  256 bits
+``wbd_poison``           out  8 bits
+``wb_ready``             out  victim of this slot complete
+``wb_ready_slot``        out
+``fill_valid``           in   fill beat
+``fill_tsb``             in
+``fill_half``            in
+``fill_data``            in   256 bits
+``fill_poison``          in   8 bits
+``fill_ready``           out
+``op_valid``/``op_*``    out  DONE or WAKE offered to ingress
+``op_ready``             in
+``retire_valid``         out  an entry retired (for quotas)
+``retire_class``         out
+=======================  ===  ==================================================
+
+Forward engine (``bbl_fwd_engine``)
+-----------------------------------
+
+A queue of ``FWD_JOBS`` (8) jobs. A multicast job sends one FwdInv per set bit
+of ``sharers``, lowest first. A split job sends one message per distinct owner
+among the words of ``mask``, carrying exactly that owner's words, lowest word
+first. A single job sends one message. One message leaves per cycle when the
+forward link holds a credit. ``fwd_slot_free`` pulses when a job finishes.
+
+Data path (``bbl_datapath``)
+----------------------------
+
+Merge, SECDED and response assembly as above, plus ``victim_data`` (512),
+``victim_poison`` (16), ``victim_mask``, ``victim_slot``, ``victim_valid`` to
+the memory unit in S5, and the two response links (each a ``bbl_fifo`` of
+``RSP_FIFO_DEPTH`` = 16 flits ahead of a ``bbl_credit_tx``). It reports
+``rsp_flit_sent`` and the corrected and uncorrectable counts.
+
+Memory unit (``bbl_mem_unit``)
+------------------------------
+
+A 32-deep queue of fetches, a 16-entry read tracker (AXI ID = tracker index),
+eight write-back slots (flops, two write ports: victim data from the data
+path and recalled words from the TSB), and the AXI master. A fetch that
+matches a write-back slot is served from the slot through the fill port. A
+slot is written to memory when ``wb_ready`` arrives for it and the victim was
+dirty, and freed at the B response (or at once if clean). AXI error responses
+poison the fill and are reported on ``axi_err_valid`` with the address.
