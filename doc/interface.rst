@@ -1,0 +1,341 @@
+Babbler-LLC interface specification
+===================================
+
+Babbler-LLC is the home node and shared last-level cache of the SoC. Four
+slices each hold the directory and data of one quarter of the physical lines
+and talk to the sixteen agents over three credit-based NoC planes (request,
+forward, response) and to DDR over their own AXI4 master. The agent side of
+the protocol is delivered as two more modules: ``bbl_mesi_tu``, which puts a
+MESI L2 on the NoC, and ``bbl_acc_cache``, the word-owning private cache of an
+accelerator.
+
+This document specifies what you see at the ports and registers of
+``bbl_llc``, ``bbl_mesi_tu`` and ``bbl_acc_cache``. Every constant named here
+is defined in ``rtl/include/bbl_defs.vh``, and software sees the registers
+through ``sw/bbl_llc_regs.h``. The protocol is the heterogeneous protocol of
+"Hardware Implementation and Evaluation of the Spandex Cache Coherence
+Protocol" (sections 2.6, 3.3 and 3.4) with the encodings given below.
+
+Addresses and agents
+--------------------
+
+Addresses are 40-bit physical byte addresses. A line is 64 bytes, sixteen
+32-bit words, so every word mask has 16 bits and word *w* holds byte
+addresses ``line*64 + 4w`` to ``line*64 + 4w + 3``. Messages carry the 34-bit
+line address (byte address bits 39 to 6).
+
+Lines are interleaved over the slices by line-address bits 1 and 0 (byte
+address bits 7 and 6). In a slice of 512 KiB, byte address bits 16 to 8 select
+one of 512 sets and bits 39 to 17 are the tag. A slice of *S* sets uses
+``log2(S)`` set bits above bit 8.
+
+NoC nodes have 5-bit IDs. Agents are nodes 0 to 15 and slice *s* is node
+``16 + s``. The agent ID is the low four bits of its node ID.
+
+============  ==========  ====================================================
+agents        class       coherence style
+============  ==========  ====================================================
+0 to 3        CPU (0)     MESI L2 behind ``bbl_mesi_tu``, line-granular
+4 to 11       CU (1)      write-through compute unit, self-invalidating
+12 to 15      ACC (2)     ``bbl_acc_cache``, word-owning, self-invalidating
+============  ==========  ====================================================
+
+The class of each agent comes from the ``CLASS_MAP`` register, whose reset
+value is the table above.
+
+Clock and reset
+---------------
+
+Every module has one clock ``clk`` (384 MHz) and one synchronous, active-high
+reset ``rst``. All outputs that start a transfer (``valid`` on the links,
+``arvalid``, ``awvalid``, ``wvalid``, ``pready``) are low while ``rst`` is
+high, and no port accepts a transfer while its module is in reset.
+
+Links
+-----
+
+Every plane link between two nodes has these signals.
+
+==============  ==========  ==================================================
+signal          driven by   meaning
+==============  ==========  ==================================================
+``valid``       sender      a flit is on ``flit`` this cycle
+``flit``        sender      the flit
+``pool``        sender      request plane only: credit pool of the flit
+``tx_ready``    sender      level, the sender is out of reset
+``credit``      receiver    one pulse returns one credit (one bit per pool)
+``rx_ready``    receiver    level, the receiver is out of reset and accepting
+==============  ==========  ==================================================
+
+Both levels are driven from flops that are low in reset and rise in the first
+cycle after reset ends. The link is up in a cycle when both levels are high.
+While the link is down, the sender holds its credit counters at zero and sends
+nothing, and the receiver counts as owed every free place in its buffer. Once
+the link is up, the receiver returns its owed credits at one per cycle per
+pool, and afterwards one credit for every place it frees. The sender may send
+a flit in any cycle when the link is up and it holds a credit for the flit's
+pool. A receiver always samples ``valid`` in the cycle it is driven, so there
+is no other handshake.
+
+Because both ends clear their credit state whenever either level is low,
+either end can be reset alone, and a sender that is reset alone gets its
+credits back when it leaves reset.
+
+=====================  ==============  ======================================
+link                   credits         pools
+=====================  ==============  ======================================
+request plane to slice ``BBL_REQ_POOL_CREDITS`` (8) per pool   3, one per class; the
+                                       router sets ``pool`` from the sender's
+                                       class
+forward plane          ``BBL_FWD_CREDITS`` (4)    1
+response plane         ``BBL_RSP_CREDITS`` (4)    1
+=====================  ==============  ======================================
+
+Responses are always sinkable: an agent or slice never withholds a response
+credit to wait for anything but its own buffer draining. Forwards may be
+nacked but never wait on a request. Messages between one pair of nodes on one
+plane arrive in the order sent; there is no other ordering.
+
+Flit formats
+------------
+
+Every flit starts with an 84-bit header. Request flits then carry a whole
+line, and forward and response flits carry one half-line.
+
+===========  ========  =======================================================
+bits         field     meaning
+===========  ========  =======================================================
+4:0          type      message type
+9:5          src       sending node
+14:10        dst       receiving node
+48:15        addr      line address
+64:49        mask      words the message concerns
+68:65        req       agent that issued the original request
+73:69        txn       requester's transaction tag
+78:74        htxn      home's transaction tag (TSB entry)
+82:79        amo       atomic operation (ReqWTdata), error code (RspErr)
+83           half      forward and response flits: 0 carries words 0 to 7,
+                       1 carries words 8 to 15
+===========  ========  =======================================================
+
+A request flit is 612 bits: header, 512 bits of data (word *w* at bits
+``84 + 32w``) and 16 bits of per-word poison at bits 611 to 596. Requests
+without data carry zeros there.
+
+A forward or response flit is 348 bits: header, 256 bits of data (word *w* of
+the half at bits ``84 + 32w``) and 8 bits of per-word poison at bits 347 to
+340. A message that carries data is sent as one flit for each half-line its
+mask touches, the half with words 0 to 7 first, each flit repeating the whole
+header except ``half``. A message without data is one flit with ``half`` 0 and
+zero payload. The two flits of one message are never separated by another
+message on the same link from the same sender.
+
+``txn`` is chosen by the requester and returned unchanged in every response
+and forward that belongs to the request. ``htxn`` is chosen by the home for a
+forward and returned unchanged in the answers that go to the home
+(RspInvAck, RspRvkO). An agent must keep ``txn`` values of its outstanding
+requests distinct.
+
+Message types
+-------------
+
+=================  ======  ======  ===========================================
+message            code    plane   from, to
+=================  ======  ======  ===========================================
+ReqV               0x01    req     CU, ACC to home
+ReqS               0x02    req     CPU, CU to home (whole line)
+ReqWT              0x03    req     CU, ACC to home, with data
+ReqWTdata          0x04    req     CU to home, atomic operand
+ReqO               0x05    req     ACC to home
+ReqOdata           0x06    req     CPU (whole line), ACC to home
+ReqWB              0x07    req     CPU (whole line), ACC to home, with data
+ReqWTfwd           0x08    req     CU, ACC to home, with data
+FwdReqV            0x09    fwd     home or predicting agent to owner
+FwdReqS            0x0A    fwd     home to owner
+FwdReqO            0x0B    fwd     home to owner
+FwdReqOdata        0x0C    fwd     home to owner
+FwdInv             0x0D    fwd     home to sharer
+FwdRvkO            0x0E    fwd     home to owner
+FwdWBAck           0x0F    fwd     home to writer of a ReqWB
+FwdWTfwd           0x10    fwd     home or predicting agent to owner, data
+RspV               0x11    rsp     home or owner to requester, data
+RspS               0x12    rsp     home or owner to requester, data
+RspO               0x13    rsp     home or former owner to requester
+RspOdata           0x14    rsp     home or former owner to requester, data
+RspInvAck          0x15    rsp     sharer to home
+RspNack            0x16    rsp     forward target to requester
+RspRvkO            0x17    rsp     owner to home, data
+RspWT              0x18    rsp     home or forward target to requester
+RspWTdata          0x19    rsp     home to requester, old value
+RspErr             0x1A    rsp     home to requester of an illegal message
+=================  ======  ======  ===========================================
+
+A requester completes a request when the masks of the responses it received
+cover the request's mask. RspNack covers its words as refused, and the
+requester retries them.
+
+Atomic operations use the ``amo`` field of ReqWTdata with codes SWAP 0, ADD
+1, AND 2, OR 3, XOR 4, MIN 5, MAX 6, MINU 7, MAXU 8. The mask selects one word
+(32-bit operation) or an aligned pair of words 2k and 2k+1 (64-bit operation,
+low word at 2k). The operand is in the data of the masked words.
+
+Ports of ``bbl_llc``
+--------------------
+
+Ports that exist once per slice are packed vectors with slice *s* at
+``[s*W +: W]``. The two response injection links of slice *s* are indices
+``2s`` and ``2s + 1``. A slice sends a response to agent *a* on its link
+``a[0]``, so responses to one agent leave in order.
+
+=========================  ====  ==========  =================================
+port                       dir   width       meaning
+=========================  ====  ==========  =================================
+``clk``, ``rst``           in    1
+``s_req_valid``            in    4           request plane ejection
+``s_req_flit``             in    4 x 612
+``s_req_pool``             in    4 x 2       class of the flit (CPU 0, CU 1,
+                                             ACC 2)
+``s_req_tx_ready``         in    4
+``s_req_credit``           out   4 x 3       one bit per pool
+``s_req_rx_ready``         out   4
+``m_fwd_valid``            out   4           forward plane injection
+``m_fwd_flit``             out   4 x 348
+``m_fwd_tx_ready``         out   4
+``m_fwd_credit``           in    4
+``m_fwd_rx_ready``         in    4
+``s_rsp_valid``            in    4           response plane ejection
+``s_rsp_flit``             in    4 x 348
+``s_rsp_tx_ready``         in    4
+``s_rsp_credit``           out   4
+``s_rsp_rx_ready``         out   4
+``m_rsp_valid``            out   8           response plane injection
+``m_rsp_flit``             out   8 x 348
+``m_rsp_tx_ready``         out   8
+``m_rsp_credit``           in    8
+``m_rsp_rx_ready``         in    8
+``m_axi_*``                      4 x         AXI4 master per slice, below
+``s_apb_psel``             in    1           APB4 slave
+``s_apb_penable``          in    1
+``s_apb_pwrite``           in    1
+``s_apb_paddr``            in    12          byte address
+``s_apb_pwdata``           in    32
+``s_apb_pstrb``            in    4
+``s_apb_prdata``           out   32
+``s_apb_pready``           out   1
+``s_apb_pslverr``          out   1           unmapped address
+``irq``                    out   1           error interrupt, level
+=========================  ====  ==========  =================================
+
+The AXI4 master of each slice uses 4-bit IDs, 40-bit addresses and 256-bit
+data. Every burst is one line: ``len`` 1 (two beats), ``size`` 5, ``burst``
+INCR, address aligned to 64 bytes, beat 0 carrying words 0 to 7. ``wstrb`` is
+all ones. ``wuser`` and ``ruser`` carry 8 bits of per-word poison for the
+beat. A slice has at most 16 reads and 8 writes outstanding. Read data may
+return out of order across IDs. A read with ``rresp`` SLVERR or DECERR
+poisons the words of that beat and is logged. A write with an error response
+is logged.
+
+==================  ====  =======  =====  ==================  ====  =======
+port                dir   width    ..     port                dir   width
+==================  ====  =======  =====  ==================  ====  =======
+``m_axi_awid``      out   4               ``m_axi_arid``      out   4
+``m_axi_awaddr``    out   40              ``m_axi_araddr``    out   40
+``m_axi_awlen``     out   8               ``m_axi_arlen``     out   8
+``m_axi_awsize``    out   3               ``m_axi_arsize``    out   3
+``m_axi_awburst``   out   2               ``m_axi_arburst``   out   2
+``m_axi_awvalid``   out   1               ``m_axi_arvalid``   out   1
+``m_axi_awready``   in    1               ``m_axi_arready``   in    1
+``m_axi_wdata``     out   256             ``m_axi_rid``       in    4
+``m_axi_wstrb``     out   32              ``m_axi_rdata``     in    256
+``m_axi_wuser``     out   8               ``m_axi_rresp``     in    2
+``m_axi_wlast``     out   1               ``m_axi_ruser``     in    8
+``m_axi_wvalid``    out   1               ``m_axi_rlast``     in    1
+``m_axi_wready``    in    1               ``m_axi_rvalid``    in    1
+``m_axi_bid``       in    4               ``m_axi_rready``    out   1
+``m_axi_bresp``     in    2
+``m_axi_bvalid``    in    1
+``m_axi_bready``    out   1
+==================  ====  =======  =====  ==================  ====  =======
+
+Each ``m_axi_*`` port of ``bbl_llc`` is the four slices' signals packed as
+above. ``bbl_slice`` has the same ports for one slice, a ``slice_id`` input
+(2 bits) and the register fields as inputs.
+
+Ports of ``bbl_mesi_tu``
+------------------------
+
+The translation unit connects one cluster's MESI L2 to the NoC. Its NoC side
+has a request injection link (one pool), a forward ejection link, a response
+ejection link and a response injection link, each with the link signals
+above and the prefixes ``m_req_``, ``s_fwd_``, ``s_rsp_`` and ``m_rsp_``
+(``m_req_flit`` is 612 bits, the others 348). ``agent_id`` (4 bits) is a
+strap that must be stable out of reset.
+
+The L2 side has four valid/ready channels.
+
+==========================  ====  =====  =====================================
+port                        dir   width  meaning
+==========================  ====  =====  =====================================
+``s_l2req_valid``           in    1      L2 request
+``s_l2req_ready``           out   1
+``s_l2req_type``            in    2      GetS 0, GetM 1, PutS 2, PutM 3
+``s_l2req_addr``            in    34     line address
+``s_l2req_data``            in    512    PutM data
+``m_l2rsp_valid``           out   1      answer to an L2 request
+``m_l2rsp_ready``           in    1
+``m_l2rsp_type``            out   2      Data 0, PutAck 1
+``m_l2rsp_addr``            out   34
+``m_l2rsp_data``            out   512    whole line for Data
+``m_l2rsp_poison``          out   16
+``m_l2rsp_inv``             out   1      Data that must be used once and
+                                         not installed (invalidated in IS)
+``m_l2fwd_valid``           out   1      forward to the L2
+``m_l2fwd_ready``           in    1
+``m_l2fwd_type``            out   2      FwdGetS 0, FwdGetM 1, FwdInv 2,
+                                         FwdGetV 3
+``m_l2fwd_addr``            out   34
+``s_l2ans_valid``           in    1      L2 answer to a forward, in order
+``s_l2ans_ready``           out   1
+``s_l2ans_data``            in    512
+``s_l2ans_has_data``        in    1      0 when the L2 did not hold the line
+                                         in M (FwdGetV, FwdGetS, FwdGetM) or
+                                         for FwdInv
+``s_l2ans_dirty``           in    1      the L2 copy was modified
+``quiesce_req``             in    1      stop taking forwards
+``quiesce_ack``             out   1      idle: no forward held, nothing
+                                         outstanding, forward rx_ready low
+==========================  ====  =====  =====================================
+
+The L2 answers every forward, in the order the forwards were given. The L2
+keeps M data until the answer to a FwdGetM or FwdInv is taken.
+
+Ports of ``bbl_acc_cache``
+--------------------------
+
+The accelerator cache has the same four NoC links as the translation unit
+plus a forward injection link ``m_fwd_`` for owner prediction, the
+``agent_id`` strap, the quiesce pair, an APB4 slave ``s_apb_*`` (4-bit
+address, registers below) and the datapath port.
+
+==========================  ====  =====  =====================================
+port                        dir   width  meaning
+==========================  ====  =====  =====================================
+``s_dp_valid``              in    1      datapath request
+``s_dp_ready``              out   1
+``s_dp_op``                 in    3      LOAD 0, STORE 1, AMO 2, FENCE 3
+``s_dp_addr``               in    40     word-aligned byte address
+``s_dp_wdata``              in    32     store data, AMO operand
+``s_dp_amo``                in    4      AMO code as in ReqWTdata
+``s_dp_aq``                 in    1      AMO acquire
+``s_dp_rl``                 in    1      AMO release
+``s_dp_pred``               in    2      FENCE predecessor set (bit 0 R,
+                                         bit 1 W)
+``s_dp_succ``               in    2      FENCE successor set
+``m_dp_valid``              out   1      completion, in request order
+``m_dp_rdata``              out   32     load data, AMO old value
+``m_dp_error``              out   1      poisoned word or RspErr
+==========================  ====  =====  =====================================
+
+Every datapath request gets exactly one completion, in order. A store
+completes when it is in the write-coalescing buffer. A FENCE completes when
+its actions of the reference's Table 3.4 are done.
