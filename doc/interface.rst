@@ -339,3 +339,95 @@ port                        dir   width  meaning
 Every datapath request gets exactly one completion, in order. A store
 completes when it is in the write-coalescing buffer. A FENCE completes when
 its actions of the reference's Table 3.4 are done.
+
+Registers of ``bbl_llc``
+------------------------
+
+The APB4 slave takes 32-bit accesses at word-aligned byte offsets, with zero
+wait states. ``pstrb`` is honoured on writable registers. An access to an
+unmapped offset completes with ``pslverr`` and reads as zero. Global registers
+apply to all four slices. Weights, quotas and way masks may change at any
+time and apply from the next arbitration or allocation. The class map may
+change only for an agent that is quiesced and owns nothing.
+
+==============  ======  ======  ============  ================================
+offset          name    access  reset         fields
+==============  ======  ======  ============  ================================
+0x000           ID      RO      0xBB110100    block identifier
+0x004           CTRL    RW      0x00000001    0 IRQ_EN
+0x008           CLASS_MAP RW    0xAA555500    2 bits per agent, agent *a* at
+                                              bits 2a+1:2a (CPU 0, CU 1,
+                                              ACC 2; 3 reads back as ACC)
+0x00C           WEIGHTS RW      0x00040804    7:0 CPU, 15:8 CU, 23:16 ACC
+0x010           QUOTAS  RW      0x000C0C0C    5:0 CPU, 13:8 CU, 21:16 ACC
+0x014           WAYS_CPU RW     0x0000FFFF    15:0 ways the class may fill
+0x018           WAYS_CU RW      0x0000FFFF
+0x01C           WAYS_ACC RW     0x0000FFFF
+0x020           IRQ_STATUS W1C  0x00000000    3:0 slice *s* logged an error
+==============  ======  ======  ============  ================================
+
+Weights are the lookups that a class may take per arbitration round, counted
+by a deficit counter. A class with weight zero is served only when no other
+class is eligible. The arbiter is work-conserving: a class with nothing
+eligible never holds back another class.
+
+A quota is the number of TSB entries that a class may hold, including waiters.
+Requests from all classes share 28 of the 32 entries, and four are kept for
+operations of the slice itself. A quota above 28 acts as 28.
+
+A way mask of zero acts as all ones. A class fills only ways in its mask. A
+line in any way can hit for any class.
+
+``irq`` is ``CTRL.IRQ_EN`` and any bit of ``IRQ_STATUS``. A slice sets its bit
+when it logs an uncorrectable or fatal error.
+
+Each slice *s* has a block of registers at ``0x100 + 0x100*s``.
+
+==============  =============  ======  ======  ===============================
+offset          name           access  reset   fields
+==============  =============  ======  ======  ===============================
+0x00            STATUS         RO      0       5:0 TSB entries in use
+0x04            ERR_ADDR_LO    RO      0       byte address 31:0 of the
+                                               logged error
+0x08            ERR_ADDR_HI    RO      0       7:0 byte address 39:32
+0x0C            ERR_INFO       RW1C    0       0 VALID, 1 OVERFLOW, 3:2
+                                               array (data 0, tag 1, dir 2,
+                                               AXI 3), 4 UNCORRECTABLE, 5
+                                               FATAL, 15:8 syndrome, 19:16
+                                               word
+0x10            CE_COUNT       RO      0       corrected errors, saturating
+0x14            UE_COUNT       RO      0       uncorrectable errors,
+                                               saturating
+0x18            ILLEGAL_COUNT  RO      0       illegal requests, saturating
+==============  =============  ======  ======  ===============================
+
+The error log keeps the first error after ``VALID`` was cleared and sets
+``OVERFLOW`` on every later one. Writing 1 to bit 0 of ``ERR_INFO`` clears
+``VALID`` and ``OVERFLOW``.
+
+Registers of ``bbl_acc_cache``
+------------------------------
+
+==============  ======  ======  ============  ================================
+offset          name    access  reset         fields
+==============  ======  ======  ============  ================================
+0x0             CONFIG  RW      0x00000000    accelerator configuration word
+0x4             CTRL    RW      0x00000008    7:0 retry limit
+0x8             STATUS  RO      0             0 idle, 1 sweep running
+==============  ======  ======  ============  ================================
+
+CONFIG follows Table 3.6 of the reference.
+
+=======  ===========  =======================================================
+bits     field        meaning
+=======  ===========  =======================================================
+0        R_EN         reads use the word-owning protocol (0: ReqV always)
+1        R_OP         read owner prediction enable
+3:2      R_TYPE       read request: ReqV 0, ReqOdata 1
+7:4      R_CID        predicted owner for reads
+8        W_EN         writes use the configured type (0: ReqO)
+9        W_OP         write owner prediction enable
+11:10    W_TYPE       write request: ReqWT 0, ReqWTfwd 1, ReqO 2
+15:12    W_CID        predicted owner for writes
+31:16    reserved     read as zero
+=======  ===========  =======================================================
