@@ -431,3 +431,218 @@ bits     field        meaning
 15:12    W_CID        predicted owner for writes
 31:16    reserved     read as zero
 =======  ===========  =======================================================
+
+Home protocol
+-------------
+
+A slice keeps one directory entry per line that it holds. The line state is
+Valid (every word valid at home, no sharers, no owners), Shared (a non-empty
+sharer vector, no owned words) or Owned (at least one word has an owner, no
+sharers, every other word valid at home). A line that is not present is
+Invalid. The sharer vector is a superset: a MESI cluster drops a Shared copy
+without telling the home. Copies held Valid by agents are never tracked, and
+agents discard them at every acquire.
+
+In the tables, *M* is the request's mask, *R* the requester, and "others'
+words" are words of *M* owned by an agent other than *R*. A forward "split by
+owner" is one message for each distinct owner, carrying exactly that owner's
+words of the set named. Every forward carries *R* in ``req``, *R*'s ``txn``,
+and, when the home expects an answer, the TSB entry in ``htxn``.
+
+A request whose line is held by a TSB entry (as its line or as the victim of a
+miss) waits in its own entry behind it and is replayed when it becomes the
+oldest waiter for that line after the holder retires. Waiters for one line are
+served in the order they reached S0.
+
+=============  =====================================================================  ==========================
+request        home action on a hit                                                   response and completion
+=============  =====================================================================  ==========================
+ReqV           V, S: data for *M*. O: data for the words of *M* no one owns, and      non-blocking, no TSB
+               FwdReqV split by owner over the owned words of *M*. No state change.   entry. Owners answer *R*
+                                                                                      with RspV or RspNack.
+ReqS           V: state S, sharers {*R*}. S: sharers plus *R*. O: data for unowned    RspS from the home for
+               words at once, FwdReqS to every owner for all its words. When every    words it has, and from
+               owner's RspRvkO is in, the words are written, the line is dirty and    owners for theirs.
+               Shared, sharers are *R* plus every CPU-class former owner.
+ReqWT          Sharers other than *R* get FwdInv. Others' words are revoked with      RspWT for *M* when every
+               FwdRvkO split by owner (a CPU-class owner is asked for every word it   ack and revoke is in.
+               owns). Then *M* is written under mask and the line is dirty. Words of
+               *M* that *R* owned become unowned. State afterwards: O if owned words
+               remain, S with sharers {*R*} if *R* was a sharer, else V.
+ReqO           Sharers other than *R* get FwdInv and are counted. Owners of *M* are   RspO from the home for
+               set to *R* at once. Former owners get FwdReqO split by owner. A CPU-   words no one else owned,
+               class former owner that keeps other words returns them with RspRvkO,   and from each former
+               which the home counts; those words become unowned. State O.            owner for its words.
+ReqOdata       As ReqO, with FwdReqOdata to former owners and data from the home.     RspOdata, as ReqO.
+ReqWB          Words of *M* that the sender still owns are written and become         FwdWBAck for *M* on the
+               unowned. Other words are dropped. Line dirty if any word was written.  forward plane, at once.
+               State O, or V when no owned words remain.
+=============  =====================================================================  ==========================
+
+The home sends FwdInv to every sharer except *R* for invalidations caused by
+*R*'s request on that line. Invalidations of a victim go to every sharer,
+including *R*. An operation that waits for acks or revoke data holds a TSB
+entry, and its response is sent when the last answer is in.
+
+A miss allocates a TSB entry, reads the line from memory and chooses a
+victim way among the ways of the requester's class that no TSB entry holds,
+invalid ways first, then not-recently-used ways. The victim's sharers all get
+FwdInv and every owned word of the victim is recalled with FwdRvkO split by
+owner. The victim's data, merged with the recalled words, is written to memory
+if the line was dirty or had owned words. When the fill and every victim
+answer are in, the request is carried out as a hit on a Valid line. A miss
+that finds no permitted way free of TSB entries waits in its entry and is
+replayed when an entry that holds a way in its set retires.
+
+A write-back buffer of eight lines holds victims until memory accepts them. A
+miss on a line in that buffer takes its data from the buffer.
+
+ReqWTdata (home atomics), ReqWTfwd with FwdWTfwd, owner prediction,
+maintenance by range, error injection, the per-class counters and the scrub of
+corrected words are specified in the architecture but not built yet. Until
+they are, the home answers ReqWTdata and ReqWTfwd with RspErr and error code
+``BBL_ERR_TYPE``.
+
+Illegal requests
+----------------
+
+A request is illegal if its type is not a request type, its mask is empty, a
+line-granular request (ReqS; ReqOdata and ReqWB from a CPU-class sender) has a
+partial mask, the type is not allowed for the sender's class, its line is not
+homed at the receiving slice, or a ReqWTdata has a mask other than one word or
+an aligned pair or an ``amo`` code above 8. The slice drops it, answers RspErr
+to the sender with the request's ``txn`` and ``mask`` and the error code in
+``amo``, and counts it in ``ILLEGAL_COUNT``.
+
+===============  ======  ================================================
+error            code    cause
+===============  ======  ================================================
+ERR_TYPE         1       not a request type, or a type not built
+ERR_MASK         2       empty mask, or partial mask on a line request
+ERR_CLASS        3       type not allowed for the sender's class
+ERR_HOME         4       line not homed at this slice
+ERR_AMO          5       bad atomic mask or code
+===============  ======  ================================================
+
+Agent protocol
+--------------
+
+Every agent acknowledges FwdInv at once with RspInvAck to the home, in every
+state, including transient ones. FwdRvkO, FwdReqS, FwdReqO and FwdReqOdata
+name the agent as owner and are never nacked. When one of them arrives for
+words whose ownership the agent has requested but whose response has not yet
+arrived, the agent records it with the pending request and answers when the
+response arrives. The home sends at most one such forward per word of a
+pending request. FwdReqV is answered with RspV for the words the agent owns
+and RspNack for the rest, and is never deferred.
+
+While a ReqWB is outstanding, the agent keeps the written-back words and
+answers FwdReqV, FwdRvkO, FwdReqS, FwdReqO and FwdReqOdata for them from that
+copy. FwdWBAck ends the window.
+
+=============  ================================================================
+forward        owner's answer
+=============  ================================================================
+FwdReqV        RspV to ``req`` for owned words, RspNack for the rest
+FwdReqS        RspS to ``req`` and RspRvkO to the home, words become Valid
+               (a MESI cluster keeps the line Shared)
+FwdReqO        RspO to ``req``, words become Invalid
+FwdReqOdata    RspOdata to ``req``, words become Invalid
+FwdRvkO        RspRvkO to the home, words become Valid
+FwdInv         RspInvAck to the home
+FwdWBAck       ends the write-back window
+=============  ================================================================
+
+A MESI cluster owns whole lines. When it is asked for part of its line by
+FwdReqO, FwdReqOdata or FwdRvkO, it answers the asked words as above and
+returns every other word it owns to the home with RspRvkO. For FwdReqS it
+sends RspS for the asked words and RspRvkO with the whole line.
+
+The translation unit never grants E. A FwdInv that reaches it while a GetS is
+outstanding (Invalid-to-Shared) is acknowledged at once and recorded. When the
+data arrives the load is served with ``m_l2rsp_inv`` set, so the L2 uses the
+line once and does not keep it. A FwdInv that reaches it during an upgrade
+from Shared is acknowledged and passed to the L2, which drops its copy and
+takes the whole line from the RspOdata.
+
+A requester that receives RspNack retries the refused words. The accelerator
+cache escalates a ReqV to ReqOdata for the refused words after ``CTRL`` retry
+limit nacks. The compute unit escalates to ReqS after the same limit.
+
+Ordering and races
+------------------
+
+=====================================================  ============================
+requests that meet                                     outcome
+=====================================================  ============================
+two requests from one agent to one line                served in the order sent
+requests from different agents to one line             served in the order they
+                                                       reach S0, which arbitration
+                                                       decides; that order is free
+a request and a TSB entry on its line                  the request waits; waiters
+                                                       are served oldest first
+a response and a forward for one line at one agent     either order; the agent rules
+                                                       above give the same result
+ReqWB and a forward for the same words                 the forward is answered from
+                                                       the write-back copy; the
+                                                       ReqWB drops words the sender
+                                                       no longer owns
+ReqV and a transfer of ownership                       the ReqV may be nacked and is
+                                                       retried, then escalated
+two misses in one set with every permitted way held    the later one waits and is
+                                                       replayed when a way frees
+=====================================================  ============================
+
+Errors
+------
+
+Tags, directory entries and data words carry SECDED codes. A single-bit error
+is corrected on the fly and counted in ``CE_COUNT``. An uncorrectable data
+word is returned poisoned, only that word, and counted in ``UE_COUNT`` with
+its address logged. A word recalled from an owner keeps its own value and is
+never poisoned by an error in the home's stale copy. An uncorrectable tag or
+directory error is logged as fatal and raises ``irq``. Poison travels with
+data in every flit and in ``wuser``/``ruser``, so a poisoned word written back
+to memory stays poisoned. An AXI read error poisons the beat it belongs to.
+
+Reset
+-----
+
+Resetting ``bbl_llc`` loses the directory. The SoC resets every agent with it,
+and software flushes the LLC first if DDR must keep its dirty data.
+
+``bbl_mesi_tu`` and ``bbl_acc_cache`` may be reset alone once software has
+flushed the agent (every owned word written back and acknowledged) and the
+unit has raised ``quiesce_ack`` in answer to ``quiesce_req``. While
+``quiesce_req`` is high the unit keeps its forward ``rx_ready`` low, so new
+forwards wait in the NoC, and it finishes every forward it has accepted. After
+reset it acknowledges every FwdInv, including one for a line it does not hold,
+and nacks FwdReqV and FwdWTfwd for words it does not own. Its links come up
+again as described under Links.
+
+Performance figures
+-------------------
+
+===================================  ======  ==================================
+figure                               target  definition
+===================================  ======  ==================================
+shared-read hit latency              10      cycles from the cycle a ReqS flit
+                                             is accepted at a slice's request
+                                             port to the cycle its second
+                                             response flit leaves the slice's
+                                             response port, unloaded
+lookups per cycle                    0.85    one slice, sixteen agents, 70%
+                                             reads (ReqS from CPUs, ReqV from
+                                             CUs and accelerators) and 30%
+                                             one-word ReqWT from CUs, every
+                                             request a hit on a line that no
+                                             agent owns and, for ReqWT, that no
+                                             agent shares
+CPU latency under a CU flood         4x      99.9th percentile CPU miss latency
+                                             with eight CUs saturating one
+                                             slice, against the unloaded value
+class share                          ±5%     delivered lookups per class against
+                                             the programmed weights
+ReqV progress                        limit   every read completes within the
+                                     + 1     retry limit plus one escalation
+===================================  ======  ==================================
