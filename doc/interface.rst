@@ -503,6 +503,12 @@ corrected words are specified in the architecture but not built yet. Until
 they are, the home answers ReqWTdata and ReqWTfwd with RspErr and error code
 ``BBL_ERR_TYPE``.
 
+When home atomics are built, a ReqWTdata on a word owned by another agent
+revokes the word first. The atomic's operand is kept in its own TSB field, and
+the revoked value is merged into the TSB payload as the old value that the ALU
+reads, so the result is computed on the owner's value and never on the home's
+stale copy.
+
 Illegal requests
 ----------------
 
