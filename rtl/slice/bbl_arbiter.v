@@ -1,0 +1,105 @@
+// Weighted deficit arbiter
+
+`include "bbl_defs.vh"
+
+module bbl_arbiter #(
+    parameter REQUESTERS = `BBL_CLASSES,
+    parameter WEIGHT_W   = `BBL_WEIGHT_W
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire [         REQUESTERS-1:0] request,
+    input  wire [REQUESTERS*WEIGHT_W-1:0] weights,
+    input  wire                           advance,
+    output reg  [         REQUESTERS-1:0] grant
+);
+
+  reg     [  WEIGHT_W-1:0] deficit_reg [0:REQUESTERS-1];
+  reg     [  WEIGHT_W-1:0] deficit_next[0:REQUESTERS-1];
+  reg     [REQUESTERS-1:0] last_reg;
+  reg     [REQUESTERS-1:0] last_next;
+
+  reg     [REQUESTERS-1:0] has_deficit;
+  reg     [REQUESTERS-1:0] has_weight;
+  reg     [REQUESTERS-1:0] funded;
+  reg     [REQUESTERS-1:0] refill_set;
+  reg     [REQUESTERS-1:0] pool;
+  reg                      refill;
+
+  integer                  index;
+
+  // Rotate priority past the last grant
+  function [REQUESTERS-1:0] round_robin;
+    input [REQUESTERS-1:0] candidates;
+    input [REQUESTERS-1:0] last;
+    reg     [REQUESTERS-1:0] pick;
+    reg     [REQUESTERS-1:0] mask_after;
+    reg     [REQUESTERS-1:0] upper;
+    reg                      seen;
+    integer                  bit_index;
+    begin
+      seen = 1'b0;
+      mask_after = {REQUESTERS{1'b0}};
+      for (bit_index = 0; bit_index < REQUESTERS; bit_index = bit_index + 1) begin
+        mask_after[bit_index] = seen;
+        if (last[bit_index]) begin
+          seen = 1'b1;
+        end
+      end
+      upper = candidates & mask_after;
+      pick = (upper != {REQUESTERS{1'b0}}) ? upper : candidates;
+      round_robin = pick & ~(pick - 1'b1);
+    end
+  endfunction
+
+  // Pick among funded requesters, else refill and pick again
+  always @* begin
+    for (index = 0; index < REQUESTERS; index = index + 1) begin
+      has_deficit[index] = (deficit_reg[index] != {WEIGHT_W{1'b0}});
+      has_weight[index]  = (weights[index*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+    end
+    funded     = request & has_deficit;
+    refill_set = request & has_weight;
+    refill     = (funded == {REQUESTERS{1'b0}});
+    if (!refill) begin
+      pool = funded;
+    end else if (refill_set != {REQUESTERS{1'b0}}) begin
+      pool = refill_set;
+    end else begin
+      pool = request;
+    end
+    grant = round_robin(pool, last_reg);
+  end
+
+  // Charge the grant
+  always @* begin
+    last_next = last_reg;
+    for (index = 0; index < REQUESTERS; index = index + 1) begin
+      deficit_next[index] = deficit_reg[index];
+      if (advance && refill) begin
+        deficit_next[index] = weights[index*WEIGHT_W+:WEIGHT_W];
+      end
+      if (advance && grant[index] && (deficit_next[index] != {WEIGHT_W{1'b0}})) begin
+        deficit_next[index] = deficit_next[index] - 1'b1;
+      end
+    end
+    if (advance && (grant != {REQUESTERS{1'b0}})) begin
+      last_next = grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (index = 0; index < REQUESTERS; index = index + 1) begin
+        deficit_reg[index] <= {WEIGHT_W{1'b0}};
+      end
+      last_reg <= {REQUESTERS{1'b0}};
+    end else begin
+      for (index = 0; index < REQUESTERS; index = index + 1) begin
+        deficit_reg[index] <= deficit_next[index];
+      end
+      last_reg <= last_next;
+    end
+  end
+
+endmodule

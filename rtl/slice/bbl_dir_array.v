@@ -1,0 +1,65 @@
+// Directory array
+
+`include "bbl_defs.vh"
+
+module bbl_dir_array #(
+    parameter SETS   = 512,
+    parameter WAYS   = 16,
+    parameter ADDR_W = $clog2(SETS * WAYS)
+) (
+    input  wire                  clk,
+    input  wire                  rd_en,
+    input  wire [    ADDR_W-1:0] rd_addr,
+    output wire [`BBL_DIR_W-1:0] rd_entry,
+    output wire                  rd_single,
+    output wire                  rd_double,
+    input  wire                  wr_en,
+    input  wire [    ADDR_W-1:0] wr_addr,
+    input  wire [`BBL_DIR_W-1:0] wr_entry
+);
+
+  localparam CHECK_W = $clog2(`BBL_DIR_W + $clog2(`BBL_DIR_W) + 1) + 1;
+  localparam ENTRY_W = `BBL_DIR_W + CHECK_W;
+
+  wire [CHECK_W-1:0] wr_check;
+  wire [ENTRY_W-1:0] rd_word;
+
+  bbl_secded_enc #(
+      .DATA_W(`BBL_DIR_W)
+  ) encoder (
+      .data (wr_entry),
+      .check(wr_check)
+  );
+
+  bbl_ram_1r1w #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (SETS * WAYS),
+      .WMASK_W(1)
+  ) dir_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_word),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data({wr_check, wr_entry}),
+      .wr_mask(1'b1)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Single and double flags carry what the syndrome says
+  wire [CHECK_W-1:0] syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bbl_secded_dec #(
+      .DATA_W(`BBL_DIR_W)
+  ) decoder (
+      .data    (rd_word[`BBL_DIR_W-1:0]),
+      .check   (rd_word[`BBL_DIR_W+:CHECK_W]),
+      .data_out(rd_entry),
+      .single  (rd_single),
+      .double  (rd_double),
+      .syndrome(syndrome)
+  );
+
+endmodule

@@ -1,0 +1,791 @@
+// Directory pipeline S0 to S4
+
+`include "bbl_defs.vh"
+
+module bbl_dir_pipe #(
+    parameter SETS       = 512,
+    parameter WAYS       = 16,
+    parameter SET_W      = $clog2(SETS),
+    parameter WAY_W      = $clog2(WAYS),
+    parameter SLOT_W     = $clog2(`BBL_REQ_POOL_CREDITS),
+    parameter WB_SLOT_W  = 3,
+    parameter KIND_W     = 3,
+    parameter COUNT_W    = 5,
+    parameter CANDIDATES = 5,
+    parameter FWD_KIND_W = 2
+) (
+    input wire clk,
+    input wire rst,
+
+    // Configuration
+    input  wire [ `BBL_SLICE_W-1:0] slice_id,
+    input  wire [2*`BBL_AGENTS-1:0] class_map,
+    input  wire [         WAYS-1:0] ways_cpu,
+    input  wire [         WAYS-1:0] ways_cu,
+    input  wire [         WAYS-1:0] ways_acc,
+    output wire                     init_busy,
+
+    // Operation in S0
+    input wire                        s0_valid,
+    input wire [          KIND_W-1:0] s0_op_kind,
+    input wire [      `BBL_MSG_W-1:0] s0_op_type,
+    input wire [    `BBL_AGENT_W-1:0] s0_op_src,
+    input wire [    `BBL_CLASS_W-1:0] s0_op_class,
+    input wire [      `BBL_TXN_W-1:0] s0_op_txn,
+    input wire [`BBL_LINE_ADDR_W-1:0] s0_op_addr,
+    input wire [     `BBL_MASK_W-1:0] s0_op_mask,
+    input wire [      `BBL_AMO_W-1:0] s0_op_amo,
+    input wire [  `BBL_TSB_IDX_W-1:0] s0_op_tsb,
+    input wire [          SLOT_W-1:0] s0_op_slot,
+    input wire                        s0_op_has_slot,
+    input wire [      `BBL_AMO_W-1:0] s0_op_illegal,
+    input wire [           WAY_W-1:0] s0_op_way,
+    input wire [           SET_W-1:0] s0_set,
+
+    // Set hazard of the S0 candidates
+    input  wire [CANDIDATES*SET_W-1:0] cand_set,
+    output reg  [      CANDIDATES-1:0] pipe_set_busy_mask,
+
+    // TSB lookup in S1
+    output wire [`BBL_LINE_ADDR_W-1:0] s1_lookup_addr,
+    output wire [           SET_W-1:0] s1_lookup_set,
+    input  wire [            WAYS-1:0] tsb_held_ways,
+    input  wire                        tsb_match,
+    input  wire                        tsb_match_owner,
+    input  wire [  `BBL_TSB_IDX_W-1:0] tsb_match_idx,
+    input  wire [  `BBL_TSB_IDX_W-1:0] tsb_free_idx,
+
+    // TSB update in S4
+    output wire                        s4_tsb_alloc,
+    output wire [  `BBL_TSB_IDX_W-1:0] s4_tsb_idx,
+    output wire                        s4_tsb_waiter,
+    output wire                        s4_tsb_set_waiter,
+    output wire [      `BBL_MSG_W-1:0] s4_tsb_type,
+    output wire [    `BBL_AGENT_W-1:0] s4_tsb_src,
+    output wire [    `BBL_CLASS_W-1:0] s4_tsb_class,
+    output wire [      `BBL_TXN_W-1:0] s4_tsb_txn,
+    output wire [`BBL_LINE_ADDR_W-1:0] s4_tsb_addr,
+    output wire [     `BBL_MASK_W-1:0] s4_tsb_mask,
+    output wire [      `BBL_AMO_W-1:0] s4_tsb_amo,
+    output wire [          SLOT_W-1:0] s4_tsb_slot,
+    output wire                        s4_tsb_has_slot,
+    output wire [         COUNT_W-1:0] s4_tsb_count,
+    output wire                        s4_tsb_wait_mem,
+    output wire                        s4_tsb_has_victim,
+    output wire [`BBL_LINE_ADDR_W-1:0] s4_tsb_victim_addr,
+    output wire [           WAY_W-1:0] s4_tsb_victim_way,
+    output wire [           WAY_W-1:0] s4_tsb_way,
+    output wire [       WB_SLOT_W-1:0] s4_tsb_wb_slot,
+    output wire [     `BBL_MASK_W-1:0] s4_tsb_write_mask,
+    output wire                        s4_tsb_rvk_class_cpu,
+    output wire                        s4_tsb_retire,
+    output wire [  `BBL_TSB_IDX_W-1:0] s4_tsb_retire_idx,
+    output wire                        tsb_pay_rd_en,
+    output wire [  `BBL_TSB_IDX_W-1:0] tsb_pay_rd_idx,
+    input  wire [     `BBL_LINE_W-1:0] tsb_pay_rd_data,
+    input  wire [      `BBL_WORDS-1:0] tsb_pay_rd_poison,
+
+    // Ingress payload, slots and reservations
+    output wire                    pay_rd_en,
+    output wire [`BBL_CLASS_W-1:0] pay_rd_class,
+    output wire [      SLOT_W-1:0] pay_rd_slot,
+    input  wire [ `BBL_LINE_W-1:0] pay_rd_data,
+    input  wire [  `BBL_WORDS-1:0] pay_rd_poison,
+    output wire                    rel_tsb_valid,
+    output wire [`BBL_CLASS_W-1:0] rel_tsb_class,
+    output wire                    rel_fwd,
+    output wire                    rel_rsp_valid,
+    output wire                    rel_rsp_link,
+    output wire [             1:0] rel_rsp_count,
+    output wire                    rel_wb,
+    output wire                    slot_free_valid,
+    output wire [`BBL_CLASS_W-1:0] slot_free_class,
+    output wire [      SLOT_W-1:0] slot_free_index,
+
+    // Replay after a tag correction
+    output wire                        replay_valid,
+    output wire [          KIND_W-1:0] replay_kind,
+    output wire [      `BBL_MSG_W-1:0] replay_type,
+    output wire [    `BBL_AGENT_W-1:0] replay_src,
+    output wire [    `BBL_CLASS_W-1:0] replay_class,
+    output wire [      `BBL_TXN_W-1:0] replay_txn,
+    output wire [`BBL_LINE_ADDR_W-1:0] replay_addr,
+    output wire [     `BBL_MASK_W-1:0] replay_mask,
+    output wire [      `BBL_AMO_W-1:0] replay_amo,
+    output wire [  `BBL_TSB_IDX_W-1:0] replay_tsb,
+    output wire [          SLOT_W-1:0] replay_slot,
+    output wire                        replay_has_slot,
+    output wire [      `BBL_AMO_W-1:0] replay_illegal,
+    output wire [           WAY_W-1:0] replay_way,
+
+    // Forward job
+    output wire                               fwd_job_valid,
+    output wire [             FWD_KIND_W-1:0] fwd_job_kind,
+    output wire [             `BBL_MSG_W-1:0] fwd_job_type,
+    output wire [       `BBL_LINE_ADDR_W-1:0] fwd_job_addr,
+    output wire [            `BBL_MASK_W-1:0] fwd_job_mask,
+    output wire [            `BBL_AGENTS-1:0] fwd_job_sharers,
+    output wire [`BBL_WORDS*`BBL_AGENT_W-1:0] fwd_job_owners,
+    output wire [           `BBL_AGENT_W-1:0] fwd_job_dst,
+    output wire [           `BBL_AGENT_W-1:0] fwd_job_req,
+    output wire [             `BBL_TXN_W-1:0] fwd_job_txn,
+    output wire [         `BBL_TSB_IDX_W-1:0] fwd_job_htxn,
+    output wire [            `BBL_LINE_W-1:0] fwd_job_data,
+
+    // Response and data array
+    output wire                        s4_rsp_valid,
+    output wire [      `BBL_MSG_W-1:0] s4_rsp_type,
+    output wire [    `BBL_AGENT_W-1:0] s4_rsp_dst,
+    output wire [      `BBL_TXN_W-1:0] s4_rsp_txn,
+    output wire [`BBL_LINE_ADDR_W-1:0] s4_rsp_addr,
+    output wire [     `BBL_MASK_W-1:0] s4_rsp_mask,
+    output wire [      `BBL_AMO_W-1:0] s4_rsp_code,
+    output wire                        s4_rsp_src_array,
+    output reg  [     `BBL_LINE_W-1:0] s4_line_data,
+    output reg  [      `BBL_WORDS-1:0] s4_line_poison,
+    output wire                        s4_data_en,
+    output wire                        s4_data_we,
+    output wire [     SET_W+WAY_W-1:0] s4_data_addr,
+    output wire [     `BBL_MASK_W-1:0] s4_data_wmask,
+    output wire                        s4_victim_valid,
+    output wire [     `BBL_MASK_W-1:0] s4_victim_mask,
+    output wire [       WB_SLOT_W-1:0] s4_victim_wb_slot,
+
+    // Memory unit
+    output wire                        mem_rd_valid,
+    output wire [`BBL_LINE_ADDR_W-1:0] mem_rd_addr,
+    output wire [  `BBL_TSB_IDX_W-1:0] mem_rd_tsb,
+    input  wire [       WB_SLOT_W-1:0] wb_alloc_idx,
+    output wire                        s4_wb_alloc,
+    output wire [`BBL_LINE_ADDR_W-1:0] s4_wb_addr,
+    output wire                        s4_wb_dirty,
+
+    // Error events
+    output wire tag_ce_pulse,
+    output wire tag_ue_pulse,
+    output wire dir_ce_pulse,
+    output wire dir_ue_pulse
+);
+
+  localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
+  localparam TAG_LSB = `BBL_SLICE_W + SET_W;
+  localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
+  localparam [KIND_W-1:0] OP_REQ = 0;
+  localparam [KIND_W-1:0] OP_WAKE = 1;
+  localparam [KIND_W-1:0] OP_DONE = 2;
+
+  // Operation layout
+  localparam O_KIND = 0;
+  localparam O_TYPE = O_KIND + KIND_W;
+  localparam O_SRC = O_TYPE + `BBL_MSG_W;
+  localparam O_CLASS = O_SRC + `BBL_AGENT_W;
+  localparam O_TXN = O_CLASS + `BBL_CLASS_W;
+  localparam O_ADDR = O_TXN + `BBL_TXN_W;
+  localparam O_MASK = O_ADDR + `BBL_LINE_ADDR_W;
+  localparam O_AMO = O_MASK + `BBL_MASK_W;
+  localparam O_TSB = O_AMO + `BBL_AMO_W;
+  localparam O_SLOT = O_TSB + `BBL_TSB_IDX_W;
+  localparam O_HAS_SLOT = O_SLOT + SLOT_W;
+  localparam O_ILLEGAL = O_HAS_SLOT + 1;
+  localparam O_WAY = O_ILLEGAL + `BBL_AMO_W;
+  localparam OP_W = O_WAY + WAY_W;
+
+  integer            index;
+
+  // Operation fields per stage
+  reg     [OP_W-1:0] s1_op_reg;
+  reg     [OP_W-1:0] s2_op_reg;
+  reg     [OP_W-1:0] s3_op_reg;
+  reg     [OP_W-1:0] s4_op_reg;
+  reg                s1_valid_reg;
+  reg                s2_valid_reg;
+  reg                s3_valid_reg;
+  reg                s4_valid_reg;
+  wire    [OP_W-1:0] s0_op;
+
+  assign s0_op = {
+    s0_op_way,
+    s0_op_illegal,
+    s0_op_has_slot,
+    s0_op_slot,
+    s0_op_tsb,
+    s0_op_amo,
+    s0_op_mask,
+    s0_op_addr,
+    s0_op_txn,
+    s0_op_class,
+    s0_op_src,
+    s0_op_type,
+    s0_op_kind
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_valid;
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_op_reg <= s0_op;
+    s2_op_reg <= s1_op_reg;
+    s3_op_reg <= s2_op_reg;
+    s4_op_reg <= s3_op_reg;
+  end
+
+  // Hold candidates whose set is in flight; S0 to S3 now are S1 to S4 next cycle
+  wire [4*SET_W-1:0] busy_set;
+  wire [        3:0] busy_valid;
+
+  assign busy_set = {
+    s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+    s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+    s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+    s0_set
+  };
+  assign busy_valid = {s3_valid_reg, s2_valid_reg, s1_valid_reg, s0_valid};
+
+  always @* begin
+    for (index = 0; index < CANDIDATES; index = index + 1) begin
+      pipe_set_busy_mask[index] =
+          (busy_valid[0] && (busy_set[0*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
+          (busy_valid[1] && (busy_set[1*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
+          (busy_valid[2] && (busy_set[2*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
+          (busy_valid[3] && (busy_set[3*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W]));
+    end
+  end
+
+  // S1: tag compare, victim choice, directory read
+  wire [`BBL_LINE_ADDR_W-1:0] s1_addr;
+  wire [           SET_W-1:0] s1_set;
+  wire [           TAG_W-1:0] s1_tag;
+  wire [          KIND_W-1:0] s1_kind;
+  wire [            WAYS-1:0] way_valid;
+  wire [            WAYS-1:0] way_hit;
+  wire [      WAYS*TAG_W-1:0] way_tag;
+  wire [            WAYS-1:0] way_double;
+  wire [            WAYS-1:0] way_used;
+  wire                        fix_valid;
+  wire [           WAY_W-1:0] fix_way;
+  wire                        fix_entry_valid;
+  wire [           TAG_W-1:0] fix_entry_tag;
+  wire                        tag_wr_en;
+  wire [           WAY_W-1:0] tag_wr_way;
+  wire                        tag_wr_entry_valid;
+  wire [           TAG_W-1:0] tag_wr_entry_tag;
+  wire                        used_wr_en;
+  wire [            WAYS-1:0] used_wr_data;
+
+  assign s1_addr = s1_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
+  assign s1_set = s1_addr[`BBL_SLICE_W+:SET_W];
+  assign s1_tag = s1_addr[TAG_LSB+:TAG_W];
+  assign s1_kind = s1_op_reg[O_KIND+:KIND_W];
+  assign s1_lookup_addr = s1_addr;
+  assign s1_lookup_set = s1_set;
+
+  bbl_tag_array #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .TAG_W(TAG_W)
+  ) tag_array (
+      .clk            (clk),
+      .rst            (rst),
+      .init_busy      (init_busy),
+      .rd_en          (s0_valid),
+      .rd_set         (s0_set),
+      .cmp_tag        (s1_tag),
+      .way_valid      (way_valid),
+      .way_hit        (way_hit),
+      .way_tag        (way_tag),
+      .way_double     (way_double),
+      .way_used       (way_used),
+      .fix_valid      (fix_valid),
+      .fix_way        (fix_way),
+      .fix_entry_valid(fix_entry_valid),
+      .fix_entry_tag  (fix_entry_tag),
+      .wr_en          (tag_wr_en),
+      .wr_set         (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+      .wr_way         (tag_wr_way),
+      .wr_entry_valid (tag_wr_entry_valid),
+      .wr_entry_tag   (tag_wr_entry_tag),
+      .used_wr_en     (used_wr_en),
+      .used_wr_set    (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+      .used_wr_data   (used_wr_data)
+  );
+
+  // Pick the hit way; a way with an uncorrectable tag never hits
+  wire [ WAYS-1:0] hit_ways;
+  reg  [WAY_W-1:0] hit_way;
+  wire             s1_hit;
+
+  assign hit_ways = way_hit & ~way_double;
+  assign s1_hit   = (hit_ways != {WAYS{1'b0}});
+
+  always @* begin
+    hit_way = {WAY_W{1'b0}};
+    for (index = WAYS - 1; index >= 0; index = index - 1) begin
+      if (hit_ways[index]) begin
+        hit_way = index[WAY_W-1:0];
+      end
+    end
+  end
+
+  // Choose a victim inside the class's ways
+  reg  [ WAYS-1:0] class_ways;
+  wire [ WAYS-1:0] allowed_ways;
+  wire             victim_found;
+  wire [WAY_W-1:0] victim_way;
+  wire             victim_valid;
+
+  always @* begin
+    case (s1_op_reg[O_CLASS+:`BBL_CLASS_W])
+      `BBL_CLASS_CPU: class_ways = ways_cpu;
+      `BBL_CLASS_CU:  class_ways = ways_cu;
+      default:        class_ways = ways_acc;
+    endcase
+  end
+
+  assign allowed_ways = (class_ways == {WAYS{1'b0}}) ? {WAYS{1'b1}} : class_ways;
+
+  bbl_victim_select #(
+      .WAYS(WAYS)
+  ) victim_select (
+      .way_valid   (way_valid),
+      .way_used    (way_used),
+      .way_allowed (allowed_ways),
+      .way_held    (tsb_held_ways),
+      .way_broken  (way_double),
+      .found       (victim_found),
+      .victim_way  (victim_way),
+      .victim_valid(victim_valid)
+  );
+
+  // Read the directory at the way that the operation works on
+  wire [WAY_W-1:0] s1_way;
+
+  assign s1_way = ((s1_kind == OP_DONE) && !s1_hit) ? s1_op_reg[O_WAY+:WAY_W] :
+      s1_hit ? hit_way : victim_way;
+
+  wire [`BBL_DIR_W-1:0] dir_rd_entry;
+  wire                  dir_rd_single;
+  wire                  dir_rd_double;
+  wire                  dir_wr_en;
+  wire [`BBL_DIR_W-1:0] dir_wr_entry;
+
+  bbl_dir_array #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) dir_array (
+      .clk      (clk),
+      .rd_en    (s1_valid_reg),
+      .rd_addr  ({s1_set, s1_way}),
+      .rd_entry (dir_rd_entry),
+      .rd_single(dir_rd_single),
+      .rd_double(dir_rd_double),
+      .wr_en    (dir_wr_en),
+      .wr_addr  (s4_data_addr),
+      .wr_entry (dir_wr_entry)
+  );
+
+  assign tag_ce_pulse = s1_valid_reg && fix_valid;
+  assign tag_ue_pulse = s1_valid_reg && (way_double != {WAYS{1'b0}});
+
+  // S1 to S2
+  reg                      s2_hit_reg;
+  reg [         WAY_W-1:0] s2_way_reg;
+  reg                      s2_victim_found_reg;
+  reg                      s2_victim_valid_reg;
+  reg [         TAG_W-1:0] s2_victim_tag_reg;
+  reg                      s2_tsb_match_reg;
+  reg                      s2_tsb_match_owner_reg;
+  reg [`BBL_TSB_IDX_W-1:0] s2_tsb_match_idx_reg;
+  reg                      s2_fix_reg;
+  reg [         WAY_W-1:0] s2_fix_way_reg;
+  reg                      s2_fix_valid_reg;
+  reg [         TAG_W-1:0] s2_fix_tag_reg;
+  reg [          WAYS-1:0] s2_used_reg;
+
+  always @(posedge clk) begin
+    s2_hit_reg             <= s1_hit;
+    s2_way_reg             <= s1_way;
+    s2_victim_found_reg    <= victim_found;
+    s2_victim_valid_reg    <= victim_valid;
+    s2_victim_tag_reg      <= way_tag[victim_way*TAG_W+:TAG_W];
+    s2_tsb_match_reg       <= tsb_match;
+    s2_tsb_match_owner_reg <= tsb_match_owner;
+    s2_tsb_match_idx_reg   <= tsb_match_idx;
+    s2_fix_reg             <= fix_valid;
+    s2_fix_way_reg         <= fix_way;
+    s2_fix_valid_reg       <= fix_entry_valid;
+    s2_fix_tag_reg         <= fix_entry_tag;
+    s2_used_reg            <= way_used;
+  end
+
+  // S2: directory check; an entry counts only when its way holds the line or victim
+  wire s2_dir_live;
+
+  assign s2_dir_live = s2_valid_reg && !s2_fix_reg &&
+      (s2_hit_reg || (s2_victim_found_reg && s2_victim_valid_reg &&
+                      (s2_op_reg[O_KIND+:KIND_W] != OP_DONE)));
+  assign dir_ce_pulse = s2_dir_live && dir_rd_single;
+  assign dir_ue_pulse = s2_dir_live && dir_rd_double;
+
+  reg                      s3_hit_reg;
+  reg [         WAY_W-1:0] s3_way_reg;
+  reg                      s3_victim_found_reg;
+  reg                      s3_victim_valid_reg;
+  reg [         TAG_W-1:0] s3_victim_tag_reg;
+  reg                      s3_tsb_match_reg;
+  reg                      s3_tsb_match_owner_reg;
+  reg [`BBL_TSB_IDX_W-1:0] s3_tsb_match_idx_reg;
+  reg                      s3_fix_reg;
+  reg [         WAY_W-1:0] s3_fix_way_reg;
+  reg                      s3_fix_valid_reg;
+  reg [         TAG_W-1:0] s3_fix_tag_reg;
+  reg [          WAYS-1:0] s3_used_reg;
+  reg [    `BBL_DIR_W-1:0] s3_dir_reg;
+
+  always @(posedge clk) begin
+    s3_hit_reg             <= s2_hit_reg;
+    s3_way_reg             <= s2_way_reg;
+    s3_victim_found_reg    <= s2_victim_found_reg;
+    s3_victim_valid_reg    <= s2_victim_valid_reg;
+    s3_victim_tag_reg      <= s2_victim_tag_reg;
+    s3_tsb_match_reg       <= s2_tsb_match_reg;
+    s3_tsb_match_owner_reg <= s2_tsb_match_owner_reg;
+    s3_tsb_match_idx_reg   <= s2_tsb_match_idx_reg;
+    s3_fix_reg             <= s2_fix_reg;
+    s3_fix_way_reg         <= s2_fix_way_reg;
+    s3_fix_valid_reg       <= s2_fix_valid_reg;
+    s3_fix_tag_reg         <= s2_fix_tag_reg;
+    s3_used_reg            <= s2_used_reg;
+    s3_dir_reg             <= dir_rd_entry;
+  end
+
+  // S3: protocol decision and payload reads
+  wire                    p_wait_line;
+  wire                    p_wait_set;
+  wire                    p_alloc_owner;
+  wire                    p_fetch;
+  wire                    p_evict;
+  wire [     COUNT_W-1:0] p_count;
+  wire [ `BBL_MASK_W-1:0] p_write_mask;
+  wire                    p_rvk_cpu;
+  wire                    p_install;
+  wire                    p_touch;
+  wire                    p_dir_we;
+  wire [  `BBL_DIR_W-1:0] p_dir_new;
+  wire                    p_data_en;
+  wire                    p_data_we;
+  wire [ `BBL_MASK_W-1:0] p_data_wmask;
+  wire [ `BBL_MASK_W-1:0] p_from_ingress;
+  wire                    p_victim_dirty;
+  wire [ `BBL_MASK_W-1:0] p_victim_mask;
+  wire                    p_rsp_valid;
+  wire [  `BBL_MSG_W-1:0] p_rsp_type;
+  wire [ `BBL_MASK_W-1:0] p_rsp_mask;
+  wire [  `BBL_AMO_W-1:0] p_rsp_code;
+  wire                    p_rsp_from_array;
+  wire                    p_fwd_valid;
+  wire [  FWD_KIND_W-1:0] p_fwd_kind;
+  wire [  `BBL_MSG_W-1:0] p_fwd_type;
+  wire                    p_fwd_on_victim;
+  wire [ `BBL_MASK_W-1:0] p_fwd_mask;
+  wire [ `BBL_AGENTS-1:0] p_fwd_sharers;
+  wire [`BBL_AGENT_W-1:0] p_fwd_dst;
+
+  bbl_protocol #(
+      .KIND_W (KIND_W),
+      .COUNT_W(COUNT_W)
+  ) protocol (
+      .op_kind        (s3_op_reg[O_KIND+:KIND_W]),
+      .op_type        (s3_op_reg[O_TYPE+:`BBL_MSG_W]),
+      .op_src         (s3_op_reg[O_SRC+:`BBL_AGENT_W]),
+      .op_mask        (s3_op_reg[O_MASK+:`BBL_MASK_W]),
+      .op_illegal     (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W]),
+      .op_tsb         (s3_op_reg[O_TSB+:`BBL_TSB_IDX_W]),
+      .hit            (s3_hit_reg),
+      .dir            (s3_dir_reg),
+      .victim_found   (s3_victim_found_reg),
+      .victim_valid   (s3_victim_valid_reg),
+      .tsb_match      (s3_tsb_match_reg),
+      .tsb_match_owner(s3_tsb_match_owner_reg),
+      .tsb_match_idx  (s3_tsb_match_idx_reg),
+      .class_map      (class_map),
+      .wait_line      (p_wait_line),
+      .wait_set       (p_wait_set),
+      .alloc_owner    (p_alloc_owner),
+      .fetch          (p_fetch),
+      .evict          (p_evict),
+      .count          (p_count),
+      .write_mask     (p_write_mask),
+      .rvk_cpu        (p_rvk_cpu),
+      .install        (p_install),
+      .touch          (p_touch),
+      .dir_we         (p_dir_we),
+      .dir_new        (p_dir_new),
+      .data_en        (p_data_en),
+      .data_we        (p_data_we),
+      .data_wmask     (p_data_wmask),
+      .from_ingress   (p_from_ingress),
+      .victim_dirty   (p_victim_dirty),
+      .victim_mask    (p_victim_mask),
+      .rsp_valid      (p_rsp_valid),
+      .rsp_type       (p_rsp_type),
+      .rsp_mask       (p_rsp_mask),
+      .rsp_code       (p_rsp_code),
+      .rsp_from_array (p_rsp_from_array),
+      .fwd_valid      (p_fwd_valid),
+      .fwd_kind       (p_fwd_kind),
+      .fwd_type       (p_fwd_type),
+      .fwd_on_victim  (p_fwd_on_victim),
+      .fwd_mask       (p_fwd_mask),
+      .fwd_sharers    (p_fwd_sharers),
+      .fwd_dst        (p_fwd_dst)
+  );
+
+  assign pay_rd_en      = s3_valid_reg && s3_op_reg[O_HAS_SLOT];
+  assign pay_rd_class   = s3_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign pay_rd_slot    = s3_op_reg[O_SLOT+:SLOT_W];
+  assign tsb_pay_rd_en  = s3_valid_reg && (s3_op_reg[O_KIND+:KIND_W] == OP_DONE);
+  assign tsb_pay_rd_idx = s3_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+
+  // S3 to S4
+  reg [       WAY_W-1:0] s4_way_reg;
+  reg [       TAG_W-1:0] s4_victim_tag_reg;
+  reg                    s4_fix_reg;
+  reg [       WAY_W-1:0] s4_fix_way_reg;
+  reg                    s4_fix_valid_reg;
+  reg [       TAG_W-1:0] s4_fix_tag_reg;
+  reg [        WAYS-1:0] s4_used_reg;
+  reg [    OWNERS_W-1:0] s4_owners_reg;
+  reg                    s4_wait_line_reg;
+  reg                    s4_wait_set_reg;
+  reg                    s4_alloc_owner_reg;
+  reg                    s4_fetch_reg;
+  reg                    s4_evict_reg;
+  reg [     COUNT_W-1:0] s4_count_reg;
+  reg [ `BBL_MASK_W-1:0] s4_write_mask_reg;
+  reg                    s4_rvk_cpu_reg;
+  reg                    s4_install_reg;
+  reg                    s4_touch_reg;
+  reg                    s4_dir_we_reg;
+  reg [  `BBL_DIR_W-1:0] s4_dir_new_reg;
+  reg                    s4_data_en_reg;
+  reg                    s4_data_we_reg;
+  reg [ `BBL_MASK_W-1:0] s4_data_wmask_reg;
+  reg [ `BBL_MASK_W-1:0] s4_from_ingress_reg;
+  reg                    s4_victim_dirty_reg;
+  reg [ `BBL_MASK_W-1:0] s4_victim_mask_reg;
+  reg                    s4_rsp_valid_reg;
+  reg [  `BBL_MSG_W-1:0] s4_rsp_type_reg;
+  reg [ `BBL_MASK_W-1:0] s4_rsp_mask_reg;
+  reg [  `BBL_AMO_W-1:0] s4_rsp_code_reg;
+  reg                    s4_rsp_from_array_reg;
+  reg                    s4_fwd_valid_reg;
+  reg [  FWD_KIND_W-1:0] s4_fwd_kind_reg;
+  reg [  `BBL_MSG_W-1:0] s4_fwd_type_reg;
+  reg                    s4_fwd_on_victim_reg;
+  reg [ `BBL_MASK_W-1:0] s4_fwd_mask_reg;
+  reg [ `BBL_AGENTS-1:0] s4_fwd_sharers_reg;
+  reg [`BBL_AGENT_W-1:0] s4_fwd_dst_reg;
+
+  always @(posedge clk) begin
+    s4_way_reg            <= s3_way_reg;
+    s4_victim_tag_reg     <= s3_victim_tag_reg;
+    s4_fix_reg            <= s3_fix_reg;
+    s4_fix_way_reg        <= s3_fix_way_reg;
+    s4_fix_valid_reg      <= s3_fix_valid_reg;
+    s4_fix_tag_reg        <= s3_fix_tag_reg;
+    s4_used_reg           <= s3_used_reg;
+    s4_owners_reg         <= s3_dir_reg[`BBL_DIR_OWNERS_MSB:`BBL_DIR_OWNERS_LSB];
+    s4_wait_line_reg      <= p_wait_line;
+    s4_wait_set_reg       <= p_wait_set;
+    s4_alloc_owner_reg    <= p_alloc_owner;
+    s4_fetch_reg          <= p_fetch;
+    s4_evict_reg          <= p_evict;
+    s4_count_reg          <= p_count;
+    s4_write_mask_reg     <= p_write_mask;
+    s4_rvk_cpu_reg        <= p_rvk_cpu;
+    s4_install_reg        <= p_install;
+    s4_touch_reg          <= p_touch;
+    s4_dir_we_reg         <= p_dir_we;
+    s4_dir_new_reg        <= p_dir_new;
+    s4_data_en_reg        <= p_data_en;
+    s4_data_we_reg        <= p_data_we;
+    s4_data_wmask_reg     <= p_data_wmask;
+    s4_from_ingress_reg   <= p_from_ingress;
+    s4_victim_dirty_reg   <= p_victim_dirty;
+    s4_victim_mask_reg    <= p_victim_mask;
+    s4_rsp_valid_reg      <= p_rsp_valid;
+    s4_rsp_type_reg       <= p_rsp_type;
+    s4_rsp_mask_reg       <= p_rsp_mask;
+    s4_rsp_code_reg       <= p_rsp_code;
+    s4_rsp_from_array_reg <= p_rsp_from_array;
+    s4_fwd_valid_reg      <= p_fwd_valid;
+    s4_fwd_kind_reg       <= p_fwd_kind;
+    s4_fwd_type_reg       <= p_fwd_type;
+    s4_fwd_on_victim_reg  <= p_fwd_on_victim;
+    s4_fwd_mask_reg       <= p_fwd_mask;
+    s4_fwd_sharers_reg    <= p_fwd_sharers;
+    s4_fwd_dst_reg        <= p_fwd_dst;
+  end
+
+  // S4: act on the decision, or replay after a tag correction
+  wire [          KIND_W-1:0] s4_kind;
+  wire [`BBL_LINE_ADDR_W-1:0] s4_addr;
+  wire [           SET_W-1:0] s4_set;
+  wire [`BBL_LINE_ADDR_W-1:0] s4_victim_addr;
+  wire                        s4_act;
+  wire                        s4_keep;
+  wire [  `BBL_TSB_IDX_W-1:0] s4_entry;
+  wire                        s4_reserved_wb;
+  wire                        s4_rsp_data;
+  wire [                 1:0] s4_rsp_flits;
+  wire [            WAYS-1:0] s4_way_bit;
+  wire [            WAYS-1:0] s4_used_set;
+
+  assign s4_kind = s4_op_reg[O_KIND+:KIND_W];
+  assign s4_addr = s4_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
+  assign s4_set = s4_addr[`BBL_SLICE_W+:SET_W];
+  assign s4_victim_addr = {s4_victim_tag_reg, s4_set, slice_id};
+  assign s4_act = s4_valid_reg && !s4_fix_reg;
+  assign s4_keep = s4_wait_line_reg || s4_wait_set_reg || s4_alloc_owner_reg;
+  assign s4_entry = (s4_kind == OP_REQ) ? tsb_free_idx : s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+  assign s4_reserved_wb = (s4_kind == OP_REQ) || (s4_kind == OP_WAKE);
+
+  // TSB
+  assign s4_tsb_alloc = s4_act && s4_keep && (s4_kind != OP_DONE);
+  assign s4_tsb_idx = s4_entry;
+  assign s4_tsb_waiter = s4_wait_line_reg || s4_wait_set_reg;
+  assign s4_tsb_set_waiter = s4_wait_set_reg;
+  assign s4_tsb_type = s4_op_reg[O_TYPE+:`BBL_MSG_W];
+  assign s4_tsb_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign s4_tsb_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign s4_tsb_txn = s4_op_reg[O_TXN+:`BBL_TXN_W];
+  assign s4_tsb_addr = s4_addr;
+  assign s4_tsb_mask = s4_op_reg[O_MASK+:`BBL_MASK_W];
+  assign s4_tsb_amo = s4_op_reg[O_AMO+:`BBL_AMO_W];
+  assign s4_tsb_slot = s4_op_reg[O_SLOT+:SLOT_W];
+  assign s4_tsb_has_slot = s4_op_reg[O_HAS_SLOT];
+  assign s4_tsb_count = s4_count_reg;
+  assign s4_tsb_wait_mem = s4_fetch_reg;
+  assign s4_tsb_has_victim = s4_evict_reg;
+  assign s4_tsb_victim_addr = s4_victim_addr;
+  assign s4_tsb_victim_way = s4_way_reg;
+  assign s4_tsb_way = s4_way_reg;
+  assign s4_tsb_wb_slot = wb_alloc_idx;
+  assign s4_tsb_write_mask = s4_write_mask_reg;
+  assign s4_tsb_rvk_class_cpu = s4_rvk_cpu_reg;
+  assign s4_tsb_retire = s4_act && ((s4_kind == OP_DONE) || ((s4_kind == OP_WAKE) && !s4_keep));
+  assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+
+  // Reservations and slots
+  assign s4_rsp_data = (s4_rsp_type_reg == `BBL_RSP_V) || (s4_rsp_type_reg == `BBL_RSP_S) ||
+      (s4_rsp_type_reg == `BBL_RSP_ODATA) || (s4_rsp_type_reg == `BBL_RSP_WTDATA);
+  assign s4_rsp_flits = !s4_rsp_valid_reg ? 2'd0 : !s4_rsp_data ? 2'd1 :
+      {1'b0, (s4_rsp_mask_reg[`BBL_HALF_WORDS-1:0] != {`BBL_HALF_WORDS{1'b0}})} +
+      {1'b0, (s4_rsp_mask_reg[`BBL_WORDS-1:`BBL_HALF_WORDS] != {`BBL_HALF_WORDS{1'b0}})};
+
+  assign rel_tsb_valid = s4_act && (s4_kind == OP_REQ) && !s4_keep;
+  assign rel_tsb_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign rel_fwd = s4_act && !s4_fwd_valid_reg;
+  assign rel_rsp_valid = s4_act && (s4_rsp_flits != 2'd2);
+  assign rel_rsp_link = s4_op_reg[O_SRC];
+  assign rel_rsp_count = 2'd2 - s4_rsp_flits;
+  assign rel_wb = s4_act && s4_reserved_wb && !s4_evict_reg;
+  assign slot_free_valid = s4_act && s4_op_reg[O_HAS_SLOT] && ((s4_kind == OP_DONE) || !s4_keep);
+  assign slot_free_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign slot_free_index = s4_op_reg[O_SLOT+:SLOT_W];
+
+  // Replay
+  assign replay_valid = s4_valid_reg && s4_fix_reg;
+  assign replay_kind = s4_kind;
+  assign replay_type = s4_op_reg[O_TYPE+:`BBL_MSG_W];
+  assign replay_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign replay_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign replay_txn = s4_op_reg[O_TXN+:`BBL_TXN_W];
+  assign replay_addr = s4_addr;
+  assign replay_mask = s4_op_reg[O_MASK+:`BBL_MASK_W];
+  assign replay_amo = s4_op_reg[O_AMO+:`BBL_AMO_W];
+  assign replay_tsb = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+  assign replay_slot = s4_op_reg[O_SLOT+:SLOT_W];
+  assign replay_has_slot = s4_op_reg[O_HAS_SLOT];
+  assign replay_illegal = s4_op_reg[O_ILLEGAL+:`BBL_AMO_W];
+  assign replay_way = s4_op_reg[O_WAY+:WAY_W];
+
+  // Tag, NRU and directory writes
+  assign tag_wr_en = s4_valid_reg && (s4_fix_reg || s4_install_reg);
+  assign tag_wr_way = s4_fix_reg ? s4_fix_way_reg : s4_way_reg;
+  assign tag_wr_entry_valid = s4_fix_reg ? s4_fix_valid_reg : 1'b1;
+  assign tag_wr_entry_tag = s4_fix_reg ? s4_fix_tag_reg : s4_addr[TAG_LSB+:TAG_W];
+  assign s4_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << s4_way_reg;
+  assign s4_used_set = s4_used_reg | s4_way_bit;
+  assign used_wr_en = s4_act && s4_touch_reg;
+  assign used_wr_data = (s4_used_set == {WAYS{1'b1}}) ? s4_way_bit : s4_used_set;
+  assign dir_wr_en = s4_act && s4_dir_we_reg;
+  assign dir_wr_entry = s4_dir_new_reg;
+
+  // Data array access
+  assign s4_data_en = s4_act && s4_data_en_reg;
+  assign s4_data_we = s4_data_we_reg;
+  assign s4_data_addr = {s4_set, s4_way_reg};
+  assign s4_data_wmask = s4_data_wmask_reg;
+
+  // Merge the write line from the ingress and TSB payloads
+  always @* begin
+    for (index = 0; index < `BBL_WORDS; index = index + 1) begin
+      if (s4_from_ingress_reg[index]) begin
+        s4_line_data[index*`BBL_WORD_W+:`BBL_WORD_W] = pay_rd_data[index*`BBL_WORD_W+:`BBL_WORD_W];
+        s4_line_poison[index] = pay_rd_poison[index];
+      end else begin
+        s4_line_data[index*`BBL_WORD_W+:`BBL_WORD_W] =
+            tsb_pay_rd_data[index*`BBL_WORD_W+:`BBL_WORD_W];
+        s4_line_poison[index] = tsb_pay_rd_poison[index];
+      end
+    end
+  end
+
+  // Response
+  assign s4_rsp_valid      = s4_act && s4_rsp_valid_reg;
+  assign s4_rsp_type       = s4_rsp_type_reg;
+  assign s4_rsp_dst        = s4_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign s4_rsp_txn        = s4_op_reg[O_TXN+:`BBL_TXN_W];
+  assign s4_rsp_addr       = s4_addr;
+  assign s4_rsp_mask       = s4_rsp_mask_reg;
+  assign s4_rsp_code       = s4_rsp_code_reg;
+  assign s4_rsp_src_array  = s4_rsp_from_array_reg;
+
+  // Victim and memory
+  assign s4_victim_valid   = s4_act && s4_evict_reg;
+  assign s4_victim_mask    = s4_victim_mask_reg;
+  assign s4_victim_wb_slot = wb_alloc_idx;
+  assign s4_wb_alloc       = s4_act && s4_evict_reg;
+  assign s4_wb_addr        = s4_victim_addr;
+  assign s4_wb_dirty       = s4_victim_dirty_reg;
+  assign mem_rd_valid      = s4_act && s4_fetch_reg;
+  assign mem_rd_addr       = s4_addr;
+  assign mem_rd_tsb        = s4_entry;
+
+  // Forward job
+  assign fwd_job_valid     = s4_act && s4_fwd_valid_reg;
+  assign fwd_job_kind      = s4_fwd_kind_reg;
+  assign fwd_job_type      = s4_fwd_type_reg;
+  assign fwd_job_addr      = s4_fwd_on_victim_reg ? s4_victim_addr : s4_addr;
+  assign fwd_job_mask      = s4_fwd_mask_reg;
+  assign fwd_job_sharers   = s4_fwd_sharers_reg;
+  assign fwd_job_owners    = s4_owners_reg;
+  assign fwd_job_dst       = s4_fwd_dst_reg;
+  assign fwd_job_req       = s4_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign fwd_job_txn       = s4_op_reg[O_TXN+:`BBL_TXN_W];
+  assign fwd_job_htxn      = s4_entry;
+  assign fwd_job_data      = {`BBL_LINE_W{1'b0}};
+
+endmodule

@@ -1,0 +1,455 @@
+// Home protocol decision
+
+`include "bbl_defs.vh"
+
+module bbl_protocol #(
+    parameter KIND_W  = 3,
+    parameter COUNT_W = 5
+) (
+    input wire [        KIND_W-1:0] op_kind,
+    input wire [    `BBL_MSG_W-1:0] op_type,
+    input wire [  `BBL_AGENT_W-1:0] op_src,
+    input wire [   `BBL_MASK_W-1:0] op_mask,
+    input wire [    `BBL_AMO_W-1:0] op_illegal,
+    input wire [`BBL_TSB_IDX_W-1:0] op_tsb,
+    input wire                      hit,
+    input wire [    `BBL_DIR_W-1:0] dir,
+    input wire                      victim_found,
+    input wire                      victim_valid,
+    input wire                      tsb_match,
+    input wire                      tsb_match_owner,
+    input wire [`BBL_TSB_IDX_W-1:0] tsb_match_idx,
+    input wire [ 2*`BBL_AGENTS-1:0] class_map,
+
+    // Entry and lookup outcome
+    output reg                   wait_line,
+    output reg                   wait_set,
+    output reg                   alloc_owner,
+    output reg                   fetch,
+    output reg                   evict,
+    output reg [    COUNT_W-1:0] count,
+    output reg [`BBL_MASK_W-1:0] write_mask,
+    output reg                   rvk_cpu,
+    output reg                   install,
+    output reg                   touch,
+
+    // Directory and data array
+    output reg                   dir_we,
+    output reg [ `BBL_DIR_W-1:0] dir_new,
+    output reg                   data_en,
+    output reg                   data_we,
+    output reg [`BBL_MASK_W-1:0] data_wmask,
+    output reg [`BBL_MASK_W-1:0] from_ingress,
+    output reg                   victim_dirty,
+    output reg [`BBL_MASK_W-1:0] victim_mask,
+
+    // Response to the requester
+    output reg                   rsp_valid,
+    output reg [ `BBL_MSG_W-1:0] rsp_type,
+    output reg [`BBL_MASK_W-1:0] rsp_mask,
+    output reg [ `BBL_AMO_W-1:0] rsp_code,
+    output reg                   rsp_from_array,
+
+    // Forward job
+    output reg                    fwd_valid,
+    output reg [             1:0] fwd_kind,
+    output reg [  `BBL_MSG_W-1:0] fwd_type,
+    output reg                    fwd_on_victim,
+    output reg [ `BBL_MASK_W-1:0] fwd_mask,
+    output reg [ `BBL_AGENTS-1:0] fwd_sharers,
+    output reg [`BBL_AGENT_W-1:0] fwd_dst
+);
+
+  localparam [KIND_W-1:0] OP_REQ = 0;
+  localparam [KIND_W-1:0] OP_DONE = 2;
+  localparam [1:0] FWD_MULTICAST = 2'd0;
+  localparam [1:0] FWD_SPLIT = 2'd1;
+  localparam [1:0] FWD_SINGLE = 2'd2;
+  localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
+
+  integer word;
+
+  // Agents that own any word of a set
+  function [`BBL_AGENTS-1:0] owner_vector;
+    input [`BBL_MASK_W-1:0] words;
+    input [OWNERS_W-1:0] owners;
+    integer w;
+    begin
+      owner_vector = {`BBL_AGENTS{1'b0}};
+      for (w = 0; w < `BBL_WORDS; w = w + 1) begin
+        if (words[w]) begin
+          owner_vector[owners[w*`BBL_AGENT_W+:`BBL_AGENT_W]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [COUNT_W-1:0] popcount;
+    input [`BBL_AGENTS-1:0] bits;
+    integer b;
+    begin
+      popcount = {COUNT_W{1'b0}};
+      for (b = 0; b < `BBL_AGENTS; b = b + 1) begin
+        popcount = popcount + {{(COUNT_W - 1) {1'b0}}, bits[b]};
+      end
+    end
+  endfunction
+
+  // Split the directory entry
+  wire [`BBL_LSTATE_W-1:0] dir_state;
+  wire                     dir_dirty;
+  wire [  `BBL_MASK_W-1:0] dir_owned;
+  wire [     OWNERS_W-1:0] dir_owners;
+  wire [  `BBL_AGENTS-1:0] dir_sharers;
+  wire                     dir_fatal;
+
+  assign dir_state   = dir[`BBL_DIR_STATE_MSB:`BBL_DIR_STATE_LSB];
+  assign dir_dirty   = dir[`BBL_DIR_DIRTY_BIT];
+  assign dir_owned   = dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB];
+  assign dir_owners  = dir[`BBL_DIR_OWNERS_MSB:`BBL_DIR_OWNERS_LSB];
+  assign dir_sharers = dir[`BBL_DIR_SHARERS_MSB:`BBL_DIR_SHARERS_LSB];
+  assign dir_fatal   = dir[`BBL_DIR_FATAL_BIT];
+
+  // A fill is carried out on a fresh Valid line
+  wire                     fill;
+  wire                     first_pass;
+  wire [`BBL_LSTATE_W-1:0] line_state;
+  wire                     line_dirty;
+  wire [  `BBL_MASK_W-1:0] line_owned;
+  wire [  `BBL_AGENTS-1:0] line_sharers;
+  wire                     line_fatal;
+  wire [  `BBL_AGENTS-1:0] src_bit;
+
+  assign fill         = (op_kind == OP_DONE) && !hit;
+  assign first_pass   = (op_kind != OP_DONE);
+  assign line_state   = fill ? `BBL_LSTATE_V : dir_state;
+  assign line_dirty   = !fill && dir_dirty;
+  assign line_owned   = fill ? {`BBL_MASK_W{1'b0}} : dir_owned;
+  assign line_sharers = fill ? {`BBL_AGENTS{1'b0}} : dir_sharers;
+  assign line_fatal   = !fill && dir_fatal;
+  assign src_bit      = {{(`BBL_AGENTS - 1) {1'b0}}, 1'b1} << op_src;
+
+  // Classify owned words
+  reg [`BBL_MASK_W-1:0] owner_is_src;
+  reg [`BBL_MASK_W-1:0] owner_is_cpu;
+  reg [`BBL_MASK_W-1:0] own_other;
+  reg [`BBL_MASK_W-1:0] own_self;
+  reg [`BBL_MASK_W-1:0] others;
+  reg [`BBL_AGENTS-1:0] asked;
+  reg [`BBL_MASK_W-1:0] asked_cpu_words;
+  reg [`BBL_MASK_W-1:0] revoke_words;
+  reg [`BBL_MASK_W-1:0] keep_words;
+  reg [`BBL_AGENTS-1:0] sharers_other;
+  reg [`BBL_AGENTS-1:0] cpu_owners;
+  reg [`BBL_MASK_W-1:0] recall_words;
+  reg [`BBL_AGENTS-1:0] recall_owners;
+  reg [COUNT_W-1:0] recall_count;
+  reg [COUNT_W-1:0] sharer_count;
+  reg [`BBL_MASK_W-1:0] wb_words;
+  reg [`BBL_AGENT_W-1:0] word_owner;
+  reg [`BBL_CLASS_W-1:0] owner_class;
+
+  always @* begin
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      word_owner = dir_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W];
+      owner_class = class_map[word_owner*`BBL_CLASS_W+:`BBL_CLASS_W];
+      owner_is_src[word] = (word_owner == op_src);
+      owner_is_cpu[word] = (owner_class == `BBL_CLASS_CPU);
+    end
+    own_other = line_owned & ~owner_is_src;
+    own_self = line_owned & owner_is_src;
+    others = op_mask & own_other;
+    asked = owner_vector(others, dir_owners);
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      asked_cpu_words[word] = own_other[word] && owner_is_cpu[word] &&
+          asked[dir_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W]];
+    end
+    revoke_words = others | asked_cpu_words;
+    keep_words = asked_cpu_words & ~op_mask;
+    sharers_other = (line_state == `BBL_LSTATE_S) ? (line_sharers & ~src_bit) : {`BBL_AGENTS{1'b0}};
+    cpu_owners = owner_vector(line_owned & owner_is_cpu, dir_owners);
+    wb_words = op_mask & own_self;
+
+    // Words whose owners must answer the home
+    if (first_pass && !hit) begin
+      recall_words = dir_owned;
+    end else if (op_type == `BBL_REQ_S) begin
+      recall_words = line_owned;
+    end else if (op_type == `BBL_REQ_WT) begin
+      recall_words = revoke_words;
+    end else begin
+      recall_words = keep_words;
+    end
+    recall_owners = owner_vector(recall_words, dir_owners);
+    recall_count  = popcount(recall_owners);
+    sharer_count  = popcount((first_pass && !hit) ? dir_sharers : sharers_other);
+  end
+
+  // Decide the action
+  reg                     need_wait;
+  reg [  `BBL_MASK_W-1:0] new_owned;
+  reg [     OWNERS_W-1:0] new_owners;
+  reg [  `BBL_AGENTS-1:0] new_sharers;
+  reg [`BBL_LSTATE_W-1:0] new_state;
+  reg                     new_dirty;
+  reg                     waits;
+
+  always @* begin
+    wait_line = 1'b0;
+    wait_set = 1'b0;
+    alloc_owner = 1'b0;
+    fetch = 1'b0;
+    evict = 1'b0;
+    count = {COUNT_W{1'b0}};
+    write_mask = {`BBL_MASK_W{1'b0}};
+    rvk_cpu = 1'b0;
+    install = 1'b0;
+    touch = 1'b0;
+    dir_we = 1'b0;
+    data_en = 1'b0;
+    data_we = 1'b0;
+    data_wmask = {`BBL_MASK_W{1'b0}};
+    from_ingress = {`BBL_MASK_W{1'b0}};
+    victim_dirty = 1'b0;
+    victim_mask = {`BBL_MASK_W{1'b0}};
+    rsp_valid = 1'b0;
+    rsp_type = `BBL_RSP_ERR;
+    rsp_mask = op_mask;
+    rsp_code = {`BBL_AMO_W{1'b0}};
+    rsp_from_array = !fill;
+    fwd_valid = 1'b0;
+    fwd_kind = FWD_MULTICAST;
+    fwd_type = `BBL_FWD_INV;
+    fwd_on_victim = 1'b0;
+    fwd_mask = op_mask;
+    fwd_sharers = {`BBL_AGENTS{1'b0}};
+    fwd_dst = op_src;
+    need_wait = 1'b0;
+    new_owned = line_owned;
+    new_owners = dir_owners;
+    new_sharers = line_sharers;
+    new_state = line_state;
+    new_dirty = line_dirty;
+    waits = (op_kind == OP_REQ) ? tsb_match :
+        (first_pass && tsb_match_owner && (tsb_match_idx != op_tsb));
+
+    if (op_illegal != {`BBL_AMO_W{1'b0}}) begin
+      rsp_valid = 1'b1;
+      rsp_code  = op_illegal;
+    end else if ((op_type == `BBL_REQ_WTDATA) || (op_type == `BBL_REQ_WTFWD)) begin
+      // Atomics and forwarded write-throughs are not built yet
+      rsp_valid = 1'b1;
+      rsp_code  = `BBL_ERR_TYPE;
+    end else if (waits) begin
+      wait_line = 1'b1;
+    end else if (first_pass && !hit) begin
+      // Miss
+      if (op_type == `BBL_REQ_WB) begin
+        fwd_valid = 1'b1;
+        fwd_kind  = FWD_SINGLE;
+        fwd_type  = `BBL_FWD_WB_ACK;
+      end else if (!victim_found) begin
+        wait_set = 1'b1;
+      end else begin
+        alloc_owner = 1'b1;
+        fetch       = 1'b1;
+        write_mask  = (op_type == `BBL_REQ_WT) ? op_mask : {`BBL_MASK_W{1'b0}};
+        if (victim_valid) begin
+          evict         = 1'b1;
+          victim_dirty  = dir_dirty || (dir_owned != {`BBL_MASK_W{1'b0}});
+          victim_mask   = ~dir_owned;
+          data_en       = 1'b1;
+          fwd_on_victim = 1'b1;
+          if (dir_state == `BBL_LSTATE_S) begin
+            fwd_valid   = 1'b1;
+            fwd_kind    = FWD_MULTICAST;
+            fwd_type    = `BBL_FWD_INV;
+            fwd_sharers = dir_sharers;
+            count       = sharer_count;
+          end else if (dir_state == `BBL_LSTATE_O) begin
+            fwd_valid = 1'b1;
+            fwd_kind  = FWD_SPLIT;
+            fwd_type  = `BBL_FWD_RVK_O;
+            fwd_mask  = dir_owned;
+            count     = recall_count;
+            rvk_cpu   = ((dir_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
+          end
+        end
+      end
+    end else begin
+      // Hit, or a completion
+      touch   = first_pass || fill;
+      install = fill;
+
+      // Forwards go out on the first pass only
+      if (first_pass) begin
+        case (op_type)
+          `BBL_REQ_V: begin
+            fwd_valid = ((op_mask & line_owned) != {`BBL_MASK_W{1'b0}});
+            fwd_kind  = FWD_SPLIT;
+            fwd_type  = `BBL_FWD_REQ_V;
+            fwd_mask  = op_mask & line_owned;
+          end
+          `BBL_REQ_S: begin
+            if (line_state == `BBL_LSTATE_O) begin
+              fwd_valid = 1'b1;
+              fwd_kind  = FWD_SPLIT;
+              fwd_type  = `BBL_FWD_REQ_S;
+              fwd_mask  = line_owned;
+              count     = recall_count;
+              rvk_cpu   = ((line_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
+            end
+          end
+          `BBL_REQ_WT: begin
+            if (sharers_other != {`BBL_AGENTS{1'b0}}) begin
+              fwd_valid   = 1'b1;
+              fwd_kind    = FWD_MULTICAST;
+              fwd_type    = `BBL_FWD_INV;
+              fwd_sharers = sharers_other;
+              count       = sharer_count;
+            end else if (revoke_words != {`BBL_MASK_W{1'b0}}) begin
+              fwd_valid = 1'b1;
+              fwd_kind  = FWD_SPLIT;
+              fwd_type  = `BBL_FWD_RVK_O;
+              fwd_mask  = revoke_words;
+              count     = recall_count;
+              rvk_cpu   = (asked_cpu_words != {`BBL_MASK_W{1'b0}});
+            end
+          end
+          `BBL_REQ_O, `BBL_REQ_ODATA: begin
+            if (sharers_other != {`BBL_AGENTS{1'b0}}) begin
+              fwd_valid   = 1'b1;
+              fwd_kind    = FWD_MULTICAST;
+              fwd_type    = `BBL_FWD_INV;
+              fwd_sharers = sharers_other;
+              count       = sharer_count;
+            end else if (others != {`BBL_MASK_W{1'b0}}) begin
+              fwd_valid = 1'b1;
+              fwd_kind  = FWD_SPLIT;
+              fwd_type  = (op_type == `BBL_REQ_O) ? `BBL_FWD_REQ_O : `BBL_FWD_REQ_ODATA;
+              fwd_mask  = others;
+              count     = recall_count;
+              rvk_cpu   = (keep_words != {`BBL_MASK_W{1'b0}});
+            end
+          end
+          default: begin
+            fwd_valid = 1'b1;
+            fwd_kind  = FWD_SINGLE;
+            fwd_type  = `BBL_FWD_WB_ACK;
+          end
+        endcase
+        need_wait = (count != {COUNT_W{1'b0}});
+      end
+
+      if (need_wait) begin
+        // Wait for acks and revoke data; a ReqS still gets the home's words now
+        alloc_owner = 1'b1;
+        write_mask  = (op_type == `BBL_REQ_WT) ? op_mask : {`BBL_MASK_W{1'b0}};
+        if ((op_type == `BBL_REQ_S) && ((op_mask & ~line_owned) != {`BBL_MASK_W{1'b0}})) begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_S;
+          rsp_mask  = op_mask & ~line_owned;
+          data_en   = 1'b1;
+        end
+      end else begin
+        // Carry the request out
+        dir_we = 1'b1;
+        if (fill) begin
+          data_en      = 1'b1;
+          data_we      = 1'b1;
+          data_wmask   = {`BBL_MASK_W{1'b1}};
+          from_ingress = (op_type == `BBL_REQ_WT) ? op_mask : {`BBL_MASK_W{1'b0}};
+        end
+        case (op_type)
+          `BBL_REQ_V: begin
+            dir_we    = fill;
+            rsp_valid = ((op_mask & ~line_owned) != {`BBL_MASK_W{1'b0}});
+            rsp_type  = `BBL_RSP_V;
+            rsp_mask  = op_mask & ~line_owned;
+            data_en   = data_en || rsp_valid;
+          end
+          `BBL_REQ_S: begin
+            if (line_state == `BBL_LSTATE_O) begin
+              new_state   = `BBL_LSTATE_S;
+              new_owned   = {`BBL_MASK_W{1'b0}};
+              new_owners  = {OWNERS_W{1'b0}};
+              new_sharers = src_bit | cpu_owners;
+              new_dirty   = 1'b1;
+              data_en     = 1'b1;
+              data_we     = 1'b1;
+              data_wmask  = line_owned;
+            end else begin
+              new_state   = `BBL_LSTATE_S;
+              new_sharers = line_sharers | src_bit;
+              rsp_valid   = 1'b1;
+              rsp_type    = `BBL_RSP_S;
+              data_en     = 1'b1;
+            end
+          end
+          `BBL_REQ_WT: begin
+            new_owned = line_owned & ~op_mask & ~revoke_words;
+            new_sharers = ((line_state == `BBL_LSTATE_S) && ((line_sharers & src_bit) != 0)) ?
+                src_bit : {`BBL_AGENTS{1'b0}};
+            new_state = (new_owned != {`BBL_MASK_W{1'b0}}) ? `BBL_LSTATE_O :
+                (new_sharers != {`BBL_AGENTS{1'b0}}) ? `BBL_LSTATE_S : `BBL_LSTATE_V;
+            new_dirty = 1'b1;
+            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+              if (!new_owned[word]) begin
+                new_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = {`BBL_AGENT_W{1'b0}};
+              end
+            end
+            data_en = 1'b1;
+            data_we = 1'b1;
+            data_wmask = fill ? {`BBL_MASK_W{1'b1}} : (op_mask | revoke_words);
+            from_ingress = op_mask;
+            rsp_valid = 1'b1;
+            rsp_type = `BBL_RSP_WT;
+          end
+          `BBL_REQ_O, `BBL_REQ_ODATA: begin
+            new_owned   = (line_owned | op_mask) & ~keep_words;
+            new_sharers = {`BBL_AGENTS{1'b0}};
+            new_state   = `BBL_LSTATE_O;
+            new_dirty   = line_dirty || (keep_words != {`BBL_MASK_W{1'b0}});
+            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+              if (op_mask[word]) begin
+                new_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = op_src;
+              end else if (!new_owned[word]) begin
+                new_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = {`BBL_AGENT_W{1'b0}};
+              end
+            end
+            // A CPU owner holds whole lines, so returned words never meet a home read
+            if (keep_words != {`BBL_MASK_W{1'b0}}) begin
+              data_en    = 1'b1;
+              data_we    = 1'b1;
+              data_wmask = keep_words;
+            end
+            rsp_valid = ((op_mask & ~others) != {`BBL_MASK_W{1'b0}});
+            rsp_type  = (op_type == `BBL_REQ_O) ? `BBL_RSP_O : `BBL_RSP_ODATA;
+            rsp_mask  = op_mask & ~others;
+            data_en   = data_en || (rsp_valid && (op_type == `BBL_REQ_ODATA));
+          end
+          default: begin
+            new_owned = line_owned & ~wb_words;
+            new_state = (new_owned != {`BBL_MASK_W{1'b0}}) ? `BBL_LSTATE_O :
+                (line_state == `BBL_LSTATE_S) ? `BBL_LSTATE_S : `BBL_LSTATE_V;
+            new_dirty = line_dirty || (wb_words != {`BBL_MASK_W{1'b0}});
+            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+              if (!new_owned[word]) begin
+                new_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = {`BBL_AGENT_W{1'b0}};
+              end
+            end
+            if (wb_words != {`BBL_MASK_W{1'b0}}) begin
+              data_en      = 1'b1;
+              data_we      = 1'b1;
+              data_wmask   = wb_words;
+              from_ingress = wb_words;
+            end
+          end
+        endcase
+      end
+    end
+
+    dir_new = {line_fatal, new_sharers, new_owners, new_owned, new_dirty, new_state};
+  end
+
+endmodule

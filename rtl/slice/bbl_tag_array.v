@@ -1,0 +1,160 @@
+// Tag and NRU arrays
+
+module bbl_tag_array #(
+    parameter SETS  = 512,
+    parameter WAYS  = 16,
+    parameter TAG_W = 23,
+    parameter SET_W = $clog2(SETS),
+    parameter WAY_W = $clog2(WAYS)
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_busy,
+
+    // Read in S0, results in S1
+    input  wire                  rd_en,
+    input  wire [     SET_W-1:0] rd_set,
+    input  wire [     TAG_W-1:0] cmp_tag,
+    output wire [      WAYS-1:0] way_valid,
+    output wire [      WAYS-1:0] way_hit,
+    output wire [WAYS*TAG_W-1:0] way_tag,
+    output wire [      WAYS-1:0] way_double,
+    output wire [      WAYS-1:0] way_used,
+    output wire                  fix_valid,
+    output reg  [     WAY_W-1:0] fix_way,
+    output reg                   fix_entry_valid,
+    output reg  [     TAG_W-1:0] fix_entry_tag,
+
+    // Write in S4
+    input wire             wr_en,
+    input wire [SET_W-1:0] wr_set,
+    input wire [WAY_W-1:0] wr_way,
+    input wire             wr_entry_valid,
+    input wire [TAG_W-1:0] wr_entry_tag,
+    input wire             used_wr_en,
+    input wire [SET_W-1:0] used_wr_set,
+    input wire [ WAYS-1:0] used_wr_data
+);
+
+  localparam DATA_W = TAG_W + 1;
+  localparam CHECK_W = $clog2(DATA_W + $clog2(DATA_W) + 1) + 1;
+  localparam ENTRY_W = DATA_W + CHECK_W;
+  localparam integer LAST_SET_INT = SETS - 1;
+  localparam [SET_W-1:0] LAST_SET = LAST_SET_INT[SET_W-1:0];
+
+  // Walk every set after reset to clear the valid bits
+  reg             init_busy_reg;
+  reg [SET_W-1:0] init_set_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_busy_reg <= 1'b1;
+      init_set_reg  <= {SET_W{1'b0}};
+    end else if (init_busy_reg) begin
+      init_set_reg <= init_set_reg + 1'b1;
+      if (init_set_reg == LAST_SET) begin
+        init_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy = init_busy_reg;
+
+  // Encode the one way written
+  wire [ DATA_W-1:0] enc_data;
+  wire [CHECK_W-1:0] enc_check;
+
+  assign enc_data = init_busy_reg ? {DATA_W{1'b0}} : {wr_entry_valid, wr_entry_tag};
+
+  bbl_secded_enc #(
+      .DATA_W(DATA_W)
+  ) encoder (
+      .data (enc_data),
+      .check(enc_check)
+  );
+
+  wire [WAYS*ENTRY_W-1:0] tag_wr_data;
+  wire [WAYS*ENTRY_W-1:0] tag_rd_data;
+  wire [        WAYS-1:0] tag_wr_mask;
+
+  assign tag_wr_data = {WAYS{enc_check, enc_data}};
+  assign tag_wr_mask = init_busy_reg ? {WAYS{1'b1}} : ({{(WAYS - 1) {1'b0}}, 1'b1} << wr_way);
+
+  bbl_ram_1r1w #(
+      .WIDTH  (WAYS * ENTRY_W),
+      .DEPTH  (SETS),
+      .WMASK_W(WAYS)
+  ) tag_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_set),
+      .rd_data(tag_rd_data),
+      .wr_en  (wr_en || init_busy_reg),
+      .wr_addr(init_busy_reg ? init_set_reg : wr_set),
+      .wr_data(tag_wr_data),
+      .wr_mask(tag_wr_mask)
+  );
+
+  bbl_ram_1r1w #(
+      .WIDTH  (WAYS),
+      .DEPTH  (SETS),
+      .WMASK_W(1)
+  ) used_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_set),
+      .rd_data(way_used),
+      .wr_en  (used_wr_en || init_busy_reg),
+      .wr_addr(init_busy_reg ? init_set_reg : used_wr_set),
+      .wr_data(init_busy_reg ? {WAYS{1'b0}} : used_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  // Compare raw tags while SECDED checks them
+  wire [WAYS*DATA_W-1:0] corrected;
+  wire [       WAYS-1:0] way_single;
+
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : way_gen
+      wire [ENTRY_W-1:0] entry;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Single and double flags carry what the syndrome says
+      wire [CHECK_W-1:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign entry = tag_rd_data[way*ENTRY_W+:ENTRY_W];
+      assign way_valid[way] = entry[TAG_W];
+      assign way_tag[way*TAG_W+:TAG_W] = entry[TAG_W-1:0];
+      assign way_hit[way] = entry[TAG_W] && (entry[TAG_W-1:0] == cmp_tag);
+
+      bbl_secded_dec #(
+          .DATA_W(DATA_W)
+      ) decoder (
+          .data    (entry[DATA_W-1:0]),
+          .check   (entry[DATA_W+:CHECK_W]),
+          .data_out(corrected[way*DATA_W+:DATA_W]),
+          .single  (way_single[way]),
+          .double  (way_double[way]),
+          .syndrome(syndrome)
+      );
+    end
+  endgenerate
+
+  // Report the lowest way to scrub
+  integer index;
+
+  assign fix_valid = (way_single != {WAYS{1'b0}});
+
+  always @* begin
+    fix_way = {WAY_W{1'b0}};
+    for (index = WAYS - 1; index >= 0; index = index - 1) begin
+      if (way_single[index]) begin
+        fix_way = index[WAY_W-1:0];
+      end
+    end
+    fix_entry_tag   = corrected[fix_way*DATA_W+:TAG_W];
+    fix_entry_valid = corrected[fix_way*DATA_W+TAG_W];
+  end
+
+endmodule
