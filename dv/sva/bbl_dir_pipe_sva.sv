@@ -1,0 +1,139 @@
+// Directory pipeline checker
+
+`include "bbl_defs.vh"
+
+module bbl_dir_pipe_sva #(
+    parameter SET_W = 9,
+    parameter WAY_W = 4,
+    parameter WAYS  = 16,
+    parameter OP_W  = 90
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             s0_valid,
+    input logic [SET_W-1:0] s0_set,
+    input logic             s1_valid,
+    input logic             s2_valid,
+    input logic             s3_valid,
+    input logic             s4_valid,
+    input logic [SET_W-1:0] s1_set,
+    input logic [SET_W-1:0] s2_set,
+    input logic [SET_W-1:0] s3_set,
+    input logic [SET_W-1:0] s4_set,
+    input logic [ OP_W-1:0] s0_op,
+    input logic [ OP_W-1:0] s1_op,
+    input logic [ OP_W-1:0] s2_op,
+    input logic [ OP_W-1:0] s3_op,
+    input logic [ OP_W-1:0] s4_op,
+    input logic             s1_miss,
+    input logic             victim_found,
+    input logic [WAY_W-1:0] victim_way,
+    input logic [ WAYS-1:0] held_ways,
+    input logic [ WAYS-1:0] allowed_ways,
+    input logic             init_busy,
+    input logic             tsb_alloc,
+    input logic             tsb_retire,
+    input logic             data_en,
+    input logic             data_we,
+    input logic             rsp_valid,
+    input logic             rsp_src_array,
+    input logic             rsp_data
+);
+
+  // Stages advance every cycle
+  s1_follows :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (s1_valid == $past(
+      s0_valid
+  )) && (!s1_valid || (s1_op == $past(
+      s0_op
+  ))));
+  s2_follows :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (s2_valid == $past(
+      s1_valid
+  )) && (!s2_valid || (s2_op == $past(
+      s1_op
+  ))));
+  s3_follows :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (s3_valid == $past(
+      s2_valid
+  )) && (!s3_valid || (s3_op == $past(
+      s2_op
+  ))));
+  s4_follows :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (s4_valid == $past(
+      s3_valid
+  )) && (!s4_valid || (s4_op == $past(
+      s3_op
+  ))));
+
+  // No operation enters during the tag walk
+  quiet_in_init :
+  assert property (@(posedge clk) disable iff (rst) init_busy |-> !s0_valid);
+
+  // At most one operation of a set in S1 to S4
+  s1_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      s1_valid |-> !(s2_valid && (s2_set == s1_set)) && !(s3_valid && (s3_set == s1_set)) &&
+      !(s4_valid && (s4_set == s1_set)));
+  s2_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_valid |-> !(s3_valid && (s3_set == s2_set)) && !(s4_valid && (s4_set == s2_set)));
+  s3_alone :
+  assert property (@(posedge clk) disable iff (rst) s3_valid |-> !(s4_valid && (s4_set == s3_set)));
+
+  // The victim is permitted and never held
+  victim_not_held :
+  assert property (@(posedge clk) disable iff (rst)
+      (s1_valid && s1_miss && victim_found) |-> !held_ways[victim_way]);
+  victim_allowed :
+  assert property (@(posedge clk) disable iff (rst)
+      (s1_valid && s1_miss && victim_found) |-> allowed_ways[victim_way]);
+
+  // One entry action per operation
+  alloc_or_retire :
+  assert property (@(posedge clk) disable iff (rst) !(tsb_alloc && tsb_retire));
+
+  // A response from the array never meets a write of the array
+  array_single_use :
+  assert property (@(posedge clk) disable iff (rst)
+      (data_en && data_we && rsp_valid && rsp_data) |-> !rsp_src_array);
+
+endmodule
+
+bind bbl_dir_pipe bbl_dir_pipe_sva #(
+    .SET_W(SET_W),
+    .WAY_W(WAY_W),
+    .WAYS (WAYS),
+    .OP_W (OP_W)
+) dir_pipe_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .s0_valid     (s0_valid),
+    .s0_set       (s0_set),
+    .s1_valid     (s1_valid_reg),
+    .s2_valid     (s2_valid_reg),
+    .s3_valid     (s3_valid_reg),
+    .s4_valid     (s4_valid_reg),
+    .s1_set       (s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s2_set       (s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s3_set       (s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s4_set       (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s0_op        (s0_op),
+    .s1_op        (s1_op_reg),
+    .s2_op        (s2_op_reg),
+    .s3_op        (s3_op_reg),
+    .s4_op        (s4_op_reg),
+    .s1_miss      (!s1_hit && (s1_kind != OP_DONE)),
+    .victim_found (victim_found),
+    .victim_way   (victim_way),
+    .held_ways    (tsb_held_ways),
+    .allowed_ways (allowed_ways),
+    .init_busy    (init_busy),
+    .tsb_alloc    (s4_tsb_alloc),
+    .tsb_retire   (s4_tsb_retire),
+    .data_en      (s4_data_en),
+    .data_we      (s4_data_we),
+    .rsp_valid    (s4_rsp_valid),
+    .rsp_src_array(s4_rsp_src_array),
+    .rsp_data     (s4_rsp_data)
+);
