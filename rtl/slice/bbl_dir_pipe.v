@@ -60,6 +60,8 @@ module bbl_dir_pipe #(
     output wire [  `BBL_TSB_IDX_W-1:0] s4_tsb_idx,
     output wire                        s4_tsb_waiter,
     output wire                        s4_tsb_set_waiter,
+    output wire [          KIND_W-1:0] s4_tsb_kind,
+    output wire [           SET_W-1:0] s4_tsb_set,
     output wire [      `BBL_MSG_W-1:0] s4_tsb_type,
     output wire [    `BBL_AGENT_W-1:0] s4_tsb_src,
     output wire [    `BBL_CLASS_W-1:0] s4_tsb_class,
@@ -147,6 +149,7 @@ module bbl_dir_pipe #(
     output wire                        s4_data_we,
     output wire [     SET_W+WAY_W-1:0] s4_data_addr,
     output wire [     `BBL_MASK_W-1:0] s4_data_wmask,
+    output wire [`BBL_LINE_ADDR_W-1:0] s4_data_line_addr,
     output wire                        s4_victim_valid,
     output wire [     `BBL_MASK_W-1:0] s4_victim_mask,
     output wire [       WB_SLOT_W-1:0] s4_victim_wb_slot,
@@ -666,6 +669,8 @@ module bbl_dir_pipe #(
   assign s4_tsb_idx = s4_entry;
   assign s4_tsb_waiter = s4_wait_line_reg || s4_wait_set_reg;
   assign s4_tsb_set_waiter = s4_wait_set_reg;
+  assign s4_tsb_kind = s4_kind;
+  assign s4_tsb_set = s4_set;
   assign s4_tsb_type = s4_op_reg[O_TYPE+:`BBL_MSG_W];
   assign s4_tsb_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
   assign s4_tsb_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
@@ -738,6 +743,7 @@ module bbl_dir_pipe #(
   assign s4_data_we = s4_data_we_reg;
   assign s4_data_addr = {s4_set, s4_way_reg};
   assign s4_data_wmask = s4_data_wmask_reg;
+  assign s4_data_line_addr = s4_evict_reg ? s4_victim_addr : s4_addr;
 
   // Merge the write line from the ingress and TSB payloads
   always @* begin

@@ -1,0 +1,804 @@
+// Babbler-LLC slice
+
+`include "bbl_defs.vh"
+
+module bbl_slice #(
+    parameter SETS           = 512,
+    parameter WAYS           = 16,
+    parameter SET_W          = $clog2(SETS),
+    parameter WAY_W          = $clog2(WAYS),
+    parameter FWD_JOBS       = 8,
+    parameter RSP_FIFO_DEPTH = 16,
+    parameter WB_SLOTS       = `BBL_AXI_WRITES,
+    parameter WB_SLOT_W      = $clog2(WB_SLOTS)
+) (
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`BBL_SLICE_W-1:0] slice_id,
+
+    // Register fields
+    input wire [             2*`BBL_AGENTS-1:0] class_map,
+    input wire [`BBL_CLASSES*`BBL_WEIGHT_W-1:0] weights,
+    input wire [ `BBL_CLASSES*`BBL_QUOTA_W-1:0] quotas,
+    input wire [                      WAYS-1:0] ways_cpu,
+    input wire [                      WAYS-1:0] ways_cu,
+    input wire [                      WAYS-1:0] ways_acc,
+
+    // Request plane ejection
+    input  wire                       s_req_valid,
+    input  wire [`BBL_REQ_FLIT_W-1:0] s_req_flit,
+    input  wire [   `BBL_CLASS_W-1:0] s_req_pool,
+    input  wire                       s_req_tx_ready,
+    output wire [   `BBL_CLASSES-1:0] s_req_credit,
+    output wire                       s_req_rx_ready,
+
+    // Forward plane injection
+    output wire                        m_fwd_valid,
+    output wire [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
+    output wire                        m_fwd_tx_ready,
+    input  wire                        m_fwd_credit,
+    input  wire                        m_fwd_rx_ready,
+
+    // Response plane ejection
+    input  wire                        s_rsp_valid,
+    input  wire [`BBL_HALF_FLIT_W-1:0] s_rsp_flit,
+    input  wire                        s_rsp_tx_ready,
+    output wire                        s_rsp_credit,
+    output wire                        s_rsp_rx_ready,
+
+    // Response plane injection, two links
+    output wire [                   1:0] m_rsp_valid,
+    output wire [2*`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
+    output wire [                   1:0] m_rsp_tx_ready,
+    input  wire [                   1:0] m_rsp_credit,
+    input  wire [                   1:0] m_rsp_rx_ready,
+
+    // AXI4 master
+    output wire [    `BBL_AXI_ID_W-1:0] m_axi_awid,
+    output wire [      `BBL_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                  7:0] m_axi_awlen,
+    output wire [                  2:0] m_axi_awsize,
+    output wire [                  1:0] m_axi_awburst,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [  `BBL_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`BBL_AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire [  `BBL_AXI_USER_W-1:0] m_axi_wuser,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [    `BBL_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                  1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    output wire [    `BBL_AXI_ID_W-1:0] m_axi_arid,
+    output wire [      `BBL_ADDR_W-1:0] m_axi_araddr,
+    output wire [                  7:0] m_axi_arlen,
+    output wire [                  2:0] m_axi_arsize,
+    output wire [                  1:0] m_axi_arburst,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [    `BBL_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `BBL_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                  1:0] m_axi_rresp,
+    input  wire [  `BBL_AXI_USER_W-1:0] m_axi_ruser,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
+
+    // Status
+    output wire [       `BBL_TSB_IDX_W:0] tsb_busy_count,
+    output wire                           illegal_pulse,
+    output wire                           tag_ce_pulse,
+    output wire                           tag_ue_pulse,
+    output wire                           dir_ce_pulse,
+    output wire                           dir_ue_pulse,
+    output wire                           data_ce_pulse,
+    output wire                           data_ue_pulse,
+    output wire [                    4:0] data_ce_count,
+    output wire [                    4:0] data_ue_count,
+    output wire [   `BBL_LINE_ADDR_W-1:0] data_err_addr,
+    output wire [    `BBL_WORD_IDX_W-1:0] data_err_word,
+    output wire [`BBL_ECC_WORD_CHECK-1:0] data_err_syndrome,
+    output wire                           data_err_double,
+    output wire                           sink_err_pulse,
+    output wire                           axi_err_valid,
+    output wire [        `BBL_ADDR_W-1:0] axi_err_addr
+);
+
+  localparam SLOT_W = $clog2(`BBL_REQ_POOL_CREDITS);
+  localparam KIND_W = 3;
+  localparam COUNT_W = 5;
+  localparam CANDIDATES = 5;
+  localparam FWD_KIND_W = 2;
+
+  // Ingress to pipe
+  wire                               s0_valid;
+  wire [                 KIND_W-1:0] s0_op_kind;
+  wire [             `BBL_MSG_W-1:0] s0_op_type;
+  wire [           `BBL_AGENT_W-1:0] s0_op_src;
+  wire [           `BBL_CLASS_W-1:0] s0_op_class;
+  wire [             `BBL_TXN_W-1:0] s0_op_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] s0_op_addr;
+  wire [            `BBL_MASK_W-1:0] s0_op_mask;
+  wire [             `BBL_AMO_W-1:0] s0_op_amo;
+  wire [         `BBL_TSB_IDX_W-1:0] s0_op_tsb;
+  wire [                 SLOT_W-1:0] s0_op_slot;
+  wire                               s0_op_has_slot;
+  wire [             `BBL_AMO_W-1:0] s0_op_illegal;
+  wire [                  WAY_W-1:0] s0_op_way;
+  wire [                  SET_W-1:0] s0_set;
+  wire [       CANDIDATES*SET_W-1:0] cand_set;
+  wire [             CANDIDATES-1:0] pipe_set_busy_mask;
+  wire                               init_busy;
+
+  // TSB operations
+  wire                               tsb_op_valid;
+  wire [                 KIND_W-1:0] tsb_op_kind;
+  wire [             `BBL_MSG_W-1:0] tsb_op_type;
+  wire [           `BBL_AGENT_W-1:0] tsb_op_src;
+  wire [           `BBL_CLASS_W-1:0] tsb_op_class;
+  wire [             `BBL_TXN_W-1:0] tsb_op_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] tsb_op_addr;
+  wire [            `BBL_MASK_W-1:0] tsb_op_mask;
+  wire [             `BBL_AMO_W-1:0] tsb_op_amo;
+  wire [         `BBL_TSB_IDX_W-1:0] tsb_op_tsb;
+  wire [                 SLOT_W-1:0] tsb_op_slot;
+  wire                               tsb_op_has_slot;
+  wire [                  WAY_W-1:0] tsb_op_way;
+  wire                               tsb_op_ready;
+
+  // Replays
+  wire                               replay_valid;
+  wire [                 KIND_W-1:0] replay_kind;
+  wire [             `BBL_MSG_W-1:0] replay_type;
+  wire [           `BBL_AGENT_W-1:0] replay_src;
+  wire [           `BBL_CLASS_W-1:0] replay_class;
+  wire [             `BBL_TXN_W-1:0] replay_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] replay_addr;
+  wire [            `BBL_MASK_W-1:0] replay_mask;
+  wire [             `BBL_AMO_W-1:0] replay_amo;
+  wire [         `BBL_TSB_IDX_W-1:0] replay_tsb;
+  wire [                 SLOT_W-1:0] replay_slot;
+  wire                               replay_has_slot;
+  wire [             `BBL_AMO_W-1:0] replay_illegal;
+  wire [                  WAY_W-1:0] replay_way;
+
+  // Reservation returns
+  wire                               rel_tsb_valid;
+  wire [           `BBL_CLASS_W-1:0] rel_tsb_class;
+  wire                               tsb_retire_valid;
+  wire [           `BBL_CLASS_W-1:0] tsb_retire_class;
+  wire                               rel_fwd;
+  wire                               fwd_slot_free;
+  wire                               rel_rsp_valid;
+  wire                               rel_rsp_link;
+  wire [                        1:0] rel_rsp_count;
+  wire [                        1:0] rsp_flit_sent;
+  wire                               rel_wb;
+  wire                               wb_slot_free;
+  wire                               slot_free_valid;
+  wire [           `BBL_CLASS_W-1:0] slot_free_class;
+  wire [                 SLOT_W-1:0] slot_free_index;
+  wire                               pay_rd_en;
+  wire [           `BBL_CLASS_W-1:0] pay_rd_class;
+  wire [                 SLOT_W-1:0] pay_rd_slot;
+  wire [            `BBL_LINE_W-1:0] pay_rd_data;
+  wire [             `BBL_WORDS-1:0] pay_rd_poison;
+
+  // Pipe to TSB
+  wire [       `BBL_LINE_ADDR_W-1:0] s1_lookup_addr;
+  wire [                  SET_W-1:0] s1_lookup_set;
+  wire [                   WAYS-1:0] tsb_held_ways;
+  wire                               tsb_match;
+  wire                               tsb_match_owner;
+  wire [         `BBL_TSB_IDX_W-1:0] tsb_match_idx;
+  wire [         `BBL_TSB_IDX_W-1:0] tsb_free_idx;
+  wire                               s4_tsb_alloc;
+  wire [         `BBL_TSB_IDX_W-1:0] s4_tsb_idx;
+  wire                               s4_tsb_waiter;
+  wire                               s4_tsb_set_waiter;
+  wire [                 KIND_W-1:0] s4_tsb_kind;
+  wire [                  SET_W-1:0] s4_tsb_set;
+  wire [             `BBL_MSG_W-1:0] s4_tsb_type;
+  wire [           `BBL_AGENT_W-1:0] s4_tsb_src;
+  wire [           `BBL_CLASS_W-1:0] s4_tsb_class;
+  wire [             `BBL_TXN_W-1:0] s4_tsb_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] s4_tsb_addr;
+  wire [            `BBL_MASK_W-1:0] s4_tsb_mask;
+  wire [             `BBL_AMO_W-1:0] s4_tsb_amo;
+  wire [                 SLOT_W-1:0] s4_tsb_slot;
+  wire                               s4_tsb_has_slot;
+  wire [                COUNT_W-1:0] s4_tsb_count;
+  wire                               s4_tsb_wait_mem;
+  wire                               s4_tsb_has_victim;
+  wire [       `BBL_LINE_ADDR_W-1:0] s4_tsb_victim_addr;
+  wire [                  WAY_W-1:0] s4_tsb_victim_way;
+  wire [                  WAY_W-1:0] s4_tsb_way;
+  wire [              WB_SLOT_W-1:0] s4_tsb_wb_slot;
+  wire [            `BBL_MASK_W-1:0] s4_tsb_write_mask;
+  wire                               s4_tsb_rvk_class_cpu;
+  wire                               s4_tsb_retire;
+  wire [         `BBL_TSB_IDX_W-1:0] s4_tsb_retire_idx;
+  wire                               tsb_pay_rd_en;
+  wire [         `BBL_TSB_IDX_W-1:0] tsb_pay_rd_idx;
+  wire [            `BBL_LINE_W-1:0] tsb_pay_rd_data;
+  wire [             `BBL_WORDS-1:0] tsb_pay_rd_poison;
+
+  // Forward jobs
+  wire                               fwd_job_valid;
+  wire [             FWD_KIND_W-1:0] fwd_job_kind;
+  wire [             `BBL_MSG_W-1:0] fwd_job_type;
+  wire [       `BBL_LINE_ADDR_W-1:0] fwd_job_addr;
+  wire [            `BBL_MASK_W-1:0] fwd_job_mask;
+  wire [            `BBL_AGENTS-1:0] fwd_job_sharers;
+  wire [`BBL_WORDS*`BBL_AGENT_W-1:0] fwd_job_owners;
+  wire [           `BBL_AGENT_W-1:0] fwd_job_dst;
+  wire [           `BBL_AGENT_W-1:0] fwd_job_req;
+  wire [             `BBL_TXN_W-1:0] fwd_job_txn;
+  wire [         `BBL_TSB_IDX_W-1:0] fwd_job_htxn;
+  wire [            `BBL_LINE_W-1:0] fwd_job_data;
+
+  // Responses and data array
+  wire                               s4_rsp_valid;
+  wire [             `BBL_MSG_W-1:0] s4_rsp_type;
+  wire [           `BBL_AGENT_W-1:0] s4_rsp_dst;
+  wire [             `BBL_TXN_W-1:0] s4_rsp_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] s4_rsp_addr;
+  wire [            `BBL_MASK_W-1:0] s4_rsp_mask;
+  wire [             `BBL_AMO_W-1:0] s4_rsp_code;
+  wire                               s4_rsp_src_array;
+  wire [            `BBL_LINE_W-1:0] s4_line_data;
+  wire [             `BBL_WORDS-1:0] s4_line_poison;
+  wire                               s4_data_en;
+  wire                               s4_data_we;
+  wire [            SET_W+WAY_W-1:0] s4_data_addr;
+  wire [            `BBL_MASK_W-1:0] s4_data_wmask;
+  wire [       `BBL_LINE_ADDR_W-1:0] s4_data_line_addr;
+  wire                               s4_victim_valid;
+  wire [            `BBL_MASK_W-1:0] s4_victim_mask;
+  wire [              WB_SLOT_W-1:0] s4_victim_wb_slot;
+
+  // Memory unit
+  wire                               mem_rd_valid;
+  wire [       `BBL_LINE_ADDR_W-1:0] mem_rd_addr;
+  wire [         `BBL_TSB_IDX_W-1:0] mem_rd_tsb;
+  wire [              WB_SLOT_W-1:0] wb_alloc_idx;
+  wire                               s4_wb_alloc;
+  wire [       `BBL_LINE_ADDR_W-1:0] s4_wb_addr;
+  wire                               s4_wb_dirty;
+  wire                               victim_valid;
+  wire [              WB_SLOT_W-1:0] victim_slot;
+  wire [             `BBL_WORDS-1:0] victim_mask;
+  wire [            `BBL_LINE_W-1:0] victim_data;
+  wire [             `BBL_WORDS-1:0] victim_poison;
+  wire                               wbd_valid;
+  wire [              WB_SLOT_W-1:0] wbd_slot;
+  wire                               wbd_half;
+  wire [        `BBL_HALF_WORDS-1:0] wbd_mask;
+  wire [            `BBL_HALF_W-1:0] wbd_data;
+  wire [        `BBL_HALF_WORDS-1:0] wbd_poison;
+  wire                               wb_ready;
+  wire [              WB_SLOT_W-1:0] wb_ready_slot;
+  wire                               fill_valid;
+  wire [         `BBL_TSB_IDX_W-1:0] fill_tsb;
+  wire                               fill_half;
+  wire [            `BBL_HALF_W-1:0] fill_data;
+  wire [        `BBL_HALF_WORDS-1:0] fill_poison;
+  wire                               fill_ready;
+
+  // Ingress and S0 selection
+  bbl_ingress #(
+      .SETS          (SETS),
+      .FWD_JOBS      (FWD_JOBS),
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
+      .WB_SLOTS      (WB_SLOTS),
+      .CANDIDATES    (CANDIDATES),
+      .KIND_W        (KIND_W),
+      .WAY_W         (WAY_W)
+  ) ingress (
+      .clk               (clk),
+      .rst               (rst),
+      .s_req_valid       (s_req_valid),
+      .s_req_flit        (s_req_flit),
+      .s_req_pool        (s_req_pool),
+      .s_req_tx_ready    (s_req_tx_ready),
+      .s_req_credit      (s_req_credit),
+      .s_req_rx_ready    (s_req_rx_ready),
+      .slice_id          (slice_id),
+      .class_map         (class_map),
+      .weights           (weights),
+      .quotas            (quotas),
+      .pipe_init         (init_busy),
+      .s0_valid          (s0_valid),
+      .s0_op_kind        (s0_op_kind),
+      .s0_op_type        (s0_op_type),
+      .s0_op_src         (s0_op_src),
+      .s0_op_class       (s0_op_class),
+      .s0_op_txn         (s0_op_txn),
+      .s0_op_addr        (s0_op_addr),
+      .s0_op_mask        (s0_op_mask),
+      .s0_op_amo         (s0_op_amo),
+      .s0_op_tsb         (s0_op_tsb),
+      .s0_op_slot        (s0_op_slot),
+      .s0_op_has_slot    (s0_op_has_slot),
+      .s0_op_illegal     (s0_op_illegal),
+      .s0_op_way         (s0_op_way),
+      .s0_set            (s0_set),
+      .cand_set          (cand_set),
+      .pipe_set_busy_mask(pipe_set_busy_mask),
+      .tsb_op_valid      (tsb_op_valid),
+      .tsb_op_kind       (tsb_op_kind),
+      .tsb_op_type       (tsb_op_type),
+      .tsb_op_src        (tsb_op_src),
+      .tsb_op_class      (tsb_op_class),
+      .tsb_op_txn        (tsb_op_txn),
+      .tsb_op_addr       (tsb_op_addr),
+      .tsb_op_mask       (tsb_op_mask),
+      .tsb_op_amo        (tsb_op_amo),
+      .tsb_op_tsb        (tsb_op_tsb),
+      .tsb_op_slot       (tsb_op_slot),
+      .tsb_op_has_slot   (tsb_op_has_slot),
+      .tsb_op_way        (tsb_op_way),
+      .tsb_op_ready      (tsb_op_ready),
+      .replay_valid      (replay_valid),
+      .replay_kind       (replay_kind),
+      .replay_type       (replay_type),
+      .replay_src        (replay_src),
+      .replay_class      (replay_class),
+      .replay_txn        (replay_txn),
+      .replay_addr       (replay_addr),
+      .replay_mask       (replay_mask),
+      .replay_amo        (replay_amo),
+      .replay_tsb        (replay_tsb),
+      .replay_slot       (replay_slot),
+      .replay_has_slot   (replay_has_slot),
+      .replay_illegal    (replay_illegal),
+      .replay_way        (replay_way),
+      .rel_tsb_valid     (rel_tsb_valid),
+      .rel_tsb_class     (rel_tsb_class),
+      .tsb_retire_valid  (tsb_retire_valid),
+      .tsb_retire_class  (tsb_retire_class),
+      .rel_fwd           (rel_fwd),
+      .fwd_slot_free     (fwd_slot_free),
+      .rel_rsp_valid     (rel_rsp_valid),
+      .rel_rsp_link      (rel_rsp_link),
+      .rel_rsp_count     (rel_rsp_count),
+      .rsp_flit_sent     (rsp_flit_sent),
+      .rel_wb            (rel_wb),
+      .wb_slot_free      (wb_slot_free),
+      .slot_free_valid   (slot_free_valid),
+      .slot_free_class   (slot_free_class),
+      .slot_free_index   (slot_free_index),
+      .pay_rd_en         (pay_rd_en),
+      .pay_rd_class      (pay_rd_class),
+      .pay_rd_slot       (pay_rd_slot),
+      .pay_rd_data       (pay_rd_data),
+      .pay_rd_poison     (pay_rd_poison),
+      .illegal_pulse     (illegal_pulse)
+  );
+
+  // Directory pipeline
+  bbl_dir_pipe #(
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .WB_SLOT_W (WB_SLOT_W),
+      .KIND_W    (KIND_W),
+      .COUNT_W   (COUNT_W),
+      .CANDIDATES(CANDIDATES),
+      .FWD_KIND_W(FWD_KIND_W)
+  ) dir_pipe (
+      .clk                 (clk),
+      .rst                 (rst),
+      .slice_id            (slice_id),
+      .class_map           (class_map),
+      .ways_cpu            (ways_cpu),
+      .ways_cu             (ways_cu),
+      .ways_acc            (ways_acc),
+      .init_busy           (init_busy),
+      .s0_valid            (s0_valid),
+      .s0_op_kind          (s0_op_kind),
+      .s0_op_type          (s0_op_type),
+      .s0_op_src           (s0_op_src),
+      .s0_op_class         (s0_op_class),
+      .s0_op_txn           (s0_op_txn),
+      .s0_op_addr          (s0_op_addr),
+      .s0_op_mask          (s0_op_mask),
+      .s0_op_amo           (s0_op_amo),
+      .s0_op_tsb           (s0_op_tsb),
+      .s0_op_slot          (s0_op_slot),
+      .s0_op_has_slot      (s0_op_has_slot),
+      .s0_op_illegal       (s0_op_illegal),
+      .s0_op_way           (s0_op_way),
+      .s0_set              (s0_set),
+      .cand_set            (cand_set),
+      .pipe_set_busy_mask  (pipe_set_busy_mask),
+      .s1_lookup_addr      (s1_lookup_addr),
+      .s1_lookup_set       (s1_lookup_set),
+      .tsb_held_ways       (tsb_held_ways),
+      .tsb_match           (tsb_match),
+      .tsb_match_owner     (tsb_match_owner),
+      .tsb_match_idx       (tsb_match_idx),
+      .tsb_free_idx        (tsb_free_idx),
+      .s4_tsb_alloc        (s4_tsb_alloc),
+      .s4_tsb_idx          (s4_tsb_idx),
+      .s4_tsb_waiter       (s4_tsb_waiter),
+      .s4_tsb_set_waiter   (s4_tsb_set_waiter),
+      .s4_tsb_kind         (s4_tsb_kind),
+      .s4_tsb_set          (s4_tsb_set),
+      .s4_tsb_type         (s4_tsb_type),
+      .s4_tsb_src          (s4_tsb_src),
+      .s4_tsb_class        (s4_tsb_class),
+      .s4_tsb_txn          (s4_tsb_txn),
+      .s4_tsb_addr         (s4_tsb_addr),
+      .s4_tsb_mask         (s4_tsb_mask),
+      .s4_tsb_amo          (s4_tsb_amo),
+      .s4_tsb_slot         (s4_tsb_slot),
+      .s4_tsb_has_slot     (s4_tsb_has_slot),
+      .s4_tsb_count        (s4_tsb_count),
+      .s4_tsb_wait_mem     (s4_tsb_wait_mem),
+      .s4_tsb_has_victim   (s4_tsb_has_victim),
+      .s4_tsb_victim_addr  (s4_tsb_victim_addr),
+      .s4_tsb_victim_way   (s4_tsb_victim_way),
+      .s4_tsb_way          (s4_tsb_way),
+      .s4_tsb_wb_slot      (s4_tsb_wb_slot),
+      .s4_tsb_write_mask   (s4_tsb_write_mask),
+      .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_retire       (s4_tsb_retire),
+      .s4_tsb_retire_idx   (s4_tsb_retire_idx),
+      .tsb_pay_rd_en       (tsb_pay_rd_en),
+      .tsb_pay_rd_idx      (tsb_pay_rd_idx),
+      .tsb_pay_rd_data     (tsb_pay_rd_data),
+      .tsb_pay_rd_poison   (tsb_pay_rd_poison),
+      .pay_rd_en           (pay_rd_en),
+      .pay_rd_class        (pay_rd_class),
+      .pay_rd_slot         (pay_rd_slot),
+      .pay_rd_data         (pay_rd_data),
+      .pay_rd_poison       (pay_rd_poison),
+      .rel_tsb_valid       (rel_tsb_valid),
+      .rel_tsb_class       (rel_tsb_class),
+      .rel_fwd             (rel_fwd),
+      .rel_rsp_valid       (rel_rsp_valid),
+      .rel_rsp_link        (rel_rsp_link),
+      .rel_rsp_count       (rel_rsp_count),
+      .rel_wb              (rel_wb),
+      .slot_free_valid     (slot_free_valid),
+      .slot_free_class     (slot_free_class),
+      .slot_free_index     (slot_free_index),
+      .replay_valid        (replay_valid),
+      .replay_kind         (replay_kind),
+      .replay_type         (replay_type),
+      .replay_src          (replay_src),
+      .replay_class        (replay_class),
+      .replay_txn          (replay_txn),
+      .replay_addr         (replay_addr),
+      .replay_mask         (replay_mask),
+      .replay_amo          (replay_amo),
+      .replay_tsb          (replay_tsb),
+      .replay_slot         (replay_slot),
+      .replay_has_slot     (replay_has_slot),
+      .replay_illegal      (replay_illegal),
+      .replay_way          (replay_way),
+      .fwd_job_valid       (fwd_job_valid),
+      .fwd_job_kind        (fwd_job_kind),
+      .fwd_job_type        (fwd_job_type),
+      .fwd_job_addr        (fwd_job_addr),
+      .fwd_job_mask        (fwd_job_mask),
+      .fwd_job_sharers     (fwd_job_sharers),
+      .fwd_job_owners      (fwd_job_owners),
+      .fwd_job_dst         (fwd_job_dst),
+      .fwd_job_req         (fwd_job_req),
+      .fwd_job_txn         (fwd_job_txn),
+      .fwd_job_htxn        (fwd_job_htxn),
+      .fwd_job_data        (fwd_job_data),
+      .s4_rsp_valid        (s4_rsp_valid),
+      .s4_rsp_type         (s4_rsp_type),
+      .s4_rsp_dst          (s4_rsp_dst),
+      .s4_rsp_txn          (s4_rsp_txn),
+      .s4_rsp_addr         (s4_rsp_addr),
+      .s4_rsp_mask         (s4_rsp_mask),
+      .s4_rsp_code         (s4_rsp_code),
+      .s4_rsp_src_array    (s4_rsp_src_array),
+      .s4_line_data        (s4_line_data),
+      .s4_line_poison      (s4_line_poison),
+      .s4_data_en          (s4_data_en),
+      .s4_data_we          (s4_data_we),
+      .s4_data_addr        (s4_data_addr),
+      .s4_data_wmask       (s4_data_wmask),
+      .s4_data_line_addr   (s4_data_line_addr),
+      .s4_victim_valid     (s4_victim_valid),
+      .s4_victim_mask      (s4_victim_mask),
+      .s4_victim_wb_slot   (s4_victim_wb_slot),
+      .mem_rd_valid        (mem_rd_valid),
+      .mem_rd_addr         (mem_rd_addr),
+      .mem_rd_tsb          (mem_rd_tsb),
+      .wb_alloc_idx        (wb_alloc_idx),
+      .s4_wb_alloc         (s4_wb_alloc),
+      .s4_wb_addr          (s4_wb_addr),
+      .s4_wb_dirty         (s4_wb_dirty),
+      .tag_ce_pulse        (tag_ce_pulse),
+      .tag_ue_pulse        (tag_ue_pulse),
+      .dir_ce_pulse        (dir_ce_pulse),
+      .dir_ue_pulse        (dir_ue_pulse)
+  );
+
+  // Response plane ejection; the TSB sinks every flit on arrival
+  wire rsp_link_up;
+  wire rsp_arrive;
+
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_RSP_CREDITS)
+  ) rsp_rx (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_rsp_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (s_rsp_tx_ready),
+      .s_rx_ready (s_rsp_rx_ready),
+      .s_credit   (s_rsp_credit),
+      .entry_freed(rsp_arrive),
+      .link_up    (rsp_link_up)
+  );
+
+  assign rsp_arrive = s_rsp_valid && rsp_link_up;
+
+  // Transient-state buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The pipe takes only the way from the entry read port
+  wire [          KIND_W-1:0] ent_kind;
+  wire [           SET_W-1:0] ent_set;
+  wire                        ent_has_victim;
+  wire [`BBL_LINE_ADDR_W-1:0] ent_victim_addr;
+  wire [           WAY_W-1:0] ent_victim_way;
+  wire [       WB_SLOT_W-1:0] ent_wb_slot;
+  wire [     `BBL_MASK_W-1:0] ent_write_mask;
+  wire                        ent_rvk_class_cpu;
+  wire [     `BBL_MASK_W-1:0] ent_data_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bbl_tsb #(
+      .SET_W    (SET_W),
+      .COUNT_W  (COUNT_W),
+      .KIND_W   (KIND_W),
+      .WAYS     (WAYS),
+      .WAY_W    (WAY_W),
+      .WB_SLOT_W(WB_SLOT_W),
+      .SLOT_W   (SLOT_W)
+  ) tsb (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s1_lookup_addr      (s1_lookup_addr),
+      .s1_lookup_set       (s1_lookup_set),
+      .tsb_held_ways       (tsb_held_ways),
+      .tsb_match           (tsb_match),
+      .tsb_match_owner     (tsb_match_owner),
+      .tsb_match_idx       (tsb_match_idx),
+      .tsb_free_idx        (tsb_free_idx),
+      .s4_tsb_alloc        (s4_tsb_alloc),
+      .s4_tsb_idx          (s4_tsb_idx),
+      .s4_tsb_waiter       (s4_tsb_waiter),
+      .s4_tsb_set_waiter   (s4_tsb_set_waiter),
+      .s4_tsb_kind         (s4_tsb_kind),
+      .s4_tsb_type         (s4_tsb_type),
+      .s4_tsb_src          (s4_tsb_src),
+      .s4_tsb_class        (s4_tsb_class),
+      .s4_tsb_txn          (s4_tsb_txn),
+      .s4_tsb_addr         (s4_tsb_addr),
+      .s4_tsb_set          (s4_tsb_set),
+      .s4_tsb_mask         (s4_tsb_mask),
+      .s4_tsb_amo          (s4_tsb_amo),
+      .s4_tsb_slot         (s4_tsb_slot),
+      .s4_tsb_has_slot     (s4_tsb_has_slot),
+      .s4_tsb_count        (s4_tsb_count),
+      .s4_tsb_wait_mem     (s4_tsb_wait_mem),
+      .s4_tsb_has_victim   (s4_tsb_has_victim),
+      .s4_tsb_victim_addr  (s4_tsb_victim_addr),
+      .s4_tsb_victim_way   (s4_tsb_victim_way),
+      .s4_tsb_way          (s4_tsb_way),
+      .s4_tsb_wb_slot      (s4_tsb_wb_slot),
+      .s4_tsb_write_mask   (s4_tsb_write_mask),
+      .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_retire       (s4_tsb_retire),
+      .s4_tsb_retire_idx   (s4_tsb_retire_idx),
+      .tsb_pay_rd_en       (tsb_pay_rd_en),
+      .tsb_pay_rd_idx      (tsb_pay_rd_idx),
+      .tsb_pay_rd_data     (tsb_pay_rd_data),
+      .tsb_pay_rd_poison   (tsb_pay_rd_poison),
+      .ent_idx             (tsb_op_tsb),
+      .ent_kind            (ent_kind),
+      .ent_set             (ent_set),
+      .ent_way             (tsb_op_way),
+      .ent_has_victim      (ent_has_victim),
+      .ent_victim_addr     (ent_victim_addr),
+      .ent_victim_way      (ent_victim_way),
+      .ent_wb_slot         (ent_wb_slot),
+      .ent_write_mask      (ent_write_mask),
+      .ent_rvk_class_cpu   (ent_rvk_class_cpu),
+      .ent_data_mask       (ent_data_mask),
+      .rsp_valid           (rsp_arrive),
+      .rsp_flit            (s_rsp_flit),
+      .wbd_valid           (wbd_valid),
+      .wbd_slot            (wbd_slot),
+      .wbd_half            (wbd_half),
+      .wbd_mask            (wbd_mask),
+      .wbd_data            (wbd_data),
+      .wbd_poison          (wbd_poison),
+      .wb_ready            (wb_ready),
+      .wb_ready_slot       (wb_ready_slot),
+      .fill_valid          (fill_valid),
+      .fill_tsb            (fill_tsb),
+      .fill_half           (fill_half),
+      .fill_data           (fill_data),
+      .fill_poison         (fill_poison),
+      .fill_ready          (fill_ready),
+      .op_valid            (tsb_op_valid),
+      .op_kind             (tsb_op_kind),
+      .op_type             (tsb_op_type),
+      .op_src              (tsb_op_src),
+      .op_class            (tsb_op_class),
+      .op_txn              (tsb_op_txn),
+      .op_addr             (tsb_op_addr),
+      .op_mask             (tsb_op_mask),
+      .op_amo              (tsb_op_amo),
+      .op_tsb              (tsb_op_tsb),
+      .op_slot             (tsb_op_slot),
+      .op_has_slot         (tsb_op_has_slot),
+      .op_ready            (tsb_op_ready),
+      .retire_valid        (tsb_retire_valid),
+      .retire_class        (tsb_retire_class),
+      .busy_count          (tsb_busy_count),
+      .sink_err_pulse      (sink_err_pulse)
+  );
+
+  // Forward engine
+  bbl_fwd_engine #(
+      .FWD_JOBS(FWD_JOBS)
+  ) fwd_engine (
+      .clk            (clk),
+      .rst            (rst),
+      .slice_id       (slice_id),
+      .fwd_job_valid  (fwd_job_valid),
+      .fwd_job_kind   (fwd_job_kind),
+      .fwd_job_type   (fwd_job_type),
+      .fwd_job_addr   (fwd_job_addr),
+      .fwd_job_mask   (fwd_job_mask),
+      .fwd_job_sharers(fwd_job_sharers),
+      .fwd_job_owners (fwd_job_owners),
+      .fwd_job_dst    (fwd_job_dst),
+      .fwd_job_req    (fwd_job_req),
+      .fwd_job_txn    (fwd_job_txn),
+      .fwd_job_htxn   (fwd_job_htxn),
+      .fwd_job_data   (fwd_job_data),
+      .fwd_slot_free  (fwd_slot_free),
+      .m_fwd_valid    (m_fwd_valid),
+      .m_fwd_flit     (m_fwd_flit),
+      .m_fwd_tx_ready (m_fwd_tx_ready),
+      .m_fwd_credit   (m_fwd_credit),
+      .m_fwd_rx_ready (m_fwd_rx_ready)
+  );
+
+  // Data path and response links
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index duplicates the logged line address
+  wire [SET_W+WAY_W-1:0] data_err_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bbl_datapath #(
+      .SETS          (SETS),
+      .WAYS          (WAYS),
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH)
+  ) datapath (
+      .clk              (clk),
+      .rst              (rst),
+      .slice_id         (slice_id),
+      .s4_data_en       (s4_data_en),
+      .s4_data_we       (s4_data_we),
+      .s4_data_addr     (s4_data_addr),
+      .s4_data_wmask    (s4_data_wmask),
+      .s4_data_line_addr(s4_data_line_addr),
+      .s4_line_data     (s4_line_data),
+      .s4_line_poison   (s4_line_poison),
+      .s4_rsp_valid     (s4_rsp_valid),
+      .s4_rsp_type      (s4_rsp_type),
+      .s4_rsp_dst       (s4_rsp_dst),
+      .s4_rsp_txn       (s4_rsp_txn),
+      .s4_rsp_addr      (s4_rsp_addr),
+      .s4_rsp_mask      (s4_rsp_mask),
+      .s4_rsp_code      (s4_rsp_code),
+      .s4_rsp_src_array (s4_rsp_src_array),
+      .s4_victim_valid  (s4_victim_valid),
+      .s4_victim_mask   (s4_victim_mask),
+      .s4_victim_wb_slot(s4_victim_wb_slot),
+      .victim_valid     (victim_valid),
+      .victim_data      (victim_data),
+      .victim_poison    (victim_poison),
+      .victim_mask      (victim_mask),
+      .victim_slot      (victim_slot),
+      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_flit       (m_rsp_flit),
+      .m_rsp_tx_ready   (m_rsp_tx_ready),
+      .m_rsp_credit     (m_rsp_credit),
+      .m_rsp_rx_ready   (m_rsp_rx_ready),
+      .rsp_flit_sent    (rsp_flit_sent),
+      .ecc_ce_pulse     (data_ce_pulse),
+      .ecc_ue_pulse     (data_ue_pulse),
+      .ecc_ce_count     (data_ce_count),
+      .ecc_ue_count     (data_ue_count),
+      .ecc_err_index    (data_err_index),
+      .ecc_err_addr     (data_err_addr),
+      .ecc_err_word     (data_err_word),
+      .ecc_err_syndrome (data_err_syndrome),
+      .ecc_err_double   (data_err_double)
+  );
+
+  // Victim and memory unit
+  bbl_mem_unit #(
+      .WB_SLOTS (WB_SLOTS),
+      .WB_SLOT_W(WB_SLOT_W)
+  ) mem_unit (
+      .clk          (clk),
+      .rst          (rst),
+      .mem_rd_valid (mem_rd_valid),
+      .mem_rd_addr  (mem_rd_addr),
+      .mem_rd_tsb   (mem_rd_tsb),
+      .wb_alloc_idx (wb_alloc_idx),
+      .s4_wb_alloc  (s4_wb_alloc),
+      .s4_wb_addr   (s4_wb_addr),
+      .s4_wb_dirty  (s4_wb_dirty),
+      .victim_valid (victim_valid),
+      .victim_slot  (victim_slot),
+      .victim_mask  (victim_mask),
+      .victim_data  (victim_data),
+      .victim_poison(victim_poison),
+      .wbd_valid    (wbd_valid),
+      .wbd_slot     (wbd_slot),
+      .wbd_half     (wbd_half),
+      .wbd_mask     (wbd_mask),
+      .wbd_data     (wbd_data),
+      .wbd_poison   (wbd_poison),
+      .wb_ready     (wb_ready),
+      .wb_ready_slot(wb_ready_slot),
+      .wb_slot_free (wb_slot_free),
+      .fill_valid   (fill_valid),
+      .fill_tsb     (fill_tsb),
+      .fill_half    (fill_half),
+      .fill_data    (fill_data),
+      .fill_poison  (fill_poison),
+      .fill_ready   (fill_ready),
+      .axi_err_valid(axi_err_valid),
+      .axi_err_addr (axi_err_addr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wuser  (m_axi_wuser),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_ruser  (m_axi_ruser),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+endmodule
