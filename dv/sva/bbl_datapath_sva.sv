@@ -1,0 +1,63 @@
+// Data path checker
+
+`include "bbl_defs.vh"
+
+module bbl_datapath_sva (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s4_data_en,
+    input logic                   s4_data_we,
+    input logic                   s4_rsp_valid,
+    input logic [ `BBL_MSG_W-1:0] s4_rsp_type,
+    input logic [`BBL_MASK_W-1:0] s4_rsp_mask,
+    input logic                   s4_rsp_src_array,
+    input logic                   s4_victim_valid,
+    input logic                   s5_read_reg,
+    input logic                   ecc_ce_pulse,
+    input logic                   ecc_ue_pulse
+);
+
+  logic data_type;
+
+  assign data_type = s4_rsp_type == `BBL_RSP_V || s4_rsp_type == `BBL_RSP_S ||
+      s4_rsp_type == `BBL_RSP_ODATA || s4_rsp_type == `BBL_RSP_WTDATA ||
+      s4_rsp_type == `BBL_RSP_RVK_O;
+
+  // Array data is used only in the cycle after a read
+  array_response_reads :
+  assert property (@(posedge clk) disable iff (rst)
+      s4_rsp_valid && s4_rsp_src_array |-> s4_data_en && !s4_data_we);
+
+  victim_reads :
+  assert property (@(posedge clk) disable iff (rst) s4_victim_valid |-> s4_data_en && !s4_data_we);
+
+  // Responses are response types, and data responses name some words
+  response_type :
+  assert property (@(posedge clk) disable iff (rst)
+      s4_rsp_valid |-> s4_rsp_type >= `BBL_RSP_V && s4_rsp_type <= `BBL_RSP_ERR);
+
+  data_response_has_words :
+  assert property (@(posedge clk) disable iff (rst) s4_rsp_valid && data_type |-> s4_rsp_mask != 0);
+
+  // Errors are counted only from reads
+  errors_follow_reads :
+  assert property (@(posedge clk) disable iff (rst) ecc_ce_pulse || ecc_ue_pulse |-> $past(
+      s5_read_reg
+  ));
+
+endmodule
+
+bind bbl_datapath bbl_datapath_sva datapath_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .s4_data_en      (s4_data_en),
+    .s4_data_we      (s4_data_we),
+    .s4_rsp_valid    (s4_rsp_valid),
+    .s4_rsp_type     (s4_rsp_type),
+    .s4_rsp_mask     (s4_rsp_mask),
+    .s4_rsp_src_array(s4_rsp_src_array),
+    .s4_victim_valid (s4_victim_valid),
+    .s5_read_reg     (s5_read_reg),
+    .ecc_ce_pulse    (ecc_ce_pulse),
+    .ecc_ue_pulse    (ecc_ue_pulse)
+);

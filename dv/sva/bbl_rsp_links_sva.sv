@@ -1,0 +1,54 @@
+// Response links checker
+
+`include "bbl_defs.vh"
+
+module bbl_rsp_links_sva #(
+    parameter RSP_FIFO_DEPTH = 16
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic       s_valid,
+    input logic       s_link,
+    input logic       s_two,
+    input logic [1:0] rsp_flit_sent
+);
+
+  // Shadow each link's occupancy. Space is reserved at S0, so a message must
+  // always find room for all its flits.
+  genvar link;
+  generate
+    for (link = 0; link < 2; link = link + 1) begin : link_gen
+      int   occupancy_reg;
+      logic push;
+
+      assign push = s_valid && (s_link == link);
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          occupancy_reg <= 0;
+        end else begin
+          occupancy_reg <= occupancy_reg + (push ? (s_two ? 2 : 1) : 0) - rsp_flit_sent[link];
+        end
+      end
+
+      room_for_message :
+      assert property (@(posedge clk) disable iff (rst)
+          push |-> occupancy_reg + (s_two ? 2 : 1) - rsp_flit_sent[link] <= RSP_FIFO_DEPTH);
+
+      sent_from_stored :
+      assert property (@(posedge clk) disable iff (rst) rsp_flit_sent[link] |-> occupancy_reg > 0);
+    end
+  endgenerate
+
+endmodule
+
+bind bbl_rsp_links bbl_rsp_links_sva #(
+    .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH)
+) rsp_links_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .s_valid      (s_valid),
+    .s_link       (s_link),
+    .s_two        (s_two),
+    .rsp_flit_sent(rsp_flit_sent)
+);

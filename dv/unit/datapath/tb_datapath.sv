@@ -1,0 +1,901 @@
+// Data path testbench
+
+`include "bbl_defs.vh"
+
+module tb_datapath;
+
+  localparam int SETS = 64;
+  localparam int WAYS = 16;
+  localparam int LINES = SETS * WAYS;
+  localparam int INDEX_W = $clog2(LINES);
+  localparam int RSP_FIFO_DEPTH = 16;
+  localparam int RSP_CREDITS = `BBL_RSP_CREDITS;
+  localparam int WORDS = `BBL_WORDS;
+  localparam int CODE_W = `BBL_ECC_WORD_W;
+  localparam int HOT_LINES = 48;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam logic [1:0] SLICE = 2'd1;
+
+  typedef logic [`BBL_HALF_FLIT_W-1:0] flit_t;
+
+  typedef struct {
+    logic                        en;
+    logic                        we;
+    int                          index;
+    logic [WORDS-1:0]            wmask;
+    logic [`BBL_LINE_W-1:0]      line;
+    logic [WORDS-1:0]            line_poison;
+    logic [`BBL_LINE_ADDR_W-1:0] line_addr;
+    logic                        rsp;
+    logic [`BBL_MSG_W-1:0]       rsp_type;
+    logic [`BBL_AGENT_W-1:0]     dst;
+    logic [`BBL_TXN_W-1:0]       txn;
+    logic [`BBL_LINE_ADDR_W-1:0] addr;
+    logic [WORDS-1:0]            mask;
+    logic [`BBL_AMO_W-1:0]       code;
+    logic                        src_array;
+    logic                        victim;
+    logic [WORDS-1:0]            victim_mask;
+    logic [2:0]                  victim_slot;
+  } op_t;
+
+  typedef struct {
+    logic                   valid;
+    logic [`BBL_LINE_W-1:0] data;
+    logic [WORDS-1:0]       poison;
+    logic [WORDS-1:0]       mask;
+    logic [2:0]             slot;
+  } victim_t;
+
+  typedef struct {
+    logic                           any;
+    logic [WORDS-1:0]               ce_words;
+    logic [WORDS-1:0]               ue_words;
+    int                             index;
+    logic [`BBL_LINE_ADDR_W-1:0]    line_addr;
+    int                             word;
+    logic [`BBL_ECC_WORD_CHECK-1:0] syndrome;
+  } ecc_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic [1:0] rx_rst = 2'b11;
+  int seed;
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog: no progress after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  task automatic report(string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 8) $display("  %s", what);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Design and link partners
+
+  op_t                            op;
+  logic                           victim_valid;
+  logic [        `BBL_LINE_W-1:0] victim_data;
+  logic [              WORDS-1:0] victim_poison;
+  logic [              WORDS-1:0] victim_mask;
+  logic [                    2:0] victim_slot;
+  logic [                    1:0] rsp_valid;
+  logic [ 2*`BBL_HALF_FLIT_W-1:0] rsp_flit;
+  logic [                    1:0] tx_level;
+  logic [                    1:0] credit_pulse;
+  logic [                    1:0] rx_level;
+  logic [                    1:0] flit_sent;
+  logic [                    1:0] entry_freed;
+  logic [                    1:0] rx_link_up;
+  logic                           ce_pulse;
+  logic                           ue_pulse;
+  logic [                    4:0] ce_count;
+  logic [                    4:0] ue_count;
+  logic [            INDEX_W-1:0] err_index;
+  logic [   `BBL_LINE_ADDR_W-1:0] err_addr;
+  logic [                    3:0] err_word;
+  logic [`BBL_ECC_WORD_CHECK-1:0] err_syndrome;
+  logic                           err_double;
+
+  bbl_datapath #(
+      .SETS          (SETS),
+      .WAYS          (WAYS),
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
+      .RSP_CREDITS   (RSP_CREDITS)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .slice_id         (SLICE),
+      .s4_data_en       (op.en),
+      .s4_data_we       (op.we),
+      .s4_data_addr     (INDEX_W'(op.index)),
+      .s4_data_wmask    (op.wmask),
+      .s4_data_line_addr(op.line_addr),
+      .s4_line_data     (op.line),
+      .s4_line_poison   (op.line_poison),
+      .s4_rsp_valid     (op.rsp),
+      .s4_rsp_type      (op.rsp_type),
+      .s4_rsp_dst       (op.dst),
+      .s4_rsp_txn       (op.txn),
+      .s4_rsp_addr      (op.addr),
+      .s4_rsp_mask      (op.mask),
+      .s4_rsp_code      (op.code),
+      .s4_rsp_src_array (op.src_array),
+      .s4_victim_valid  (op.victim),
+      .s4_victim_mask   (op.victim_mask),
+      .s4_victim_wb_slot(op.victim_slot),
+      .victim_valid     (victim_valid),
+      .victim_data      (victim_data),
+      .victim_poison    (victim_poison),
+      .victim_mask      (victim_mask),
+      .victim_slot      (victim_slot),
+      .m_rsp_valid      (rsp_valid),
+      .m_rsp_flit       (rsp_flit),
+      .m_rsp_tx_ready   (tx_level),
+      .m_rsp_credit     (credit_pulse),
+      .m_rsp_rx_ready   (rx_level),
+      .rsp_flit_sent    (flit_sent),
+      .ecc_ce_pulse     (ce_pulse),
+      .ecc_ue_pulse     (ue_pulse),
+      .ecc_ce_count     (ce_count),
+      .ecc_ue_count     (ue_count),
+      .ecc_err_index    (err_index),
+      .ecc_err_addr     (err_addr),
+      .ecc_err_word     (err_word),
+      .ecc_err_syndrome (err_syndrome),
+      .ecc_err_double   (err_double)
+  );
+
+  genvar link;
+  generate
+    for (link = 0; link < 2; link++) begin : rx_gen
+      bbl_credit_rx #(
+          .POOLS(1),
+          .DEPTH(RSP_CREDITS)
+      ) link_rx (
+          .clk        (clk),
+          .rst        (rx_rst[link]),
+          .s_valid    (rsp_valid[link]),
+          .s_pool     (1'b0),
+          .s_tx_ready (tx_level[link]),
+          .s_rx_ready (rx_level[link]),
+          .s_credit   (credit_pulse[link]),
+          .entry_freed(entry_freed[link]),
+          .link_up    (rx_link_up[link])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Array model with injected flips
+
+  logic [`BBL_WORD_W-1:0] model_data  [    LINES] [WORDS];
+  logic                   model_poison[    LINES] [WORDS];
+  logic [     CODE_W-1:0] model_flips [    LINES] [WORDS];
+  int                     hot_index   [HOT_LINES];
+
+  // Hamming position of codeword bit k: data bits, then check bits
+  function automatic int code_position(int bit_index);
+    int count = 0;
+    if (bit_index >= `BBL_WORD_W) begin
+      return (bit_index == CODE_W - 1) ? 0 : (1 << (bit_index - `BBL_WORD_W));
+    end
+    for (int position = 1; position < 64; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (count == bit_index) return position;
+        count++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [`BBL_ECC_WORD_CHECK-1:0] flip_syndrome(logic [CODE_W-1:0] flips);
+    logic [5:0] location = '0;
+    for (int bit_index = 0; bit_index < CODE_W; bit_index++) begin
+      if (flips[bit_index]) location ^= 6'(code_position(bit_index));
+    end
+    return {^flips, location};
+  endfunction
+
+  // What a read of one word returns: data, poisoned, corrected
+  task automatic read_word(int index, int word, output logic [`BBL_WORD_W-1:0] value,
+                           output logic poisoned, output logic corrected,
+                           output logic uncorrectable);
+    int flip_count = $countones(model_flips[index][word]);
+    value = model_data[index][word];
+    poisoned = model_poison[index][word] || flip_count == 2;
+    corrected = flip_count == 1;
+    uncorrectable = flip_count == 2;
+    if (flip_count == 2) value ^= model_flips[index][word][`BBL_WORD_W-1:0];
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Expected outputs
+
+  flit_t   expected      [2] [$];
+  victim_t victim_s5;
+  ecc_t    ecc_s5;
+  ecc_t    ecc_s6;
+  int      link_free     [2];
+  int      flits_out     [2];
+  int      ce_expected;
+  int      ue_expected;
+  int      ce_seen;
+  int      ue_seen;
+  int      latency_probe;
+  int      latency_start;
+  int      latency_seen;
+
+  function automatic logic has_data(logic [`BBL_MSG_W-1:0] rsp_type);
+    return rsp_type inside {`BBL_RSP_V, `BBL_RSP_S, `BBL_RSP_ODATA, `BBL_RSP_WTDATA,
+                            `BBL_RSP_RVK_O};
+  endfunction
+
+  function automatic int flit_count(op_t item);
+    if (!has_data(item.rsp_type)) return 1;
+    return int'(item.mask[7:0] != 0) + int'(item.mask[15:8] != 0);
+  endfunction
+
+  function automatic flit_t make_flit(op_t item, int half, logic [`BBL_LINE_W-1:0] line,
+                                      logic [WORDS-1:0] poison);
+    flit_t flit = '0;
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = item.rsp_type;
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = `BBL_NODE_W'(16 + SLICE);
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = `BBL_NODE_W'(item.dst);
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = item.addr;
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = item.mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = item.dst;
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = item.txn;
+    flit[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB] = item.code;
+    flit[`BBL_HDR_HALF_BIT] = 1'(half);
+    if (has_data(item.rsp_type)) begin
+      for (int slot = 0; slot < `BBL_HALF_WORDS; slot++) begin
+        int word = half * `BBL_HALF_WORDS + slot;
+        if (item.mask[word]) begin
+          flit[`BBL_FLIT_DATA_LSB+slot*`BBL_WORD_W+:`BBL_WORD_W] = line[word*`BBL_WORD_W+:`BBL_WORD_W];
+          flit[`BBL_FLIT_POISON_LSB+slot] = poison[word];
+        end
+      end
+    end
+    return flit;
+  endfunction
+
+  // Apply the op that the design samples at this edge to the model
+  task automatic retire(op_t item);
+    logic [`BBL_LINE_W-1:0] read_line = '0;
+    logic [WORDS-1:0] read_poison = '0;
+    logic [WORDS-1:0] read_ce = '0;
+    logic [WORDS-1:0] read_ue = '0;
+    logic [WORDS-1:0] used = '0;
+    ecc_t ecc = '{any: 1'b0, index: 0, word: 0, default: '0};
+
+    victim_s5.valid = 1'b0;
+    if (item.en && !item.we) begin
+      for (int word = 0; word < WORDS; word++) begin
+        logic [`BBL_WORD_W-1:0] value;
+        logic poisoned, corrected, uncorrectable;
+        read_word(item.index, word, value, poisoned, corrected, uncorrectable);
+        read_line[word*`BBL_WORD_W+:`BBL_WORD_W] = value;
+        read_poison[word] = poisoned;
+        read_ce[word] = corrected;
+        read_ue[word] = uncorrectable;
+      end
+      if (item.rsp && item.src_array) used |= item.mask;
+      if (item.victim) used |= item.victim_mask;
+      ecc.ce_words = read_ce & used;
+      ecc.ue_words = read_ue & used;
+      ecc.any = (ecc.ce_words | ecc.ue_words) != 0;
+      if (ecc.any) begin
+        logic [WORDS-1:0] pick = (ecc.ue_words != 0) ? ecc.ue_words : ecc.ce_words;
+        ecc.word = 0;
+        while (!pick[ecc.word]) ecc.word++;
+        ecc.index = item.index;
+        ecc.line_addr = item.line_addr;
+        ecc.syndrome = flip_syndrome(model_flips[item.index][ecc.word]);
+      end
+      ce_expected += $countones(ecc.ce_words);
+      ue_expected += $countones(ecc.ue_words);
+    end
+    ecc_s5 = ecc;
+
+    if (item.victim) begin
+      victim_s5.valid  = 1'b1;
+      victim_s5.data   = read_line;
+      victim_s5.poison = read_poison & item.victim_mask;
+      victim_s5.mask   = item.victim_mask;
+      victim_s5.slot   = item.victim_slot;
+    end
+
+    if (item.rsp) begin
+      logic [`BBL_LINE_W-1:0] line = item.src_array ? read_line : item.line;
+      logic [WORDS-1:0] poison = item.src_array ? read_poison : item.line_poison;
+      int target = item.dst[0];
+      if (!has_data(item.rsp_type)) begin
+        expected[target].push_back(make_flit(item, 0, line, poison));
+      end else begin
+        if (item.mask[7:0] != 0) expected[target].push_back(make_flit(item, 0, line, poison));
+        if (item.mask[15:8] != 0) expected[target].push_back(make_flit(item, 1, line, poison));
+      end
+    end
+
+    apply_write(item);
+  endtask
+
+  // The array keeps writing while the rest of the data path is in reset
+  task automatic apply_write(op_t item);
+    if (item.en && item.we) begin
+      for (int word = 0; word < WORDS; word++) begin
+        if (item.wmask[word]) begin
+          model_poison[item.index][word] = item.line_poison[word];
+          model_data[item.index][word] = item.line_poison[word] ? `BBL_POISON_DATA :
+              item.line[word*`BBL_WORD_W+:`BBL_WORD_W];
+          model_flips[item.index][word] = '0;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scoreboard
+
+  always @(posedge clk) begin
+    // Victim one cycle after its read
+    if (!rst) begin
+      if (victim_valid !== victim_s5.valid) begin
+        fail($sformatf("victim valid %b, expected %b", victim_valid, victim_s5.valid));
+      end else if (victim_valid) begin
+        if (victim_poison !== victim_s5.poison || victim_mask !== victim_s5.mask ||
+            victim_slot !== victim_s5.slot) begin
+          fail($sformatf(
+               "victim poison %h mask %h slot %0d, expected %h %h %0d",
+               victim_poison,
+               victim_mask,
+               victim_slot,
+               victim_s5.poison,
+               victim_s5.mask,
+               victim_s5.slot
+               ));
+        end
+        for (int word = 0; word < WORDS; word++) begin
+          if (victim_s5.mask[word] && !victim_s5.poison[word] &&
+              victim_data[word*32+:32] !== victim_s5.data[word*32+:32]) begin
+            fail($sformatf(
+                 "victim word %0d is %h, expected %h",
+                 word,
+                 victim_data[word*32+:32],
+                 victim_s5.data[word*32+:32]
+                 ));
+          end
+        end
+      end
+
+      // Error counts and log two cycles after the read
+      if (ce_pulse !== (ecc_s6.ce_words != 0) || ue_pulse !== (ecc_s6.ue_words != 0) ||
+          ce_count !== $countones(
+              ecc_s6.ce_words
+          ) || ue_count !== $countones(
+              ecc_s6.ue_words
+          )) begin
+        fail($sformatf(
+             "ecc pulses %b/%b counts %0d/%0d, expected %h/%h",
+             ce_pulse,
+             ue_pulse,
+             ce_count,
+             ue_count,
+             ecc_s6.ce_words,
+             ecc_s6.ue_words
+             ));
+      end
+      if (ecc_s6.any && (err_index !== INDEX_W'(ecc_s6.index) || err_addr !== ecc_s6.line_addr ||
+                         err_word !== 4'(ecc_s6.word) || err_syndrome !== ecc_s6.syndrome ||
+                         err_double !== (ecc_s6.ue_words != 0))) begin
+        fail($sformatf(
+             "error log %0d/%h word %0d syndrome %h double %b, expected %0d/%h %0d %h",
+             err_index,
+             err_addr,
+             err_word,
+             err_syndrome,
+             err_double,
+             ecc_s6.index,
+             ecc_s6.line_addr,
+             ecc_s6.word,
+             ecc_s6.syndrome
+             ));
+      end
+      ce_seen += ce_count;
+      ue_seen += ue_count;
+    end
+    ecc_s6 = ecc_s5;
+
+    // Flits in order per link
+    for (int index = 0; index < 2; index++) begin
+      if (rsp_valid[index]) begin
+        flit_t got;
+        got = rsp_flit[index*`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W];
+        flits_out[index]++;
+        if (rx_rst[index]) fail("response flit sent into a receiver in reset");
+        if (expected[index].size() == 0) begin
+          fail($sformatf("unexpected flit on link %0d: %h", index, got));
+        end else begin
+          if (got !== expected[index][0]) begin
+            fail($sformatf(
+                 "link %0d flit\n    got      %h\n    expected %h", index, got, expected[index][0]
+                 ));
+          end
+          void'(expected[index].pop_front());
+        end
+        if (latency_probe == 2 && expected[index].size() == 0) begin
+          latency_seen  = cycle - latency_start;
+          latency_probe = 0;
+        end
+      end
+      if (flit_sent[index]) link_free[index]++;
+    end
+
+    // Apply the op the design samples now
+    if (rst) begin
+      expected[0].delete();
+      expected[1].delete();
+      link_free = '{RSP_FIFO_DEPTH, RSP_FIFO_DEPTH};
+      ecc_s5 = '{any: 1'b0, index: 0, word: 0, default: '0};
+      ecc_s6 = ecc_s5;
+      victim_s5.valid = 1'b0;
+      apply_write(op);
+    end else begin
+      retire(op);
+    end
+  end
+
+  // Consumers behind the receivers
+  int buffered  [2];
+  int free_rate;
+  always @(posedge clk) begin
+    for (int index = 0; index < 2; index++) begin
+      if (rx_rst[index]) begin
+        buffered[index] = 0;
+      end else begin
+        buffered[index] = buffered[index] - entry_freed[index] + rsp_valid[index];
+        if (buffered[index] > RSP_CREDITS) fail("response buffer overrun");
+      end
+      entry_freed[index] <= !rx_rst[index] && buffered[index] > 0 && ($urandom_range(
+          99
+      ) < free_rate);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus
+
+  op_t  queued_ops[$];
+  logic random_on;
+  int   op_rate;
+
+  function automatic logic [`BBL_LINE_W-1:0] random_line();
+    logic [`BBL_LINE_W-1:0] line;
+    for (int chunk = 0; chunk < `BBL_LINE_W / 32; chunk++) line[chunk*32+:32] = $urandom;
+    return line;
+  endfunction
+
+  function automatic logic [WORDS-1:0] random_mask();
+    case ($urandom_range(
+        4
+    ))
+      0: return 16'hFFFF;
+      1: return 16'(8'($urandom) | 8'h01);
+      2: return {8'($urandom) | 8'h01, 8'h00};
+      default: return 16'($urandom) | 16'h0100;
+    endcase
+  endfunction
+
+  function automatic op_t idle_op();
+    op_t item;
+    item = '{
+        en: 1'b0,
+        we: 1'b0,
+        rsp: 1'b0,
+        src_array: 1'b0,
+        victim: 1'b0,
+        index: 0,
+        default: '0
+    };
+    return item;
+  endfunction
+
+  function automatic op_t random_op();
+    op_t item = idle_op();
+    int  choice = $urandom_range(99);
+    item.index = hot_index[$urandom_range(HOT_LINES-1)];
+    item.line_addr = {2'($urandom), $urandom};
+    item.dst = 4'($urandom);
+    item.txn = 5'($urandom);
+    item.addr = item.line_addr;
+    item.mask = random_mask();
+    item.line = random_line();
+    if (choice < 40) begin
+      // Read for a response, sometimes also a victim
+      item.en = 1'b1;
+      item.rsp = 1'b1;
+      item.src_array = 1'b1;
+      item.rsp_type = ($urandom_range(2) == 0) ?
+          `BBL_RSP_V : ($urandom_range(1) == 0) ? `BBL_RSP_S : `BBL_RSP_ODATA;
+      if ($urandom_range(4) == 0) begin
+        item.victim = 1'b1;
+        item.victim_mask = 16'($urandom);
+        item.victim_slot = 3'($urandom);
+      end
+    end else if (choice < 50) begin
+      item.en = 1'b1;
+      item.victim = 1'b1;
+      item.victim_mask = random_mask();
+      item.victim_slot = 3'($urandom);
+    end else if (choice < 80) begin
+      // Masked write, maybe answered from the written line
+      item.en = 1'b1;
+      item.we = 1'b1;
+      item.wmask = 16'($urandom);
+      for (int word = 0; word < WORDS; word++) begin
+        item.line_poison[word] = ($urandom_range(19) == 0);
+      end
+      if ($urandom_range(1) == 0) begin
+        item.rsp = 1'b1;
+        item.rsp_type = ($urandom_range(1) == 0) ? `BBL_RSP_WT : `BBL_RSP_ODATA;
+      end
+    end else begin
+      // Response without data and without an array access
+      item.rsp = 1'b1;
+      case ($urandom_range(
+          4
+      ))
+        0: item.rsp_type = `BBL_RSP_WT;
+        1: item.rsp_type = `BBL_RSP_O;
+        2: item.rsp_type = `BBL_RSP_NACK;
+        3: item.rsp_type = `BBL_RSP_INV_ACK;
+        default: begin
+          item.rsp_type = `BBL_RSP_ERR;
+          item.code = 4'($urandom_range(1, 5));
+        end
+      endcase
+    end
+    return item;
+  endfunction
+
+  // Drive one op per cycle within the reserved response space
+  always @(posedge clk) begin
+    op_t next;
+    next = idle_op();
+    if (!rst) begin
+      if (queued_ops.size() != 0) begin
+        if (!queued_ops[0].rsp || link_free[queued_ops[0].dst[0]] >= flit_count(
+                queued_ops[0]
+            )) begin
+          next = queued_ops.pop_front();
+        end
+      end else if (random_on && $urandom_range(99) < op_rate) begin
+        next = random_op();
+        if (next.rsp && link_free[next.dst[0]] < 2) next = idle_op();
+      end
+    end
+    if (next.rsp) link_free[next.dst[0]] -= flit_count(next);
+    op <= next;
+  end
+
+  // Flip bits of a stored word, as a fault would
+  logic              inject_valid;
+  int                inject_index;
+  int                inject_word;
+  logic [CODE_W-1:0] inject_bits;
+
+  generate
+    for (genvar word = 0; word < WORDS; word++) begin : inject_gen
+      always @(negedge clk) begin
+        if (inject_valid && inject_word == word) begin
+          dut.data_array.bank_gen[word].ram.flop_gen.mem[inject_index] ^= inject_bits;
+        end
+      end
+    end
+  endgenerate
+
+  task automatic inject(int index, int word, int flips);
+    int first;
+    int second;
+    logic [CODE_W-1:0] bits;
+    first = $urandom_range(CODE_W - 1);
+    do second = $urandom_range(CODE_W - 1); while (second == first);
+    bits = CODE_W'(1) << first;
+    if (flips == 2) bits |= CODE_W'(1) << second;
+    @(posedge clk);
+    #1;
+    inject_index = index;
+    inject_word  = word;
+    inject_bits  = bits;
+    inject_valid = 1'b1;
+    @(negedge clk);
+    #1;
+    inject_valid = 1'b0;
+    model_flips[index][word] ^= bits;
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    while ((expected[0].size() != 0 || expected[1].size() != 0 || queued_ops.size() != 0) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("responses still outstanding");
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic fill_lines();
+    for (int line = 0; line < HOT_LINES; line++) begin
+      op_t item = idle_op();
+      item.en = 1'b1;
+      item.we = 1'b1;
+      item.index = hot_index[line];
+      item.wmask = '1;
+      item.line = random_line();
+      queued_ops.push_back(item);
+    end
+    wait_idle(1000);
+  endtask
+
+  function automatic op_t read_op(int index, logic [WORDS-1:0] mask, int dst);
+    op_t item = idle_op();
+    item.en = 1'b1;
+    item.rsp = 1'b1;
+    item.src_array = 1'b1;
+    item.rsp_type = `BBL_RSP_S;
+    item.index = index;
+    item.mask = mask;
+    item.dst = 4'(dst);
+    item.line_addr = 34'h1_2345_6789 + index;
+    item.addr = item.line_addr;
+    return item;
+  endfunction
+
+  task automatic test_latency();
+    op_t item = read_op(hot_index[0], 16'hFFFF, 3);
+    wait_idle(100);
+    latency_probe = 1;
+    queued_ops.push_back(item);
+    while (op.rsp !== 1'b1) @(posedge clk);
+    latency_start = cycle;
+    latency_probe = 2;
+    wait_idle(100);
+    // S4 at cycle 0, flits leave in cycles 2 and 3
+    $display("  second flit left %0d cycles after S4", latency_seen);
+    if (latency_seen != 3) fail($sformatf("second flit after %0d cycles", latency_seen));
+  endtask
+
+  task automatic test_random(int cycles);
+    random_on = 1'b1;
+    for (int phase = 0; phase < cycles / 500; phase++) begin
+      op_rate   = $urandom_range(30, 100);
+      free_rate = $urandom_range(10, 100);
+      repeat (500) @(posedge clk);
+    end
+    random_on = 1'b0;
+    free_rate = 100;
+    wait_idle(5000);
+    $display("  random: %0d and %0d flits out", flits_out[0], flits_out[1]);
+  endtask
+
+  task automatic test_full_rate();
+    int start[2];
+    free_rate = 100;
+    start = flits_out;
+    for (int index = 0; index < 400; index++) begin
+      queued_ops.push_back(read_op(hot_index[index%HOT_LINES], 16'hFFFF, index % 2));
+    end
+    repeat (400) @(posedge clk);
+    $display("  full rate: %0d flits in 400 cycles",
+             flits_out[0] + flits_out[1] - start[0] - start[1]);
+    if (flits_out[0] + flits_out[1] - start[0] - start[1] < 780) fail("links below full rate");
+    wait_idle(2000);
+  endtask
+
+  task automatic test_errors();
+    int  ce_before = ce_seen;
+    int  ue_before = ue_seen;
+    int  index = hot_index[5];
+    op_t item;
+
+    // One flip corrected, two flips poisoned, only in served words. Word 3 is
+    // counted by both reads and the victim, word 9 once.
+    inject(index, 3, 1);
+    inject(index, 9, 2);
+    queued_ops.push_back(read_op(index, 16'hFFFF, 6));
+    wait_idle(100);
+    queued_ops.push_back(read_op(index, 16'h00FF, 7));
+    wait_idle(100);
+
+    // A victim read counts its valid words only
+    item = read_op(index, 16'h0001, 8);
+    item.rsp = 1'b0;
+    item.victim = 1'b1;
+    item.victim_mask = 16'hFDFF;
+    item.victim_slot = 3'd5;
+    queued_ops.push_back(item);
+    wait_idle(100);
+
+    // Rewriting the words clears the errors
+    item = idle_op();
+    item.en = 1'b1;
+    item.we = 1'b1;
+    item.index = index;
+    item.wmask = 16'h0208;
+    item.line = random_line();
+    queued_ops.push_back(item);
+    queued_ops.push_back(read_op(index, 16'hFFFF, 9));
+    wait_idle(100);
+
+    // Stored poison reads back poisoned but is not a new error
+    item.line_poison = 16'h0010;
+    item.wmask = 16'h0010;
+    queued_ops.push_back(item);
+    queued_ops.push_back(read_op(index, 16'h0030, 10));
+    wait_idle(100);
+
+    $display("  directed errors: %0d corrected, %0d uncorrectable words counted",
+             ce_seen - ce_before, ue_seen - ue_before);
+    if (ce_seen - ce_before != 3 || ue_seen - ue_before != 1) begin
+      fail("directed error counts differ");
+    end
+
+    // Random faults under traffic
+    random_on = 1'b1;
+    op_rate   = 70;
+    free_rate = 60;
+    for (int trial = 0; trial < 200; trial++) begin
+      int line = hot_index[$urandom_range(HOT_LINES-1)];
+      int word = $urandom_range(WORDS - 1);
+      repeat ($urandom_range(2, 30)) @(posedge clk);
+      if (!model_poison[line][word] && model_flips[line][word] == 0) begin
+        inject(line, word, $urandom_range(1, 2));
+      end
+    end
+    random_on = 1'b0;
+    free_rate = 100;
+    wait_idle(5000);
+    $display("  all errors: %0d corrected, %0d uncorrectable counted", ce_seen, ue_seen);
+    if (ce_seen != ce_expected || ue_seen != ue_expected) begin
+      fail($sformatf("counted %0d/%0d, expected %0d/%0d", ce_seen, ue_seen, ce_expected, ue_expected
+           ));
+    end
+  endtask
+
+  task automatic test_receiver_reset();
+    random_on = 1'b1;
+    op_rate   = 80;
+    for (int round = 0; round < 20; round++) begin
+      int which = $urandom_range(2);
+      free_rate = $urandom_range(20, 100);
+      repeat ($urandom_range(30, 200)) @(posedge clk);
+      @(negedge clk);
+      if (which != 1) rx_rst[0] = 1'b1;
+      if (which != 0) rx_rst[1] = 1'b1;
+      repeat ($urandom_range(1, 5)) @(negedge clk);
+      rx_rst = 2'b00;
+    end
+    random_on = 1'b0;
+    free_rate = 100;
+    wait_idle(5000);
+  endtask
+
+  task automatic test_datapath_reset();
+    int start;
+    random_on = 1'b1;
+    op_rate   = 80;
+    free_rate = 40;
+    for (int round = 0; round < 10; round++) begin
+      repeat ($urandom_range(30, 200)) @(posedge clk);
+      @(negedge clk);
+      rst = 1'b1;
+      random_on = 1'b0;
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+      // Hand a read to the first cycle after reset
+      op = read_op(hot_index[round], 16'hFF00, round);
+      link_free[round%2] -= 1;
+      start = flits_out[0] + flits_out[1];
+      rst   = 1'b0;
+      @(posedge clk);
+      #1;
+      wait_idle(200);
+      if (flits_out[0] + flits_out[1] != start + 1) begin
+        fail($sformatf("read right after reset gave %0d flits", flits_out[0] + flits_out[1] - start
+             ));
+      end
+      random_on = 1'b1;
+    end
+    random_on = 1'b0;
+    free_rate = 100;
+    wait_idle(5000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_datapath: seed %0d", seed);
+    op = idle_op();
+    random_on = 1'b0;
+    op_rate = 0;
+    free_rate = 100;
+    inject_valid = 1'b0;
+    latency_probe = 0;
+    ce_expected = 0;
+    ue_expected = 0;
+    ce_seen = 0;
+    ue_seen = 0;
+    flits_out = '{0, 0};
+    buffered = '{0, 0};
+    for (int line = 0; line < LINES; line++) begin
+      for (int word = 0; word < WORDS; word++) begin
+        model_data[line][word]   = '0;
+        model_poison[line][word] = 1'b0;
+        model_flips[line][word]  = '0;
+      end
+    end
+    for (int line = 0; line < HOT_LINES; line++) hot_index[line] = $urandom_range(LINES - 1);
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    rx_rst = 2'b00;
+    repeat (5) @(posedge clk);
+
+    $display("fill");
+    fill_lines();
+    report("lines written and read back through the links");
+    $display("latency");
+    test_latency();
+    report("unloaded response leaves in S6 and S7");
+    $display("random traffic with back-pressure");
+    test_random(10000);
+    report("random reads, writes, victims and responses");
+    $display("full rate");
+    test_full_rate();
+    report("two links at one flit per cycle each");
+    $display("data errors");
+    test_errors();
+    report("single and double errors corrected, poisoned and logged");
+    $display("receiver reset");
+    test_receiver_reset();
+    report("receiver reset in traffic");
+    $display("data path reset");
+    test_datapath_reset();
+    report("data path reset in traffic and a read right after");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_datapath failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,329 @@
+// Slice data path
+
+`include "bbl_defs.vh"
+
+module bbl_datapath #(
+    parameter SETS           = 512,
+    parameter WAYS           = 16,
+    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_CREDITS    = `BBL_RSP_CREDITS,
+    parameter INDEX_W        = $clog2(SETS * WAYS)
+) (
+    input wire clk,
+    input wire rst,
+    input wire [`BBL_SLICE_W-1:0] slice_id,
+
+    // S4 data-array access
+    input wire                        s4_data_en,
+    input wire                        s4_data_we,
+    input wire [         INDEX_W-1:0] s4_data_addr,
+    input wire [      `BBL_WORDS-1:0] s4_data_wmask,
+    input wire [`BBL_LINE_ADDR_W-1:0] s4_data_line_addr,
+    input wire [     `BBL_LINE_W-1:0] s4_line_data,
+    input wire [      `BBL_WORDS-1:0] s4_line_poison,
+
+    // S4 response
+    input wire                        s4_rsp_valid,
+    input wire [      `BBL_MSG_W-1:0] s4_rsp_type,
+    input wire [    `BBL_AGENT_W-1:0] s4_rsp_dst,
+    input wire [      `BBL_TXN_W-1:0] s4_rsp_txn,
+    input wire [`BBL_LINE_ADDR_W-1:0] s4_rsp_addr,
+    input wire [     `BBL_MASK_W-1:0] s4_rsp_mask,
+    input wire [      `BBL_AMO_W-1:0] s4_rsp_code,
+    input wire                        s4_rsp_src_array,
+
+    // S4 victim read
+    input wire                  s4_victim_valid,
+    input wire [`BBL_WORDS-1:0] s4_victim_mask,
+    input wire [           2:0] s4_victim_wb_slot,
+
+    // Victim to the memory unit in S5
+    output wire                   victim_valid,
+    output wire [`BBL_LINE_W-1:0] victim_data,
+    output wire [ `BBL_WORDS-1:0] victim_poison,
+    output wire [ `BBL_WORDS-1:0] victim_mask,
+    output wire [            2:0] victim_slot,
+
+    // Response injection links
+    output wire [                   1:0] m_rsp_valid,
+    output wire [2*`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
+    output wire [                   1:0] m_rsp_tx_ready,
+    input  wire [                   1:0] m_rsp_credit,
+    input  wire [                   1:0] m_rsp_rx_ready,
+    output wire [                   1:0] rsp_flit_sent,
+
+    // Error counts and log
+    output wire                           ecc_ce_pulse,
+    output wire                           ecc_ue_pulse,
+    output wire [                    4:0] ecc_ce_count,
+    output wire [                    4:0] ecc_ue_count,
+    output wire [            INDEX_W-1:0] ecc_err_index,
+    output wire [   `BBL_LINE_ADDR_W-1:0] ecc_err_addr,
+    output wire [    `BBL_WORD_IDX_W-1:0] ecc_err_word,
+    output wire [`BBL_ECC_WORD_CHECK-1:0] ecc_err_syndrome,
+    output wire                           ecc_err_double
+);
+
+  localparam CHECK_W = `BBL_ECC_WORD_CHECK;
+  localparam HALF = `BBL_HALF_WORDS;
+  localparam [`BBL_NODE_W-1:0] HOME_BASE = 1 << `BBL_NODE_SLICE_BIT;
+  localparam [`BBL_HDR_W-1:0] HALF_FLAG = {{(`BBL_HDR_W - 1) {1'b0}}, 1'b1} << `BBL_HDR_HALF_BIT;
+
+  function [`BBL_WORD_IDX_W-1:0] lowest_index;
+    input [`BBL_WORDS-1:0] vector;
+    integer index;
+    begin
+      lowest_index = {`BBL_WORD_IDX_W{1'b0}};
+      for (index = `BBL_WORDS - 1; index >= 0; index = index - 1) begin
+        if (vector[index]) begin
+          lowest_index = index[`BBL_WORD_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [4:0] count_ones;
+    input [`BBL_WORDS-1:0] vector;
+    integer index;
+    begin
+      count_ones = 5'd0;
+      for (index = 0; index < `BBL_WORDS; index = index + 1) begin
+        count_ones = count_ones + {4'd0, vector[index]};
+      end
+    end
+  endfunction
+
+  // S4 array access
+  wire [`BBL_LINE_W-1:0] array_data;
+  wire [`BBL_WORDS-1:0] array_single;
+  wire [`BBL_WORDS-1:0] array_double;
+  wire [`BBL_WORDS-1:0] array_poison;
+  wire [`BBL_WORDS*CHECK_W-1:0] array_syndrome;
+
+  bbl_data_array #(
+      .DEPTH (SETS * WAYS),
+      .ADDR_W(INDEX_W)
+  ) data_array (
+      .clk      (clk),
+      .en       (s4_data_en),
+      .we       (s4_data_we),
+      .addr     (s4_data_addr),
+      .wmask    (s4_data_wmask),
+      .wdata    (s4_line_data),
+      .wpoison  (s4_line_poison),
+      .rdata    (array_data),
+      .rsingle  (array_single),
+      .rdouble  (array_double),
+      .rpoison  (array_poison),
+      .rsyndrome(array_syndrome)
+  );
+
+  // S5 registers
+  reg                        s5_read_reg;
+  reg                        s5_rsp_valid_reg;
+  reg                        s5_victim_valid_reg;
+  reg [      `BBL_MSG_W-1:0] s5_rsp_type_reg;
+  reg [    `BBL_AGENT_W-1:0] s5_rsp_dst_reg;
+  reg [      `BBL_TXN_W-1:0] s5_rsp_txn_reg;
+  reg [`BBL_LINE_ADDR_W-1:0] s5_rsp_addr_reg;
+  reg [     `BBL_MASK_W-1:0] s5_rsp_mask_reg;
+  reg [      `BBL_AMO_W-1:0] s5_rsp_code_reg;
+  reg                        s5_rsp_src_array_reg;
+  reg [     `BBL_LINE_W-1:0] s5_line_data_reg;
+  reg [      `BBL_WORDS-1:0] s5_line_poison_reg;
+  reg [      `BBL_WORDS-1:0] s5_victim_mask_reg;
+  reg [                 2:0] s5_victim_slot_reg;
+  reg [         INDEX_W-1:0] s5_index_reg;
+  reg [`BBL_LINE_ADDR_W-1:0] s5_line_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_read_reg         <= 1'b0;
+      s5_rsp_valid_reg    <= 1'b0;
+      s5_victim_valid_reg <= 1'b0;
+    end else begin
+      s5_read_reg         <= s4_data_en && !s4_data_we;
+      s5_rsp_valid_reg    <= s4_rsp_valid;
+      s5_victim_valid_reg <= s4_victim_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_rsp_valid) begin
+      s5_rsp_type_reg      <= s4_rsp_type;
+      s5_rsp_dst_reg       <= s4_rsp_dst;
+      s5_rsp_txn_reg       <= s4_rsp_txn;
+      s5_rsp_addr_reg      <= s4_rsp_addr;
+      s5_rsp_mask_reg      <= s4_rsp_mask;
+      s5_rsp_code_reg      <= s4_rsp_code;
+      s5_rsp_src_array_reg <= s4_rsp_src_array;
+    end
+    if (s4_rsp_valid && !s4_rsp_src_array) begin
+      s5_line_data_reg   <= s4_line_data;
+      s5_line_poison_reg <= s4_line_poison;
+    end
+    if (s4_victim_valid) begin
+      s5_victim_mask_reg <= s4_victim_mask;
+      s5_victim_slot_reg <= s4_victim_wb_slot;
+    end
+    if (s4_data_en && !s4_data_we) begin
+      s5_index_reg     <= s4_data_addr;
+      s5_line_addr_reg <= s4_data_line_addr;
+    end
+  end
+
+  // S5 victim
+  assign victim_valid  = s5_victim_valid_reg;
+  assign victim_data   = array_data;
+  assign victim_poison = array_double & s5_victim_mask_reg;
+  assign victim_mask   = s5_victim_mask_reg;
+  assign victim_slot   = s5_victim_slot_reg;
+
+  // S5 response words
+  wire [`BBL_LINE_W-1:0] word_data;
+  wire [ `BBL_WORDS-1:0] word_poison;
+  reg                    has_data;
+  wire                   low_half;
+  wire                   high_half;
+
+  assign word_data   = s5_rsp_src_array_reg ? array_data : s5_line_data_reg;
+  assign word_poison = s5_rsp_src_array_reg ? array_double : s5_line_poison_reg;
+  assign low_half    = |s5_rsp_mask_reg[HALF-1:0];
+  assign high_half   = |s5_rsp_mask_reg[`BBL_WORDS-1:HALF];
+
+  always @* begin
+    case (s5_rsp_type_reg)
+      `BBL_RSP_V, `BBL_RSP_S, `BBL_RSP_ODATA, `BBL_RSP_WTDATA, `BBL_RSP_RVK_O: has_data = 1'b1;
+      default: has_data = 1'b0;
+    endcase
+  end
+
+  // Payload of each half, masked words only
+  wire [`BBL_LINE_W-1:0] masked_data;
+  wire [ `BBL_WORDS-1:0] masked_poison;
+
+  genvar word;
+  generate
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin : mask_gen
+      assign masked_data[word*`BBL_WORD_W+:`BBL_WORD_W] =
+          (has_data && s5_rsp_mask_reg[word]) ? word_data[word*`BBL_WORD_W+:`BBL_WORD_W] :
+          {`BBL_WORD_W{1'b0}};
+      assign masked_poison[word] = has_data && s5_rsp_mask_reg[word] && word_poison[word];
+    end
+  endgenerate
+
+  // Header, shared by both flits except the half bit
+  wire [ `BBL_HDR_W-1:0] header;
+  wire [`BBL_NODE_W-1:0] home_node;
+
+  assign home_node = HOME_BASE | {{(`BBL_NODE_W - `BBL_SLICE_W) {1'b0}}, slice_id};
+  assign header[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = s5_rsp_type_reg;
+  assign header[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = home_node;
+  assign header[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {1'b0, s5_rsp_dst_reg};
+  assign header[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = s5_rsp_addr_reg;
+  assign header[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = s5_rsp_mask_reg;
+  assign header[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = s5_rsp_dst_reg;
+  assign header[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = s5_rsp_txn_reg;
+  assign header[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = {`BBL_TSB_IDX_W{1'b0}};
+  assign header[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB] = s5_rsp_code_reg;
+  assign header[`BBL_HDR_HALF_BIT] = 1'b0;
+
+  // Half 0 leads when the mask touches it
+  wire                        first_high;
+  wire [      `BBL_HDR_W-1:0] header_high;
+  wire [`BBL_HALF_FLIT_W-1:0] first_flit;
+  wire [`BBL_HALF_FLIT_W-1:0] second_flit;
+  wire                        flit_valid;
+  wire                        flit_two;
+
+  assign first_high = has_data && !low_half;
+  assign header_high = header | HALF_FLAG;
+  assign first_flit = first_high ?
+      {masked_poison[`BBL_WORDS-1:HALF], masked_data[`BBL_LINE_W-1:`BBL_HALF_W], header_high} :
+      {masked_poison[HALF-1:0], masked_data[`BBL_HALF_W-1:0], header};
+  assign second_flit = {
+    masked_poison[`BBL_WORDS-1:HALF], masked_data[`BBL_LINE_W-1:`BBL_HALF_W], header_high
+  };
+  assign flit_valid = s5_rsp_valid_reg && (!has_data || low_half || high_half);
+  assign flit_two = has_data && low_half && high_half;
+
+  // Response links
+  bbl_rsp_links #(
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
+      .RSP_CREDITS   (RSP_CREDITS)
+  ) rsp_links (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (flit_valid),
+      .s_link        (s5_rsp_dst_reg[0]),
+      .s_two         (flit_two),
+      .s_first       (first_flit),
+      .s_second      (second_flit),
+      .m_rsp_valid   (m_rsp_valid),
+      .m_rsp_flit    (m_rsp_flit),
+      .m_rsp_tx_ready(m_rsp_tx_ready),
+      .m_rsp_credit  (m_rsp_credit),
+      .m_rsp_rx_ready(m_rsp_rx_ready),
+      .rsp_flit_sent (rsp_flit_sent)
+  );
+
+  // Count errors only in words served from the array. Stale copies of words
+  // owned elsewhere are never used, and stored poison is not a new error.
+  wire [`BBL_WORDS-1:0] used_words;
+  wire [`BBL_WORDS-1:0] ce_words;
+  wire [`BBL_WORDS-1:0] ue_words;
+  wire [`BBL_WORD_IDX_W-1:0] error_word;
+
+  assign used_words = ({`BBL_WORDS{s5_rsp_valid_reg && s5_rsp_src_array_reg}} & s5_rsp_mask_reg) |
+      ({`BBL_WORDS{s5_victim_valid_reg}} & s5_victim_mask_reg);
+  assign ce_words = {`BBL_WORDS{s5_read_reg}} & used_words & array_single;
+  assign ue_words = {`BBL_WORDS{s5_read_reg}} & used_words & array_double & ~array_poison;
+  assign error_word = (|ue_words) ? lowest_index(ue_words) : lowest_index(ce_words);
+
+  reg                        ce_pulse_reg;
+  reg                        ue_pulse_reg;
+  reg [                 4:0] ce_count_reg;
+  reg [                 4:0] ue_count_reg;
+  reg [         INDEX_W-1:0] err_index_reg;
+  reg [`BBL_LINE_ADDR_W-1:0] err_addr_reg;
+  reg [ `BBL_WORD_IDX_W-1:0] err_word_reg;
+  reg [         CHECK_W-1:0] err_syndrome_reg;
+  reg                        err_double_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ce_pulse_reg <= 1'b0;
+      ue_pulse_reg <= 1'b0;
+      ce_count_reg <= 5'd0;
+      ue_count_reg <= 5'd0;
+      err_index_reg <= {INDEX_W{1'b0}};
+      err_addr_reg <= {`BBL_LINE_ADDR_W{1'b0}};
+      err_word_reg <= {`BBL_WORD_IDX_W{1'b0}};
+      err_syndrome_reg <= {CHECK_W{1'b0}};
+      err_double_reg <= 1'b0;
+    end else begin
+      ce_pulse_reg <= |ce_words;
+      ue_pulse_reg <= |ue_words;
+      ce_count_reg <= count_ones(ce_words);
+      ue_count_reg <= count_ones(ue_words);
+      if (|(ce_words | ue_words)) begin
+        err_index_reg <= s5_index_reg;
+        err_addr_reg <= s5_line_addr_reg;
+        err_word_reg <= error_word;
+        err_syndrome_reg <= array_syndrome[error_word*CHECK_W+:CHECK_W];
+        err_double_reg <= |ue_words;
+      end
+    end
+  end
+
+  assign ecc_ce_pulse     = ce_pulse_reg;
+  assign ecc_ue_pulse     = ue_pulse_reg;
+  assign ecc_ce_count     = ce_count_reg;
+  assign ecc_ue_count     = ue_count_reg;
+  assign ecc_err_index    = err_index_reg;
+  assign ecc_err_addr     = err_addr_reg;
+  assign ecc_err_word     = err_word_reg;
+  assign ecc_err_syndrome = err_syndrome_reg;
+  assign ecc_err_double   = err_double_reg;
+
+endmodule
