@@ -36,7 +36,7 @@ module bbl_fwd_engine #(
 
   localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
   localparam JOB_W = 2 + `BBL_MSG_W + `BBL_LINE_ADDR_W + `BBL_MASK_W + `BBL_AGENTS + OWNERS_W +
-      2 * `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W + `BBL_LINE_W;
+      2 * `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W;
   localparam CREDIT_W = $clog2(FWD_CREDITS + 1);
   localparam [`BBL_NODE_W-1:0] HOME_BASE = 1 << `BBL_NODE_SLICE_BIT;
 
@@ -54,17 +54,23 @@ module bbl_fwd_engine #(
     end
   endfunction
 
-  // Job queue
+  // Job queue. The FwdWTfwd data sits in two queues of its own, one per
+  // half-line, so that no flop array passes the 4,096-bit memory limit of the
+  // synthesis flow.
   wire [             JOB_W-1:0] job_in;
   wire [             JOB_W-1:0] job;
+  wire [       `BBL_LINE_W-1:0] head_data;
   wire                          job_valid;
   wire                          job_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Slots are reserved by ingress, so the queue never refuses and its count is
-  // read only by the checker
+  // Slots are reserved by ingress, so the queues never refuse, the data queues
+  // move with the job queue, and the count is read only by the checker
   wire                          queue_ready;
   wire [$clog2(FWD_JOBS+1)-1:0] queue_count;
+  wire [                   1:0] data_ready;
+  wire [                   1:0] data_valid;
+  wire [$clog2(FWD_JOBS+1)-1:0] data_count  [0:1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign job_in = {
@@ -77,8 +83,7 @@ module bbl_fwd_engine #(
     fwd_job_dst,
     fwd_job_req,
     fwd_job_txn,
-    fwd_job_htxn,
-    fwd_job_data
+    fwd_job_htxn
   };
 
   bbl_fifo #(
@@ -96,6 +101,26 @@ module bbl_fwd_engine #(
       .count  (queue_count)
   );
 
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : half_queue_gen
+      bbl_fifo #(
+          .WIDTH(`BBL_HALF_W),
+          .DEPTH(FWD_JOBS)
+      ) data_queue (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(fwd_job_valid),
+          .s_data (fwd_job_data[half*`BBL_HALF_W+:`BBL_HALF_W]),
+          .s_ready(data_ready[half]),
+          .m_valid(data_valid[half]),
+          .m_data (head_data[half*`BBL_HALF_W+:`BBL_HALF_W]),
+          .m_ready(job_done),
+          .count  (data_count[half])
+      );
+    end
+  endgenerate
+
   // Unpack the head job
   wire [                 1:0] head_kind;
   wire [      `BBL_MSG_W-1:0] head_type;
@@ -107,7 +132,6 @@ module bbl_fwd_engine #(
   wire [    `BBL_AGENT_W-1:0] head_req;
   wire [      `BBL_TXN_W-1:0] head_txn;
   wire [  `BBL_TSB_IDX_W-1:0] head_htxn;
-  wire [     `BBL_LINE_W-1:0] head_data;
 
   assign {
     head_kind,
@@ -119,8 +143,7 @@ module bbl_fwd_engine #(
     head_dst,
     head_req,
     head_txn,
-    head_htxn,
-    head_data
+    head_htxn
   } = job;
 
   // Progress through the head job
@@ -218,7 +241,7 @@ module bbl_fwd_engine #(
 
   // Keep only this message's words of a FwdWTfwd, nothing for other types
   generate
-    for (word = 0; word < `BBL_HALF_WORDS; word = word + 1) begin : data_gen
+    for (word = 0; word < `BBL_HALF_WORDS; word = word + 1) begin : payload_gen
       assign flit_data[word*`BBL_WORD_W+:`BBL_WORD_W] =
           (message_data && half_mask[word]) ? half_data[word*`BBL_WORD_W+:`BBL_WORD_W] :
           {`BBL_WORD_W{1'b0}};
