@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/llc/bbl_regs.v
+dv/sva/bbl_regs_sva.sv
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,508 @@
+// LLC register block
+
+`include "bbl_defs.vh"
+
+module bbl_regs #(
+    parameter SLICES      = `BBL_SLICES,
+    parameter WAYS        = 16,
+    parameter COUNT_W     = `BBL_APB_DATA_W,
+    parameter ERR_COUNT_W = $clog2(`BBL_WORDS + 1)
+) (
+    input wire clk,
+    input wire rst,
+
+    // APB4 slave
+    input  wire                         s_apb_psel,
+    input  wire                         s_apb_penable,
+    input  wire                         s_apb_pwrite,
+    input  wire [  `BBL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [  `BBL_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`BBL_APB_DATA_W/8-1:0] s_apb_pstrb,
+    output wire [  `BBL_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                         s_apb_pready,
+    output wire                         s_apb_pslverr,
+    output wire                         irq,
+
+    // Register fields to the slices
+    output wire [             2*`BBL_AGENTS-1:0] class_map,
+    output wire [`BBL_CLASSES*`BBL_WEIGHT_W-1:0] weights,
+    output wire [ `BBL_CLASSES*`BBL_QUOTA_W-1:0] quotas,
+    output wire [                      WAYS-1:0] ways_cpu,
+    output wire [                      WAYS-1:0] ways_cu,
+    output wire [                      WAYS-1:0] ways_acc,
+
+    // Status and error events from the slices
+    input wire [ SLICES*(`BBL_TSB_IDX_W+1)-1:0] tsb_busy_count,
+    input wire [                    SLICES-1:0] illegal_pulse,
+    input wire [                    SLICES-1:0] tag_ce_pulse,
+    input wire [                    SLICES-1:0] tag_ue_pulse,
+    input wire [                    SLICES-1:0] dir_ce_pulse,
+    input wire [                    SLICES-1:0] dir_ue_pulse,
+    input wire [                    SLICES-1:0] data_ce_pulse,
+    input wire [                    SLICES-1:0] data_ue_pulse,
+    input wire [        SLICES*ERR_COUNT_W-1:0] data_ce_count,
+    input wire [        SLICES*ERR_COUNT_W-1:0] data_ue_count,
+    input wire [   SLICES*`BBL_LINE_ADDR_W-1:0] data_err_addr,
+    input wire [    SLICES*`BBL_WORD_IDX_W-1:0] data_err_word,
+    input wire [SLICES*`BBL_ECC_WORD_CHECK-1:0] data_err_syndrome,
+    input wire [                    SLICES-1:0] data_err_double,
+    input wire [                    SLICES-1:0] axi_err_valid,
+    input wire [        SLICES*`BBL_ADDR_W-1:0] axi_err_addr
+);
+
+  localparam DATA_W = `BBL_APB_DATA_W;
+  localparam ADDR_W = `BBL_APB_ADDR_W;
+  localparam STRB_W = DATA_W / 8;
+  localparam BYTE_ADDR_W = `BBL_ADDR_W;
+  localparam LINE_ADDR_W = `BBL_LINE_ADDR_W;
+  localparam WORD_IDX_W = `BBL_WORD_IDX_W;
+  localparam CHECK_W = `BBL_ECC_WORD_CHECK;
+  localparam BUSY_W = `BBL_TSB_IDX_W + 1;
+  localparam CLASSES = `BBL_CLASSES;
+  localparam AGENTS = `BBL_AGENTS;
+  localparam CLASS_W = `BBL_CLASS_W;
+  localparam WEIGHT_W = `BBL_WEIGHT_W;
+  localparam QUOTA_W = `BBL_QUOTA_W;
+  localparam SLICE_OFFSET_W = $clog2(`BBL_REG_SLICE_STRIDE);
+  localparam SLICE_SEL_W = ADDR_W - SLICE_OFFSET_W;
+  localparam INCR_W = ERR_COUNT_W + 1;
+
+  // Field positions inside the registers
+  localparam CTRL_IRQ_EN_BIT = 0;
+  localparam FIELD_STRIDE = 8;
+  localparam [DATA_W-1:0] WAYS_RESET = `BBL_WAYS_RESET;
+  localparam [DATA_W-1:0] WEIGHTS_RESET = `BBL_WEIGHTS_RESET;
+  localparam [DATA_W-1:0] QUOTAS_RESET = `BBL_QUOTAS_RESET;
+  localparam INFO_VALID_BIT = 0;
+  localparam INFO_OVERFLOW_BIT = 1;
+  localparam INFO_ARRAY_LSB = 2;
+  localparam INFO_UNC_BIT = 4;
+  localparam INFO_FATAL_BIT = 5;
+  localparam INFO_SYNDROME_LSB = 8;
+  localparam INFO_WORD_LSB = 16;
+  localparam SYNDROME_W = 8;
+  localparam ARRAY_W = 2;
+  localparam ADDR_HI_W = BYTE_ADDR_W - DATA_W;
+  localparam WORD_OFFSET_W = 2;
+
+  // Array codes of the error log
+  localparam [ARRAY_W-1:0] ARRAY_DATA = 2'd0;
+  localparam [ARRAY_W-1:0] ARRAY_TAG = 2'd1;
+  localparam [ARRAY_W-1:0] ARRAY_DIR = 2'd2;
+  localparam [ARRAY_W-1:0] ARRAY_AXI = 2'd3;
+
+  // APB access
+  wire                           access;
+  wire                           write;
+  wire    [          DATA_W-1:0] byte_mask;
+  wire                           global_hit;
+  wire    [          SLICES-1:0] slice_hit;
+  wire    [     SLICE_SEL_W-1:0] slice_sel;
+  wire    [  SLICE_OFFSET_W-1:0] slice_offset;
+  reg     [          DATA_W-1:0] global_data;
+  reg                            global_mapped;
+  wire    [   SLICES*DATA_W-1:0] slice_data;
+  wire    [          SLICES-1:0] slice_mapped;
+  reg     [          DATA_W-1:0] read_data;
+  reg                            mapped;
+
+  // Global registers
+  reg                            irq_en_reg;
+  reg     [        2*AGENTS-1:0] class_map_reg;
+  reg     [CLASSES*WEIGHT_W-1:0] weights_reg;
+  reg     [ CLASSES*QUOTA_W-1:0] quotas_reg;
+  reg     [            WAYS-1:0] ways_cpu_reg;
+  reg     [            WAYS-1:0] ways_cu_reg;
+  reg     [            WAYS-1:0] ways_acc_reg;
+  reg     [          SLICES-1:0] irq_status_reg;
+  reg     [          SLICES-1:0] irq_status_next;
+  reg     [          DATA_W-1:0] class_map_write;
+  reg     [          DATA_W-1:0] weights_write;
+  reg     [          DATA_W-1:0] quotas_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits above the way count are dropped
+  reg     [          DATA_W-1:0] ways_cpu_write;
+  reg     [          DATA_W-1:0] ways_cu_write;
+  reg     [          DATA_W-1:0] ways_acc_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-slice state
+  wire    [          SLICES-1:0] raise_irq;
+  wire                           info_clear_write;
+
+  integer                        field;
+  integer                        slice_index;
+
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_value;
+    begin
+      merge = (old_value & ~byte_mask) | (s_apb_pwdata & byte_mask);
+    end
+  endfunction
+
+  // Decode the access
+  assign access = s_apb_psel && s_apb_penable && !rst;
+  assign write  = access && s_apb_pwrite && mapped;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < STRB_W; lane = lane + 1) begin : lane_gen
+      assign byte_mask[lane*8+:8] = {8{s_apb_pstrb[lane]}};
+    end
+  endgenerate
+
+  assign slice_sel    = s_apb_paddr[ADDR_W-1:SLICE_OFFSET_W];
+  assign slice_offset = s_apb_paddr[SLICE_OFFSET_W-1:0];
+  assign global_hit   = (s_apb_paddr < `BBL_REG_SLICE_BASE);
+
+  genvar sel_index;
+  generate
+    for (sel_index = 0; sel_index < SLICES; sel_index = sel_index + 1) begin : sel_gen
+      localparam [ADDR_W-1:0] BASE = `BBL_REG_SLICE_BASE + sel_index * `BBL_REG_SLICE_STRIDE;
+      assign slice_hit[sel_index] = (slice_sel == BASE[ADDR_W-1:SLICE_OFFSET_W]);
+    end
+  endgenerate
+
+  // Read the global registers
+  always @* begin
+    global_data   = {DATA_W{1'b0}};
+    global_mapped = 1'b1;
+    case (s_apb_paddr)
+      `BBL_REG_ID:         global_data = `BBL_ID_VALUE;
+      `BBL_REG_CTRL:       global_data[CTRL_IRQ_EN_BIT] = irq_en_reg;
+      `BBL_REG_CLASS_MAP:  global_data = class_map_reg;
+      `BBL_REG_WEIGHTS: begin
+        for (field = 0; field < CLASSES; field = field + 1) begin
+          global_data[field*FIELD_STRIDE+:WEIGHT_W] = weights_reg[field*WEIGHT_W+:WEIGHT_W];
+        end
+      end
+      `BBL_REG_QUOTAS: begin
+        for (field = 0; field < CLASSES; field = field + 1) begin
+          global_data[field*FIELD_STRIDE+:QUOTA_W] = quotas_reg[field*QUOTA_W+:QUOTA_W];
+        end
+      end
+      `BBL_REG_WAYS_CPU:   global_data[WAYS-1:0] = ways_cpu_reg;
+      `BBL_REG_WAYS_CU:    global_data[WAYS-1:0] = ways_cu_reg;
+      `BBL_REG_WAYS_ACC:   global_data[WAYS-1:0] = ways_acc_reg;
+      `BBL_REG_IRQ_STATUS: global_data[SLICES-1:0] = irq_status_reg;
+      default:             global_mapped = 1'b0;
+    endcase
+  end
+
+  // Pick the addressed register
+  always @* begin
+    read_data = {DATA_W{1'b0}};
+    mapped    = global_hit && global_mapped;
+    if (global_hit) begin
+      read_data = global_data;
+    end
+    for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin
+      if (slice_hit[slice_index]) begin
+        read_data = slice_data[slice_index*DATA_W+:DATA_W];
+        mapped    = slice_mapped[slice_index];
+      end
+    end
+    if (!mapped) begin
+      read_data = {DATA_W{1'b0}};
+    end
+  end
+
+  assign s_apb_prdata  = read_data;
+  assign s_apb_pready  = !rst;
+  assign s_apb_pslverr = access && !mapped;
+
+  // Prepare global writes; an agent class of 3 is stored as ACC
+  always @* begin
+    class_map_write = merge(class_map_reg);
+    for (field = 0; field < AGENTS; field = field + 1) begin
+      if (class_map_write[field*CLASS_W+:CLASS_W] == {CLASS_W{1'b1}}) begin
+        class_map_write[field*CLASS_W+:CLASS_W] = `BBL_CLASS_ACC;
+      end
+    end
+    weights_write = {DATA_W{1'b0}};
+    quotas_write  = {DATA_W{1'b0}};
+    for (field = 0; field < CLASSES; field = field + 1) begin
+      weights_write[field*FIELD_STRIDE+:WEIGHT_W] = weights_reg[field*WEIGHT_W+:WEIGHT_W];
+      quotas_write[field*FIELD_STRIDE+:QUOTA_W]   = quotas_reg[field*QUOTA_W+:QUOTA_W];
+    end
+    weights_write  = merge(weights_write);
+    quotas_write   = merge(quotas_write);
+    ways_cpu_write = merge({{(DATA_W - WAYS) {1'b0}}, ways_cpu_reg});
+    ways_cu_write  = merge({{(DATA_W - WAYS) {1'b0}}, ways_cu_reg});
+    ways_acc_write = merge({{(DATA_W - WAYS) {1'b0}}, ways_acc_reg});
+  end
+
+  // Write the global registers
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_en_reg     <= 1'b1;
+      class_map_reg  <= `BBL_CLASS_MAP_RESET;
+      ways_cpu_reg   <= WAYS_RESET[WAYS-1:0];
+      ways_cu_reg    <= WAYS_RESET[WAYS-1:0];
+      ways_acc_reg   <= WAYS_RESET[WAYS-1:0];
+      irq_status_reg <= {SLICES{1'b0}};
+      for (field = 0; field < CLASSES; field = field + 1) begin
+        weights_reg[field*WEIGHT_W+:WEIGHT_W] <= WEIGHTS_RESET[field*FIELD_STRIDE+:WEIGHT_W];
+        quotas_reg[field*QUOTA_W+:QUOTA_W]    <= QUOTAS_RESET[field*FIELD_STRIDE+:QUOTA_W];
+      end
+    end else begin
+      irq_status_reg <= irq_status_next;
+      if (write && s_apb_pstrb[0] && (s_apb_paddr == `BBL_REG_CTRL)) begin
+        irq_en_reg <= s_apb_pwdata[CTRL_IRQ_EN_BIT];
+      end
+      if (write && (s_apb_paddr == `BBL_REG_CLASS_MAP)) begin
+        class_map_reg <= class_map_write;
+      end
+      if (write && (s_apb_paddr == `BBL_REG_WEIGHTS)) begin
+        for (field = 0; field < CLASSES; field = field + 1) begin
+          weights_reg[field*WEIGHT_W+:WEIGHT_W] <= weights_write[field*FIELD_STRIDE+:WEIGHT_W];
+        end
+      end
+      if (write && (s_apb_paddr == `BBL_REG_QUOTAS)) begin
+        for (field = 0; field < CLASSES; field = field + 1) begin
+          quotas_reg[field*QUOTA_W+:QUOTA_W] <= quotas_write[field*FIELD_STRIDE+:QUOTA_W];
+        end
+      end
+      if (write && (s_apb_paddr == `BBL_REG_WAYS_CPU)) begin
+        ways_cpu_reg <= ways_cpu_write[WAYS-1:0];
+      end
+      if (write && (s_apb_paddr == `BBL_REG_WAYS_CU)) begin
+        ways_cu_reg <= ways_cu_write[WAYS-1:0];
+      end
+      if (write && (s_apb_paddr == `BBL_REG_WAYS_ACC)) begin
+        ways_acc_reg <= ways_acc_write[WAYS-1:0];
+      end
+    end
+  end
+
+  // Clear on write of one, but a new error in the same cycle wins
+  always @* begin
+    irq_status_next = irq_status_reg;
+    if (write && s_apb_pstrb[0] && (s_apb_paddr == `BBL_REG_IRQ_STATUS)) begin
+      irq_status_next = irq_status_reg & ~s_apb_pwdata[SLICES-1:0];
+    end
+    irq_status_next = irq_status_next | raise_irq;
+  end
+
+  assign irq = irq_en_reg && (|irq_status_reg);
+  assign info_clear_write = write && s_apb_pstrb[0] && s_apb_pwdata[INFO_VALID_BIT] &&
+      (slice_offset == `BBL_SREG_ERR_INFO);
+
+  // Per-slice status, error log and counters
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : slice_gen
+      // Registered events
+      reg  [     BUSY_W-1:0] busy_reg;
+      reg                    illegal_reg;
+      reg                    tag_ce_reg;
+      reg                    tag_ue_reg;
+      reg                    dir_ce_reg;
+      reg                    dir_ue_reg;
+      reg                    data_event_reg;
+      reg  [ERR_COUNT_W-1:0] data_ce_count_reg;
+      reg  [ERR_COUNT_W-1:0] data_ue_count_reg;
+      reg  [LINE_ADDR_W-1:0] data_addr_reg;
+      reg  [ WORD_IDX_W-1:0] data_word_reg;
+      reg  [    CHECK_W-1:0] data_syndrome_reg;
+      reg                    data_double_reg;
+      reg                    axi_reg;
+      reg  [BYTE_ADDR_W-1:0] axi_addr_reg;
+
+      // Log and counters
+      reg                    valid_reg;
+      reg                    valid_next;
+      reg                    overflow_reg;
+      reg                    overflow_next;
+      reg  [BYTE_ADDR_W-1:0] addr_reg;
+      reg  [BYTE_ADDR_W-1:0] addr_next;
+      reg  [    ARRAY_W-1:0] array_reg;
+      reg  [    ARRAY_W-1:0] array_next;
+      reg                    unc_reg;
+      reg                    unc_next;
+      reg                    fatal_reg;
+      reg                    fatal_next;
+      reg  [ SYNDROME_W-1:0] syndrome_reg;
+      reg  [ SYNDROME_W-1:0] syndrome_next;
+      reg  [ WORD_IDX_W-1:0] word_reg;
+      reg  [ WORD_IDX_W-1:0] word_next;
+      reg  [    COUNT_W-1:0] ce_reg;
+      reg  [    COUNT_W-1:0] ue_reg;
+      reg  [    COUNT_W-1:0] illegal_count_reg;
+      reg  [     DATA_W-1:0] block_data;
+      reg                    block_mapped;
+
+      wire [     INCR_W-1:0] ce_incr;
+      wire [     INCR_W-1:0] ue_incr;
+      wire [      COUNT_W:0] ce_sum;
+      wire [      COUNT_W:0] ue_sum;
+      wire                   data_ue;
+      wire [            2:0] event_count;
+      wire                   any_event;
+      wire                   clear;
+
+      // Sample the slice outputs
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_reg          <= {BUSY_W{1'b0}};
+          illegal_reg       <= 1'b0;
+          tag_ce_reg        <= 1'b0;
+          tag_ue_reg        <= 1'b0;
+          dir_ce_reg        <= 1'b0;
+          dir_ue_reg        <= 1'b0;
+          data_event_reg    <= 1'b0;
+          data_ce_count_reg <= {ERR_COUNT_W{1'b0}};
+          data_ue_count_reg <= {ERR_COUNT_W{1'b0}};
+          axi_reg           <= 1'b0;
+        end else begin
+          busy_reg          <= tsb_busy_count[slice*BUSY_W+:BUSY_W];
+          illegal_reg       <= illegal_pulse[slice];
+          tag_ce_reg        <= tag_ce_pulse[slice];
+          tag_ue_reg        <= tag_ue_pulse[slice];
+          dir_ce_reg        <= dir_ce_pulse[slice];
+          dir_ue_reg        <= dir_ue_pulse[slice];
+          data_event_reg    <= data_ce_pulse[slice] || data_ue_pulse[slice];
+          data_ce_count_reg <= data_ce_count[slice*ERR_COUNT_W+:ERR_COUNT_W];
+          data_ue_count_reg <= data_ue_count[slice*ERR_COUNT_W+:ERR_COUNT_W];
+          axi_reg           <= axi_err_valid[slice];
+        end
+      end
+
+      always @(posedge clk) begin
+        data_addr_reg     <= data_err_addr[slice*LINE_ADDR_W+:LINE_ADDR_W];
+        data_word_reg     <= data_err_word[slice*WORD_IDX_W+:WORD_IDX_W];
+        data_syndrome_reg <= data_err_syndrome[slice*CHECK_W+:CHECK_W];
+        data_double_reg   <= data_err_double[slice];
+        axi_addr_reg      <= axi_err_addr[slice*BYTE_ADDR_W+:BYTE_ADDR_W];
+      end
+
+      assign data_ue = data_event_reg && data_double_reg;
+      assign event_count = {2'b00, tag_ce_reg || tag_ue_reg} + {2'b00, dir_ce_reg || dir_ue_reg} +
+          {2'b00, data_event_reg} + {2'b00, axi_reg};
+      assign any_event = (event_count != 3'd0);
+      assign clear = info_clear_write && slice_hit[slice];
+      assign raise_irq[slice] = tag_ue_reg || dir_ue_reg || data_ue || axi_reg;
+
+      // Log the worst of this cycle's events: fatal, then uncorrectable, then corrected
+      always @* begin
+        valid_next    = valid_reg && !clear;
+        overflow_next = overflow_reg && !clear;
+        addr_next     = addr_reg;
+        array_next    = array_reg;
+        unc_next      = unc_reg;
+        fatal_next    = fatal_reg;
+        syndrome_next = syndrome_reg;
+        word_next     = word_reg;
+        if (any_event) begin
+          if (valid_next) begin
+            overflow_next = 1'b1;
+          end else begin
+            valid_next    = 1'b1;
+            overflow_next = (event_count > 3'd1);
+            addr_next     = {BYTE_ADDR_W{1'b0}};
+            syndrome_next = {SYNDROME_W{1'b0}};
+            word_next     = {WORD_IDX_W{1'b0}};
+            unc_next      = 1'b1;
+            fatal_next    = 1'b0;
+            if (dir_ue_reg) begin
+              array_next = ARRAY_DIR;
+              fatal_next = 1'b1;
+            end else if (tag_ue_reg) begin
+              array_next = ARRAY_TAG;
+              fatal_next = 1'b1;
+            end else if (data_ue || (data_event_reg && !axi_reg)) begin
+              array_next    = ARRAY_DATA;
+              unc_next      = data_double_reg;
+              addr_next     = {data_addr_reg, data_word_reg, {WORD_OFFSET_W{1'b0}}};
+              syndrome_next = {{(SYNDROME_W - CHECK_W) {1'b0}}, data_syndrome_reg};
+              word_next     = data_word_reg;
+            end else if (axi_reg) begin
+              array_next = ARRAY_AXI;
+              addr_next  = axi_addr_reg;
+            end else if (dir_ce_reg) begin
+              array_next = ARRAY_DIR;
+              unc_next   = 1'b0;
+            end else begin
+              array_next = ARRAY_TAG;
+              unc_next   = 1'b0;
+            end
+          end
+        end
+      end
+
+      // Count errors in words, saturating
+      assign ce_incr = {1'b0, data_ce_count_reg} + {{ERR_COUNT_W{1'b0}}, tag_ce_reg} +
+          {{ERR_COUNT_W{1'b0}}, dir_ce_reg};
+      assign ue_incr = {1'b0, data_ue_count_reg} + {{ERR_COUNT_W{1'b0}}, tag_ue_reg} +
+          {{ERR_COUNT_W{1'b0}}, dir_ue_reg};
+      assign ce_sum = {1'b0, ce_reg} + {{(COUNT_W + 1 - INCR_W) {1'b0}}, ce_incr};
+      assign ue_sum = {1'b0, ue_reg} + {{(COUNT_W + 1 - INCR_W) {1'b0}}, ue_incr};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg         <= 1'b0;
+          overflow_reg      <= 1'b0;
+          addr_reg          <= {BYTE_ADDR_W{1'b0}};
+          array_reg         <= {ARRAY_W{1'b0}};
+          unc_reg           <= 1'b0;
+          fatal_reg         <= 1'b0;
+          syndrome_reg      <= {SYNDROME_W{1'b0}};
+          word_reg          <= {WORD_IDX_W{1'b0}};
+          ce_reg            <= {COUNT_W{1'b0}};
+          ue_reg            <= {COUNT_W{1'b0}};
+          illegal_count_reg <= {COUNT_W{1'b0}};
+        end else begin
+          valid_reg    <= valid_next;
+          overflow_reg <= overflow_next;
+          addr_reg     <= addr_next;
+          array_reg    <= array_next;
+          unc_reg      <= unc_next;
+          fatal_reg    <= fatal_next;
+          syndrome_reg <= syndrome_next;
+          word_reg     <= word_next;
+          ce_reg       <= ce_sum[COUNT_W] ? {COUNT_W{1'b1}} : ce_sum[COUNT_W-1:0];
+          ue_reg       <= ue_sum[COUNT_W] ? {COUNT_W{1'b1}} : ue_sum[COUNT_W-1:0];
+          if (illegal_reg && !(&illegal_count_reg)) begin
+            illegal_count_reg <= illegal_count_reg + 1'b1;
+          end
+        end
+      end
+
+      // Read this slice's block
+      always @* begin
+        block_data   = {DATA_W{1'b0}};
+        block_mapped = 1'b1;
+        case (slice_offset)
+          `BBL_SREG_STATUS:        block_data[BUSY_W-1:0] = busy_reg;
+          `BBL_SREG_ERR_ADDR_LO:   block_data = addr_reg[DATA_W-1:0];
+          `BBL_SREG_ERR_ADDR_HI:   block_data[ADDR_HI_W-1:0] = addr_reg[BYTE_ADDR_W-1:DATA_W];
+          `BBL_SREG_ERR_INFO: begin
+            block_data[INFO_VALID_BIT] = valid_reg;
+            block_data[INFO_OVERFLOW_BIT] = overflow_reg;
+            block_data[INFO_ARRAY_LSB+:ARRAY_W] = array_reg;
+            block_data[INFO_UNC_BIT] = unc_reg;
+            block_data[INFO_FATAL_BIT] = fatal_reg;
+            block_data[INFO_SYNDROME_LSB+:SYNDROME_W] = syndrome_reg;
+            block_data[INFO_WORD_LSB+:WORD_IDX_W] = word_reg;
+          end
+          `BBL_SREG_CE_COUNT:      block_data[COUNT_W-1:0] = ce_reg;
+          `BBL_SREG_UE_COUNT:      block_data[COUNT_W-1:0] = ue_reg;
+          `BBL_SREG_ILLEGAL_COUNT: block_data[COUNT_W-1:0] = illegal_count_reg;
+          default:                 block_mapped = 1'b0;
+        endcase
+      end
+
+      assign slice_data[slice*DATA_W+:DATA_W] = block_data;
+      assign slice_mapped[slice] = block_mapped;
+    end
+  endgenerate
+
+  // Drive the fields
+  assign class_map = class_map_reg;
+  assign weights   = weights_reg;
+  assign quotas    = quotas_reg;
+  assign ways_cpu  = ways_cpu_reg;
+  assign ways_cu   = ways_cu_reg;
+  assign ways_acc  = ways_acc_reg;
+
+endmodule
