@@ -51,7 +51,7 @@ port                dir     meaning
 ``s_tx_ready``      in      level from the sender
 ``s_rx_ready``      out     level, high from the first cycle after reset
 ``s_credit``        out     ``POOLS`` bits, credit pulses
-``release``         in      ``POOLS`` bits, the consumer freed one entry
+``entry_freed``     in      ``POOLS`` bits, the consumer freed one entry
 ``link_up``         out     both levels high
 ==================  ======  ===================================================
 

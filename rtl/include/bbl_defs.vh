@@ -157,7 +157,7 @@
 `define BBL_ECC_WORD_CHECK 7
 
 // Data-array poison: stored check pattern that always decodes as uncorrectable
-`define BBL_POISON_CHECK 7'h7F
+`define BBL_POISON_CHECK 7'h5C
 `define BBL_POISON_DATA 32'hDEAD_BEEF
 
 // AXI4 master

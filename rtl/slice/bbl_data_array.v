@@ -22,10 +22,8 @@ module bbl_data_array #(
 
   localparam CHECK_W = `BBL_ECC_WORD_CHECK;
 
-  // Stored poison. The defined pair decodes as a correctable error with this
-  // code, so the check field is the true check of BBL_POISON_DATA with all six
-  // Hamming bits inverted, which always decodes as uncorrectable.
-  localparam [CHECK_W-1:0] POISON_CHECK = 7'h5C;
+  // Stored poison
+  localparam [CHECK_W-1:0] POISON_CHECK = `BBL_POISON_CHECK;
   localparam [`BBL_ECC_WORD_W-1:0] POISON_WORD = {POISON_CHECK, `BBL_POISON_DATA};
 
   genvar word;
@@ -49,14 +47,15 @@ module bbl_data_array #(
 
       assign write_code = wpoison[word] ? POISON_WORD : {write_check, write_word};
 
-      // Enable every bank on a read, only the masked banks on a write
+      // Read the unmasked banks during a masked write, because a completion
+      // can answer from some words while it writes others
       bbl_ram_1rw #(
           .WIDTH(`BBL_ECC_WORD_W),
           .DEPTH(DEPTH)
       ) ram (
           .clk  (clk),
-          .en   (en && (!we || wmask[word])),
-          .we   (we),
+          .en   (en),
+          .we   (we && wmask[word]),
           .addr (addr),
           .wdata(write_code),
           .rdata(read_code)
