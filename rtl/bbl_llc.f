@@ -1,29 +1,4 @@
 +incdir+rtl/include
-rtl/common/bbl_fifo.v
-rtl/common/bbl_credit_tx.v
-rtl/common/bbl_credit_rx.v
-rtl/common/bbl_ram_1rw.v
-rtl/common/bbl_ram_1r1w.v
-rtl/common/bbl_secded_enc.v
-rtl/common/bbl_secded_dec.v
-rtl/slice/bbl_arbiter.v
-rtl/slice/bbl_ingress_class.v
-rtl/slice/bbl_ingress.v
-rtl/slice/bbl_tag_array.v
-rtl/slice/bbl_dir_array.v
-rtl/slice/bbl_victim_select.v
-rtl/slice/bbl_protocol.v
-rtl/slice/bbl_dir_pipe.v
-rtl/slice/bbl_tsb_age.v
-rtl/slice/bbl_tsb_sink.v
-rtl/slice/bbl_tsb.v
-rtl/slice/bbl_fwd_engine.v
-rtl/slice/bbl_data_array.v
-rtl/slice/bbl_rsp_links.v
-rtl/slice/bbl_datapath.v
-rtl/slice/bbl_read_tracker.v
-rtl/slice/bbl_wb_buffer.v
-rtl/slice/bbl_mem_unit.v
-rtl/slice/bbl_slice.v
+-f rtl/bbl_slice.f
 rtl/llc/bbl_regs.v
 rtl/llc/bbl_llc.v
