@@ -1,0 +1,23 @@
++incdir+rtl/include
+rtl/common/bbl_fifo.v
+rtl/common/bbl_credit_tx.v
+rtl/common/bbl_credit_rx.v
+rtl/common/bbl_ram_1r1w.v
+rtl/agent/bbl_acc_regs.v
+rtl/agent/bbl_acc_alu.v
+rtl/agent/bbl_acc_epoch.v
+rtl/agent/bbl_acc_dpq.v
+rtl/agent/bbl_acc_issue.v
+rtl/agent/bbl_acc_array.v
+rtl/agent/bbl_acc_lookup.v
+rtl/agent/bbl_acc_finish.v
+rtl/agent/bbl_acc_mshr.v
+rtl/agent/bbl_acc_wcb.v
+rtl/agent/bbl_acc_wb.v
+rtl/agent/bbl_acc_fwd.v
+rtl/agent/bbl_acc_rspq.v
+rtl/agent/bbl_acc_cache.v
+dv/sva/bbl_fifo_sva.sv
+dv/sva/bbl_credit_tx_sva.sv
+dv/sva/bbl_credit_rx_sva.sv
+dv/unit/acc_cache/tb_acc_cache.sv

@@ -1,0 +1,1811 @@
+// Accelerator cache testbench
+
+`include "bbl_defs.vh"
+
+module tb_acc_cache;
+
+  localparam int AGENT = 12;
+  localparam int WATCHDOG_CYCLES = 4000000;
+  localparam int WAIT_LIMIT = 20000;
+  localparam int FLIT_W = `BBL_HALF_FLIT_W;
+  localparam int REQ_W = `BBL_REQ_FLIT_W;
+  localparam int OWNER_HOME = -1;
+  localparam int OWNER_RECALL = -2;
+  localparam int LINES = 24;
+  localparam int RECORDS = 32;
+  localparam int DP_LOAD = 0;
+  localparam int DP_STORE = 1;
+  localparam int DP_AMO = 2;
+  localparam int DP_FENCE = 3;
+  localparam int EXP_NONE = 0;
+  localparam int EXP_EXACT = 1;
+  localparam int EXP_SEEN = 2;
+  localparam int EXP_FENCE = 3;
+  localparam logic [15:0] LOW_HALF = 16'h00FF;
+
+  typedef logic [FLIT_W-1:0] flit_t;
+  typedef logic [REQ_W-1:0] req_flit_t;
+  typedef int unsigned word_t;
+
+  typedef struct {
+    flit_t  flit;
+    longint ready_at;
+  } queued_t;
+
+  typedef struct {
+    req_flit_t flit;
+    longint    ready_at;
+  } request_t;
+
+  typedef struct {
+    bit          active;
+    int          kind;
+    longint      line;
+    logic [15:0] mask;
+    int          x;
+    logic [15:0] x_left;
+    logic [15:0] h_left;
+    bit          busy;
+  } record_t;
+
+  typedef struct {
+    int         op;
+    longint     addr;
+    word_t      wdata;
+    int         amo;
+    bit         aq;
+    bit         rl;
+    logic [1:0] pred;
+    logic [1:0] succ;
+    int         gap;
+  } dp_op_t;
+
+  typedef struct {
+    int     kind;
+    longint key;
+    word_t  value;
+    int     lb;
+    longint accepted;
+    int     release_id;
+  } expect_t;
+
+  typedef struct {
+    longint key;
+    int     x;
+    longint release_at;
+  } hold_t;
+
+  typedef struct {
+    int          type_code;
+    longint      line;
+    logic [15:0] mask;
+    int          txn;
+    longint      at;
+  } logged_t;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset and bookkeeping
+
+  logic        clk = 1'b0;
+  logic        rst = 1'b1;
+  logic        tb_rst = 1'b1;
+  longint      cycle = 0;
+  int          errors = 0;
+  int          passed = 0;
+  int          failed = 0;
+  int          seed = 1;
+  int unsigned rng_state = 32'h1234_5678;
+
+  always #1 clk = ~clk;
+
+  function automatic void error(string message);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void report(string name, int start_errors);
+    if (errors == start_errors) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - start_errors);
+    end
+  endfunction
+
+  // Draw from the seeded generator
+  function automatic int unsigned random32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(int limit);
+    if (limit <= 1) return 0;
+    return int'(random32() % limit);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Device under test
+
+  logic                        m_req_valid;
+  req_flit_t                   m_req_flit;
+  logic                        m_req_tx_ready;
+  logic                        m_req_credit;
+  logic                        m_req_rx_ready;
+  logic                        s_fwd_valid;
+  flit_t                       s_fwd_flit;
+  logic                        s_fwd_tx_ready;
+  logic                        s_fwd_credit;
+  logic                        s_fwd_rx_ready;
+  logic                        s_rsp_valid;
+  flit_t                       s_rsp_flit;
+  logic                        s_rsp_tx_ready;
+  logic                        s_rsp_credit;
+  logic                        s_rsp_rx_ready;
+  logic                        m_rsp_valid;
+  flit_t                       m_rsp_flit;
+  logic                        m_rsp_tx_ready;
+  logic                        m_rsp_credit;
+  logic                        m_rsp_rx_ready;
+  logic                        m_fwd_valid;
+  flit_t                       m_fwd_flit;
+  logic                        m_fwd_tx_ready;
+  logic                        m_fwd_credit;
+  logic                        m_fwd_rx_ready;
+  logic                        quiesce_req = 1'b0;
+  logic                        quiesce_ack;
+  logic                        apb_psel = 1'b0;
+  logic                        apb_penable = 1'b0;
+  logic                        apb_pwrite = 1'b0;
+  logic      [            3:0] apb_paddr = 4'd0;
+  logic      [           31:0] apb_pwdata = 32'd0;
+  logic      [            3:0] apb_pstrb = 4'hF;
+  logic      [           31:0] apb_prdata;
+  logic                        apb_pready;
+  logic                        apb_pslverr;
+  logic                        s_dp_valid = 1'b0;
+  logic                        s_dp_ready;
+  logic      [            2:0] s_dp_op = 3'd0;
+  logic      [`BBL_ADDR_W-1:0] s_dp_addr = '0;
+  logic      [           31:0] s_dp_wdata = 32'd0;
+  logic      [            3:0] s_dp_amo = 4'd0;
+  logic                        s_dp_aq = 1'b0;
+  logic                        s_dp_rl = 1'b0;
+  logic      [            1:0] s_dp_pred = 2'd0;
+  logic      [            1:0] s_dp_succ = 2'd0;
+  logic                        m_dp_valid;
+  logic      [           31:0] m_dp_rdata;
+  logic                        m_dp_error;
+
+  bbl_acc_cache dut (
+      .clk           (clk),
+      .rst           (rst),
+      .agent_id      (4'(AGENT)),
+      .m_req_valid   (m_req_valid),
+      .m_req_flit    (m_req_flit),
+      .m_req_tx_ready(m_req_tx_ready),
+      .m_req_credit  (m_req_credit),
+      .m_req_rx_ready(m_req_rx_ready),
+      .s_fwd_valid   (s_fwd_valid),
+      .s_fwd_flit    (s_fwd_flit),
+      .s_fwd_tx_ready(s_fwd_tx_ready),
+      .s_fwd_credit  (s_fwd_credit),
+      .s_fwd_rx_ready(s_fwd_rx_ready),
+      .s_rsp_valid   (s_rsp_valid),
+      .s_rsp_flit    (s_rsp_flit),
+      .s_rsp_tx_ready(s_rsp_tx_ready),
+      .s_rsp_credit  (s_rsp_credit),
+      .s_rsp_rx_ready(s_rsp_rx_ready),
+      .m_rsp_valid   (m_rsp_valid),
+      .m_rsp_flit    (m_rsp_flit),
+      .m_rsp_tx_ready(m_rsp_tx_ready),
+      .m_rsp_credit  (m_rsp_credit),
+      .m_rsp_rx_ready(m_rsp_rx_ready),
+      .m_fwd_valid   (m_fwd_valid),
+      .m_fwd_flit    (m_fwd_flit),
+      .m_fwd_tx_ready(m_fwd_tx_ready),
+      .m_fwd_credit  (m_fwd_credit),
+      .m_fwd_rx_ready(m_fwd_rx_ready),
+      .quiesce_req   (quiesce_req),
+      .quiesce_ack   (quiesce_ack),
+      .s_apb_psel    (apb_psel),
+      .s_apb_penable (apb_penable),
+      .s_apb_pwrite  (apb_pwrite),
+      .s_apb_paddr   (apb_paddr),
+      .s_apb_pwdata  (apb_pwdata),
+      .s_apb_pstrb   (apb_pstrb),
+      .s_apb_prdata  (apb_prdata),
+      .s_apb_pready  (apb_pready),
+      .s_apb_pslverr (apb_pslverr),
+      .s_dp_valid    (s_dp_valid),
+      .s_dp_ready    (s_dp_ready),
+      .s_dp_op       (s_dp_op),
+      .s_dp_addr     (s_dp_addr),
+      .s_dp_wdata    (s_dp_wdata),
+      .s_dp_amo      (s_dp_amo),
+      .s_dp_aq       (s_dp_aq),
+      .s_dp_rl       (s_dp_rl),
+      .s_dp_pred     (s_dp_pred),
+      .s_dp_succ     (s_dp_succ),
+      .m_dp_valid    (m_dp_valid),
+      .m_dp_rdata    (m_dp_rdata),
+      .m_dp_error    (m_dp_error)
+  );
+
+  // ---------------------------------------------------------------------
+  // Link ends of the network model
+
+  logic req_freed = 1'b0;
+  logic rsp_freed = 1'b0;
+  logic fwd_out_freed = 1'b0;
+  logic fwd_offer = 1'b0;
+  flit_t fwd_offer_flit = '0;
+  logic fwd_offer_ready;
+  logic rsp_offer = 1'b0;
+  flit_t rsp_offer_flit = '0;
+  logic rsp_offer_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_link_up[5];
+  logic unused_credits_a[3];
+  logic unused_credits_b[3];
+  logic unused_fwd_m_valid;
+  logic unused_rsp_m_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_REQ_POOL_CREDITS)
+  ) req_sink (
+      .clk        (clk),
+      .rst        (tb_rst),
+      .s_valid    (m_req_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (m_req_tx_ready),
+      .s_rx_ready (m_req_rx_ready),
+      .s_credit   (m_req_credit),
+      .entry_freed(req_freed),
+      .link_up    (unused_link_up[0])
+  );
+
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_RSP_CREDITS)
+  ) rsp_sink (
+      .clk        (clk),
+      .rst        (tb_rst),
+      .s_valid    (m_rsp_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (m_rsp_tx_ready),
+      .s_rx_ready (m_rsp_rx_ready),
+      .s_credit   (m_rsp_credit),
+      .entry_freed(rsp_freed),
+      .link_up    (unused_link_up[1])
+  );
+
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_FWD_CREDITS)
+  ) fwd_out_sink (
+      .clk        (clk),
+      .rst        (tb_rst),
+      .s_valid    (m_fwd_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (m_fwd_tx_ready),
+      .s_rx_ready (m_fwd_rx_ready),
+      .s_credit   (m_fwd_credit),
+      .entry_freed(fwd_out_freed),
+      .link_up    (unused_link_up[2])
+  );
+
+  bbl_credit_tx #(
+      .POOLS  (1),
+      .CREDITS(`BBL_FWD_CREDITS)
+  ) fwd_source (
+      .clk       (clk),
+      .rst       (tb_rst),
+      .s_valid   (fwd_offer),
+      .s_pool    (1'b0),
+      .s_ready   (fwd_offer_ready),
+      .m_valid   (s_fwd_valid),
+      .m_tx_ready(s_fwd_tx_ready),
+      .m_credit  (s_fwd_credit),
+      .m_rx_ready(s_fwd_rx_ready),
+      .link_up   (unused_link_up[3]),
+      .credits   ({unused_credits_a[0], unused_credits_a[1], unused_credits_a[2]})
+  );
+
+  bbl_credit_tx #(
+      .POOLS  (1),
+      .CREDITS(`BBL_RSP_CREDITS)
+  ) rsp_source (
+      .clk       (clk),
+      .rst       (tb_rst),
+      .s_valid   (rsp_offer),
+      .s_pool    (1'b0),
+      .s_ready   (rsp_offer_ready),
+      .m_valid   (s_rsp_valid),
+      .m_tx_ready(s_rsp_tx_ready),
+      .m_credit  (s_rsp_credit),
+      .m_rx_ready(s_rsp_rx_ready),
+      .link_up   (unused_link_up[4]),
+      .credits   ({unused_credits_b[0], unused_credits_b[1], unused_credits_b[2]})
+  );
+
+  assign s_fwd_flit = fwd_offer_flit;
+  assign s_rsp_flit = rsp_offer_flit;
+
+  // ---------------------------------------------------------------------
+  // Word model
+
+  longint lines             [LINES];
+  int     salt = 0;
+  word_t  home_val          [longint];
+  int     owner             [longint];
+  word_t  xval              [longint];
+  word_t  acc_hist          [longint] [$];
+  int     acc_index         [longint];
+  int     home_idx          [longint];
+  word_t  ext_hist          [longint] [$];
+  int     ext_index         [longint];
+  int     ext_cur           [longint];
+  int     acq_snap          [longint];
+  int     last_seen         [longint];
+  word_t  value_counter = 1;
+
+  function automatic longint word_key(longint line, int word);
+    return line * 16 + word;
+  endfunction
+
+  function automatic longint value_key(longint key, word_t value);
+    return (key << 32) | longint'(value);
+  endfunction
+
+  function automatic bit acc_word(int word);
+    return (word % 2) == 0;
+  endfunction
+
+  function automatic word_t initial_value(longint key);
+    return 32'hC000_0000 | ((word_t'(key) * 32'd2654435761 + word_t'(salt)) & 32'h0FFF_FFFF);
+  endfunction
+
+  // Create the model entry of a word on first use
+  function automatic void touch(longint key);
+    word_t value;
+    if (owner.exists(key)) return;
+    value = initial_value(key);
+    owner[key] = OWNER_HOME;
+    home_val[key] = value;
+    acc_hist[key].push_back(value);
+    acc_index[value_key(key, value)] = 0;
+    home_idx[key] = 0;
+    ext_hist[key].push_back(value);
+    ext_index[value_key(key, value)] = 0;
+    ext_cur[key] = 0;
+  endfunction
+
+  function automatic word_t acc_latest(longint key);
+    touch(key);
+    return acc_hist[key][$];
+  endfunction
+
+  function automatic void acc_write(longint key, word_t value);
+    touch(key);
+    acc_hist[key].push_back(value);
+    acc_index[value_key(key, value)] = acc_hist[key].size() - 1;
+  endfunction
+
+  function automatic word_t fresh_value();
+    value_counter++;
+    return value_counter;
+  endfunction
+
+  // A virtual agent's write to an odd word becomes visible
+  function automatic void ext_write(longint key, word_t value);
+    touch(key);
+    ext_hist[key].push_back(value);
+    ext_index[value_key(key, value)] = ext_hist[key].size() - 1;
+    ext_cur[key] = ext_hist[key].size() - 1;
+  endfunction
+
+  function automatic void set_home(longint key, word_t value);
+    home_val[key] = value;
+    if (acc_word(int'(key % 16)) && acc_index.exists(value_key(key, value))) begin
+      home_idx[key] = acc_index[value_key(key, value)];
+    end
+  endfunction
+
+  // Check a word that the cache gave away as an owner
+  function automatic void check_owner_data(longint key, word_t value, string what);
+    touch(key);
+    if (acc_word(int'(key % 16))) begin
+      if (!acc_index.exists(value_key(key, value))) begin
+        error($sformatf("%s: word %0h value %08h was never written", what, key, value));
+      end else if (acc_index[value_key(key, value)] < home_idx[key]) begin
+        error($sformatf("%s: word %0h value %08h older than the home copy", what, key, value));
+      end
+    end else if (value != home_val[key]) begin
+      error($sformatf("%s: word %0h value %08h, expected %08h", what, key, value, home_val[key]));
+    end
+  endfunction
+
+  function automatic logic [15:0] acc_owned_mask(longint line);
+    logic [15:0] mask = '0;
+    for (int word = 0; word < 16; word++) begin
+      longint key = word_key(line, word);
+      if (owner.exists(key) && owner[key] == AGENT) mask[word] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Flits
+
+  function automatic int field(flit_t flit, int lsb, int msb);
+    return int'((flit >> lsb) & ((64'd1 << (msb - lsb + 1)) - 1));
+  endfunction
+
+  function automatic flit_t make_flit(int type_code, int src, int dst, longint line,
+                                      logic [15:0] mask, int req, int txn, int htxn, bit half,
+                                      word_t values[16], logic [15:0] poison);
+    flit_t flit = '0;
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = type_code[4:0];
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = src[4:0];
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = dst[4:0];
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = line[33:0];
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = req[3:0];
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = txn[4:0];
+    flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = htxn[4:0];
+    flit[`BBL_HDR_HALF_BIT] = half;
+    for (int word = 0; word < 8; word++) begin
+      int index = word + (half ? 8 : 0);
+      if (mask[index]) begin
+        flit[`BBL_FLIT_DATA_LSB+32*word+:32] = values[index];
+        flit[`BBL_FLIT_POISON_LSB+word] = poison[index];
+      end
+    end
+    return flit;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Queues toward the cache, one per sending node
+
+  queued_t fwd_q            [32] [$];
+  queued_t rsp_q            [32] [$];
+  bit      hold_fwd         [32];
+  bit      hold_rsp         [32];
+  int      fwd_current = -1;
+  int      rsp_current = -1;
+  int      latency_max = 6;
+
+  function automatic bit data_type(int type_code);
+    return type_code == `BBL_RSP_V || type_code == `BBL_RSP_S || type_code == `BBL_RSP_ODATA ||
+        type_code == `BBL_RSP_RVK_O || type_code == `BBL_RSP_WTDATA ||
+        type_code == `BBL_FWD_WTFWD;
+  endfunction
+
+  // Queue one message, split into half-line flits when it carries data
+  function automatic void send(bit forward, int src, int type_code, longint line, logic [15:0] mask,
+                               int req, int txn, int htxn, word_t values[16]);
+    longint  ready = cycle + 1 + below(latency_max);
+    queued_t entry;
+    if (forward && fwd_q[src].size() > 0 && fwd_q[src][$].ready_at > ready) begin
+      ready = fwd_q[src][$].ready_at;
+    end
+    if (!forward && rsp_q[src].size() > 0 && rsp_q[src][$].ready_at > ready) begin
+      ready = rsp_q[src][$].ready_at;
+    end
+    entry.ready_at = ready;
+    for (int half = 0; half < 2; half++) begin
+      logic [15:0] part = half ? (mask & ~LOW_HALF) : (mask & LOW_HALF);
+      if (data_type(type_code) ? (part != 0) : (half == 0)) begin
+        entry.flit =
+            make_flit(type_code, src, AGENT, line, mask, req, txn, htxn, half[0], values, 16'h0000);
+        if (forward) fwd_q[src].push_back(entry);
+        else rsp_q[src].push_back(entry);
+      end
+    end
+  endfunction
+
+  function automatic int pick_source(bit forward);
+    int start = below(32);
+    for (int step = 0; step < 32; step++) begin
+      int src = (start + step) % 32;
+      if (forward) begin
+        if (!hold_fwd[src] && fwd_q[src].size() > 0 && fwd_q[src][0].ready_at <= cycle) return src;
+      end else begin
+        if (!hold_rsp[src] && rsp_q[src].size() > 0 && rsp_q[src][0].ready_at <= cycle) return src;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Offer one flit per plane; a flit leaves when the link takes it
+  function automatic void offer_step();
+    if (fwd_offer && fwd_offer_ready && fwd_current >= 0) begin
+      void'(fwd_q[fwd_current].pop_front());
+      fwd_current = -1;
+    end
+    if (rsp_offer && rsp_offer_ready && rsp_current >= 0) begin
+      void'(rsp_q[rsp_current].pop_front());
+      rsp_current = -1;
+    end
+    if (fwd_current >= 0 && hold_fwd[fwd_current]) fwd_current = -1;
+    if (rsp_current >= 0 && hold_rsp[rsp_current]) rsp_current = -1;
+    if (fwd_current < 0) fwd_current = pick_source(1'b1);
+    if (rsp_current < 0) rsp_current = pick_source(1'b0);
+    fwd_offer <= (fwd_current >= 0);
+    rsp_offer <= (rsp_current >= 0);
+    if (fwd_current >= 0) fwd_offer_flit <= fwd_q[fwd_current][0].flit;
+    if (rsp_current >= 0) rsp_offer_flit <= rsp_q[rsp_current][0].flit;
+  endfunction
+
+  function automatic bit queues_empty();
+    for (int src = 0; src < 32; src++) begin
+      if (fwd_q[src].size() > 0 || rsp_q[src].size() > 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Forward records
+
+  record_t records    [RECORDS];
+  int      busy_lines [longint];
+  hold_t   holds      [      $];
+  logged_t request_log[      $];
+  logged_t answer_log [      $];
+
+  function automatic int free_record();
+    for (int id = 0; id < RECORDS; id++) begin
+      if (!records[id].active) return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic int active_records();
+    int count = 0;
+    for (int id = 0; id < RECORDS; id++) begin
+      if (records[id].active) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit line_busy(longint line);
+    return busy_lines.exists(line) && busy_lines[line] > 0;
+  endfunction
+
+  function automatic int home_node(longint line);
+    return 16 + int'(line % 4);
+  endfunction
+
+  // Send a forward to the cache and open its record
+  function automatic int forward(int kind, longint line, logic [15:0] mask, int x,
+                                 word_t values[16]);
+    int id = free_record();
+    int src;
+    if (id < 0) return -1;
+    records[id].active = 1'b1;
+    records[id].kind = kind;
+    records[id].line = line;
+    records[id].mask = mask;
+    records[id].x = x;
+    records[id].x_left = '0;
+    records[id].h_left = '0;
+    records[id].busy = 1'b0;
+    src = home_node(line);
+    case (kind)
+      `BBL_FWD_INV: records[id].h_left = mask;
+      `BBL_FWD_RVK_O: records[id].h_left = mask;
+      `BBL_FWD_REQ_S: begin
+        records[id].h_left = mask;
+        records[id].x_left = mask;
+      end
+      default: records[id].x_left = mask;
+    endcase
+    if (kind == `BBL_FWD_RVK_O || kind == `BBL_FWD_REQ_S) begin
+      records[id].busy = 1'b1;
+      busy_lines[line] = line_busy(line) ? busy_lines[line] + 1 : 1;
+    end
+    for (int word = 0; word < 16; word++) begin
+      longint key = word_key(line, word);
+      if (!mask[word]) continue;
+      touch(key);
+      if (kind == `BBL_FWD_RVK_O || kind == `BBL_FWD_REQ_S) owner[key] = OWNER_RECALL;
+      if (kind == `BBL_FWD_REQ_O || kind == `BBL_FWD_REQ_ODATA) owner[key] = x;
+    end
+    send(1'b1, src, kind, line, mask, x, id, id, values);
+    return id;
+  endfunction
+
+  // Virtual owner keeps the words a while, then returns them to the home
+  function automatic void hold_words(longint line, logic [15:0] mask, int x);
+    for (int word = 0; word < 16; word++) begin
+      if (mask[word]) begin
+        hold_t hold;
+        hold.key = word_key(line, word);
+        hold.x = x;
+        hold.release_at = cycle + 20 + below(200);
+        holds.push_back(hold);
+      end
+    end
+  endfunction
+
+  function automatic void close_if_done(int id);
+    if (records[id].x_left != 0 || records[id].h_left != 0) return;
+    if (records[id].busy) busy_lines[records[id].line]--;
+    if (records[id].kind == `BBL_FWD_REQ_O || records[id].kind == `BBL_FWD_REQ_ODATA) begin
+      // The new owner writes an odd word it took without data
+      for (int word = 0; word < 16; word++) begin
+        longint key = word_key(records[id].line, word);
+        if (records[id].mask[word] && records[id].kind == `BBL_FWD_REQ_O) begin
+          xval[key] = fresh_value();
+          ext_write(key, xval[key]);
+        end
+      end
+      hold_words(records[id].line, records[id].mask, records[id].x);
+    end
+    records[id].active = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Home model
+
+  request_t requests               [$];
+  bit       home_hold = 1'b0;
+  bit       wback_hold = 1'b0;
+  bit       wb_request_hold = 1'b0;
+  queued_t  wback_held             [$];
+  int       nack_percent = 0;
+  bit       nack_all = 1'b0;
+  int       race_percent = 0;
+
+  function automatic void log_request(int type_code, longint line, logic [15:0] mask, int txn);
+    logged_t entry;
+    entry.type_code = type_code;
+    entry.line = line;
+    entry.mask = mask;
+    entry.txn = txn;
+    entry.at = cycle;
+    request_log.push_back(entry);
+  endfunction
+
+  // Carry out one request of the cache
+  function automatic void home_request(req_flit_t flit);
+    int            type_code = int'(flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB]);
+    int            src = int'(flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB]);
+    int            dst = int'(flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB]);
+    longint        line = longint'(flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]);
+    logic   [15:0] mask = flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+    int            req = int'(flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB]);
+    int            txn = int'(flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB]);
+    int            home = home_node(line);
+    logic   [15:0] home_mask = '0;
+    logic   [15:0] x_mask                                                      [16];
+    logic   [15:0] x_nack                                                      [16];
+    word_t         values                                                      [16];
+    word_t         data                                                        [16];
+    for (int x = 0; x < 16; x++) begin
+      x_mask[x] = '0;
+      x_nack[x] = '0;
+    end
+    for (int word = 0; word < 16; word++) begin
+      data[word]   = flit[`BBL_REQ_DATA_LSB+32*word+:32];
+      values[word] = 0;
+    end
+    log_request(type_code, line, mask, txn);
+    if (src != AGENT || req != AGENT || dst != home) begin
+      error($sformatf("request header: src %0d req %0d dst %0d line %0h", src, req, dst, line));
+    end
+    if (mask == 0) error("request with an empty mask");
+    if (flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] != 0) error("request carries poison");
+    case (type_code)
+      `BBL_REQ_V: begin
+        for (int word = 0; word < 16; word++) begin
+          longint key = word_key(line, word);
+          if (!mask[word]) continue;
+          touch(key);
+          if (owner[key] >= 0 && owner[key] != AGENT) begin
+            if (nack_all || below(100) < nack_percent) x_nack[owner[key]][word] = 1'b1;
+            else begin
+              x_mask[owner[key]][word] = 1'b1;
+              values[word] = xval[key];
+            end
+          end else begin
+            if (owner[key] == AGENT) error($sformatf("ReqV for owned word %0h", key));
+            home_mask[word] = 1'b1;
+            values[word] = home_val[key];
+          end
+        end
+        if (home_mask != 0) send(1'b0, home, `BBL_RSP_V, line, home_mask, AGENT, txn, 0, values);
+        for (int x = 0; x < 16; x++) begin
+          if (x_mask[x] != 0) send(1'b0, x, `BBL_RSP_V, line, x_mask[x], AGENT, txn, 0, values);
+          if (x_nack[x] != 0) send(1'b0, x, `BBL_RSP_NACK, line, x_nack[x], AGENT, txn, 0, values);
+        end
+      end
+      `BBL_REQ_O, `BBL_REQ_ODATA: begin
+        int rsp_type = (type_code == `BBL_REQ_O) ? `BBL_RSP_O : `BBL_RSP_ODATA;
+        for (int word = 0; word < 16; word++) begin
+          longint key = word_key(line, word);
+          if (!mask[word]) continue;
+          touch(key);
+          if (owner[key] == AGENT || owner[key] == OWNER_RECALL) begin
+            error($sformatf("ownership request for word %0h owned %0d", key, owner[key]));
+          end else if (owner[key] >= 0) begin
+            x_mask[owner[key]][word] = 1'b1;
+            values[word] = xval[key];
+            set_home(key, xval[key]);
+            for (int index = holds.size() - 1; index >= 0; index--) begin
+              if (holds[index].key == key) holds.delete(index);
+            end
+          end else begin
+            home_mask[word] = 1'b1;
+            values[word] = home_val[key];
+          end
+          owner[key] = AGENT;
+        end
+        if (home_mask != 0) send(1'b0, home, rsp_type, line, home_mask, AGENT, txn, 0, values);
+        for (int x = 0; x < 16; x++) begin
+          if (x_mask[x] != 0) send(1'b0, x, rsp_type, line, x_mask[x], AGENT, txn, 0, values);
+        end
+        // Let a forward race the grant on its way back
+        if (below(100) < race_percent) begin
+          word_t none[16];
+          logic [15:0] part = mask & 16'(random32());
+          if (part == 0) part = mask;
+          for (int word = 0; word < 16; word++) none[word] = 0;
+          void'(forward(
+              below(2) ? `BBL_FWD_RVK_O : `BBL_FWD_REQ_ODATA, line, part, below(4), none
+          ));
+        end
+      end
+      `BBL_REQ_WT: begin
+        for (int word = 0; word < 16; word++) begin
+          longint key = word_key(line, word);
+          if (!mask[word]) continue;
+          touch(key);
+          if (!acc_word(word)) error($sformatf("write-through of odd word %0h", key));
+          if (owner[key] == AGENT || owner[key] == OWNER_RECALL) begin
+            error($sformatf("write-through of owned word %0h", key));
+          end
+          if (owner[key] >= 0) begin
+            for (int index = holds.size() - 1; index >= 0; index--) begin
+              if (holds[index].key == key) holds.delete(index);
+            end
+            owner[key] = OWNER_HOME;
+          end
+          check_owner_data(key, data[word], "ReqWT");
+          set_home(key, data[word]);
+        end
+        send(1'b0, home, `BBL_RSP_WT, line, mask, AGENT, txn, 0, values);
+      end
+      `BBL_REQ_WB: begin
+        if (txn < 8 || txn > 11) error($sformatf("ReqWB txn %0d", txn));
+        for (int word = 0; word < 16; word++) begin
+          longint key = word_key(line, word);
+          if (!mask[word]) continue;
+          touch(key);
+          if (owner[key] == AGENT) begin
+            check_owner_data(key, data[word], "ReqWB");
+            set_home(key, data[word]);
+            owner[key] = OWNER_HOME;
+          end
+        end
+        if (wback_hold) begin
+          queued_t entry;
+          entry.flit = make_flit(`BBL_FWD_WB_ACK, home, AGENT, line, mask, AGENT, txn, 0, 1'b0,
+                                 values, 16'h0000);
+          entry.ready_at = cycle;
+          wback_held.push_back(entry);
+        end else begin
+          send(1'b1, home, `BBL_FWD_WB_ACK, line, mask, AGENT, txn, 0, values);
+        end
+      end
+      default: error($sformatf("unexpected request type %0h", type_code));
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Answers from the cache
+
+  function automatic void cache_answer(flit_t flit);
+    int             type_code = field(flit, `BBL_HDR_TYPE_LSB, `BBL_HDR_TYPE_MSB);
+    int             src = field(flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+    int             dst = field(flit, `BBL_HDR_DST_LSB, `BBL_HDR_DST_MSB);
+    longint         line = longint'(flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]);
+    logic    [15:0] mask = flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+    int             req = field(flit, `BBL_HDR_REQ_LSB, `BBL_HDR_REQ_MSB);
+    int             txn = field(flit, `BBL_HDR_TXN_LSB, `BBL_HDR_TXN_MSB);
+    int             htxn = field(flit, `BBL_HDR_HTXN_LSB, `BBL_HDR_HTXN_MSB);
+    bit             half = flit[`BBL_HDR_HALF_BIT];
+    logic    [15:0] half_words = half ? ~LOW_HALF : LOW_HALF;
+    logic    [15:0] words = data_type(type_code) ? (mask & half_words) : mask;
+    int             id;
+    logged_t        entry;
+    entry.type_code = type_code;
+    entry.line = line;
+    entry.mask = words;
+    entry.txn = dst;
+    entry.at = cycle;
+    answer_log.push_back(entry);
+    if (src != AGENT) error($sformatf("answer from node %0d", src));
+    if (flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] != 0) error("answer carries poison");
+    id = (dst >= 16) ? htxn : txn;
+    if (id >= RECORDS || !records[id].active || records[id].line != line) begin
+      error($sformatf(
+            "answer %0h to %0d for line %0h matches no forward (id %0d)", type_code, dst, line, id
+            ));
+      return;
+    end
+    if ((words & ~records[id].mask) != 0) error("answer covers words that were not asked");
+    if (dst >= 16) begin
+      if (dst != home_node(line)) error("home answer to the wrong slice");
+      if ((words & ~records[id].h_left) != 0) error("home answer repeats words");
+      case (type_code)
+        `BBL_RSP_INV_ACK: begin
+          if (records[id].kind != `BBL_FWD_INV || mask != records[id].mask) error("bad RspInvAck");
+        end
+        `BBL_RSP_RVK_O: begin
+          if (records[id].kind != `BBL_FWD_RVK_O && records[id].kind != `BBL_FWD_REQ_S) begin
+            error("RspRvkO for the wrong forward");
+          end
+          for (int word = 0; word < 16; word++) begin
+            if (words[word]) begin
+              longint key = word_key(line, word);
+              word_t  value = flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
+              check_owner_data(key, value, "RspRvkO");
+              set_home(key, value);
+              owner[key] = OWNER_HOME;
+            end
+          end
+        end
+        default: error($sformatf("answer type %0h to the home", type_code));
+      endcase
+      records[id].h_left &= ~words;
+    end else begin
+      if (dst != records[id].x || req != records[id].x) error("answer to the wrong requester");
+      if ((words & ~records[id].x_left) != 0) error("requester answer repeats words");
+      case (type_code)
+        `BBL_RSP_V, `BBL_RSP_S, `BBL_RSP_ODATA: begin
+          int want = (type_code == `BBL_RSP_V) ? `BBL_FWD_REQ_V :
+              (type_code == `BBL_RSP_S) ? `BBL_FWD_REQ_S : `BBL_FWD_REQ_ODATA;
+          if (records[id].kind != want)
+            error($sformatf("answer %0h for forward %0h", type_code, records[id].kind));
+          for (int word = 0; word < 16; word++) begin
+            if (words[word]) begin
+              longint key = word_key(line, word);
+              word_t  value = flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
+              check_owner_data(key, value, "data answer");
+              if (type_code == `BBL_RSP_ODATA) xval[key] = value;
+            end
+          end
+        end
+        `BBL_RSP_O: begin
+          if (records[id].kind != `BBL_FWD_REQ_O) error("RspO for the wrong forward");
+        end
+        `BBL_RSP_NACK: begin
+          if (records[id].kind != `BBL_FWD_REQ_V && records[id].kind != `BBL_FWD_WTFWD) begin
+            error("RspNack for a forward that cannot be nacked");
+          end
+        end
+        `BBL_RSP_WT: begin
+          if (records[id].kind != `BBL_FWD_WTFWD) error("RspWT for the wrong forward");
+        end
+        default: error($sformatf("answer type %0h to an agent", type_code));
+      endcase
+      records[id].x_left &= ~words;
+    end
+    close_if_done(id);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Background traffic of the other agents
+
+  bit background = 1'b0;
+  int background_rate = 40;
+  int background_max = 4;
+
+  function automatic int other_agent();
+    int x = below(15);
+    return (x >= AGENT) ? x + 1 : x;
+  endfunction
+
+  function automatic void background_step();
+    word_t         none   [16];
+    int            action;
+    longint        line;
+    logic   [15:0] owned;
+    logic   [15:0] part;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+
+    // Return held words
+    for (int index = holds.size() - 1; index >= 0; index--) begin
+      if (holds[index].release_at <= cycle) begin
+        longint key = holds[index].key;
+        if (owner[key] == holds[index].x) begin
+          set_home(key, xval[key]);
+          owner[key] = OWNER_HOME;
+        end
+        holds.delete(index);
+      end
+    end
+
+    if (!background || below(1000) >= background_rate || active_records() >= background_max) return;
+    action = below(100);
+    line   = lines[below(LINES)];
+    if (action < 15) begin
+      void'(forward(`BBL_FWD_INV, line, 16'(random32()) | 16'h1, other_agent(), none));
+    end else if (action < 60) begin
+      if (line_busy(line)) return;
+      owned = acc_owned_mask(line);
+      if (owned == 0) return;
+      part = owned & 16'(random32());
+      if (part == 0) part = owned;
+      case (below(
+          5
+      ))
+        0: void'(forward(`BBL_FWD_RVK_O, line, part, AGENT, none));
+        1: void'(forward(`BBL_FWD_REQ_S, line, part, below(4), none));
+        2: void'(forward(`BBL_FWD_REQ_ODATA, line, part, other_agent(), none));
+        3: begin
+          part = part & 16'hAAAA;
+          if (part != 0) void'(forward(`BBL_FWD_REQ_O, line, part, other_agent(), none));
+        end
+        default: void'(forward(`BBL_FWD_REQ_V, line, part, other_agent(), none));
+      endcase
+    end else if (action < 85) begin
+      int     word = 2 * below(8) + 1;
+      longint key = word_key(line, word);
+      touch(key);
+      if (owner[key] == OWNER_HOME) begin
+        word_t value = fresh_value();
+        ext_write(key, value);
+        set_home(key, value);
+      end
+    end else begin
+      void'(forward(`BBL_FWD_REQ_V, line, 16'(random32()) | 16'h1, other_agent(), none));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Network step
+
+  function automatic void network_step();
+    // Answers and requests from the cache
+    if (m_rsp_valid) cache_answer(m_rsp_flit);
+    rsp_freed <= m_rsp_valid;
+    req_freed <= m_req_valid;
+    fwd_out_freed <= m_fwd_valid;
+    if (m_fwd_valid) error("owner-prediction forward sent");
+    if (m_req_valid) begin
+      request_t entry;
+      entry.flit = m_req_flit;
+      entry.ready_at = cycle + 1 + below(latency_max);
+      requests.push_back(entry);
+    end
+
+    // Serve the oldest request when its line is free
+    if (!home_hold && requests.size() > 0 && requests[0].ready_at <= cycle && !line_busy(
+            longint'(requests[0].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB])
+        ) && !(wb_request_hold &&
+               requests[0].flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] == `BBL_REQ_WB)) begin
+      request_t head = requests.pop_front();
+      home_request(head.flit);
+    end
+
+    background_step();
+    offer_step();
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Datapath driver and completion check
+
+  dp_op_t  dp_program        [$];
+  expect_t expected          [$];
+  int      dp_gap = 0;
+  int      gap_max = 2;
+  int      last_latency = 0;
+  int      completions = 0;
+  longint  release_keys      [int]     [$];
+  int      release_index     [int]     [$];
+  int      release_count = 0;
+  longint  written_keys      [longint];
+
+  function automatic word_t amo_result(int amo, word_t old_value, word_t operand);
+    case (amo)
+      `BBL_AMO_SWAP: return operand;
+      `BBL_AMO_ADD:  return old_value + operand;
+      `BBL_AMO_AND:  return old_value & operand;
+      `BBL_AMO_OR:   return old_value | operand;
+      `BBL_AMO_XOR:  return old_value ^ operand;
+      `BBL_AMO_MIN:  return ($signed(old_value) < $signed(operand)) ? old_value : operand;
+      `BBL_AMO_MAX:  return ($signed(old_value) < $signed(operand)) ? operand : old_value;
+      `BBL_AMO_MINU: return (old_value < operand) ? old_value : operand;
+      default:       return (old_value < operand) ? operand : old_value;
+    endcase
+  endfunction
+
+  // Compute what an accepted request must return, in dp_program order
+  function automatic void accept_op(dp_op_t op);
+    expect_t entry;
+    longint  key = op.addr >> 2;
+    int      word = int'(key % 16);
+    entry.kind = EXP_NONE;
+    entry.key = key;
+    entry.value = 0;
+    entry.lb = 0;
+    entry.accepted = cycle;
+    entry.release_id = -1;
+    touch(key);
+    case (op.op)
+      DP_LOAD: begin
+        if (acc_word(word)) begin
+          entry.kind  = EXP_EXACT;
+          entry.value = acc_latest(key);
+        end else begin
+          entry.kind = EXP_SEEN;
+          entry.lb   = acq_snap.exists(key) ? acq_snap[key] : 0;
+        end
+      end
+      DP_STORE: begin
+        acc_write(key, op.wdata);
+        written_keys[key] = 1;
+      end
+      DP_AMO: begin
+        entry.kind  = EXP_EXACT;
+        entry.value = acc_latest(key);
+        acc_write(key, amo_result(op.amo, entry.value, op.wdata));
+        written_keys[key] = 1;
+        if (op.aq) acq_snap = ext_cur;
+      end
+      default: begin
+        entry.kind = EXP_FENCE;
+        if (op.succ[0]) acq_snap = ext_cur;
+        if (op.pred[1]) begin
+          entry.release_id = release_count;
+          foreach (written_keys[written]) begin
+            release_keys[release_count].push_back(written);
+            release_index[release_count].push_back(acc_hist[written].size() - 1);
+          end
+          release_count++;
+        end
+      end
+    endcase
+    expected.push_back(entry);
+  endfunction
+
+  // Words whose transfer to another agent is still being answered
+  function automatic bit in_transfer(longint key);
+    for (int id = 0; id < RECORDS; id++) begin
+      if (records[id].active && records[id].line == key / 16 && records[id].mask[key%16]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every write before a release must have reached its owner
+  function automatic void check_release(int id);
+    for (int index = 0; index < release_keys[id].size(); index++) begin
+      longint key = release_keys[id][index];
+      int     need = release_index[id][index];
+      word_t  value;
+      if (owner[key] == AGENT || owner[key] == OWNER_RECALL || in_transfer(key)) continue;
+      value = (owner[key] == OWNER_HOME) ? home_val[key] : xval[key];
+      if (!acc_index.exists(value_key(key, value)) || acc_index[value_key(key, value)] < need) begin
+        error($sformatf("release: word %0h holds %08h, older than the released write", key, value));
+      end
+    end
+    release_keys.delete(id);
+    release_index.delete(id);
+  endfunction
+
+  function automatic void complete_op(word_t data, bit data_error);
+    expect_t entry;
+    if (expected.size() == 0) begin
+      error("completion without a request");
+      return;
+    end
+    entry = expected.pop_front();
+    completions++;
+    last_latency = int'(cycle - entry.accepted);
+    if (data_error) error($sformatf("completion error on word %0h", entry.key));
+    case (entry.kind)
+      EXP_EXACT: begin
+        if (data != entry.value) begin
+          error($sformatf("word %0h returned %08h, expected %08h", entry.key, data, entry.value));
+        end
+      end
+      EXP_SEEN: begin
+        longint vkey = value_key(entry.key, data);
+        if (!ext_index.exists(vkey)) begin
+          error($sformatf("word %0h returned %08h, never written", entry.key, data));
+        end else begin
+          int index = ext_index[vkey];
+          if (index < entry.lb) begin
+            error($sformatf("word %0h returned %08h, stale after an acquire", entry.key, data));
+          end
+          if (last_seen.exists(entry.key) && index < last_seen[entry.key]) begin
+            error($sformatf("word %0h went back to %08h", entry.key, data));
+          end
+          last_seen[entry.key] = index;
+        end
+      end
+      EXP_FENCE: begin
+        if (entry.release_id >= 0) check_release(entry.release_id);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void dp_step();
+    if (m_dp_valid) complete_op(m_dp_rdata, m_dp_error);
+    if (s_dp_valid && s_dp_ready) begin
+      accept_op(dp_program.pop_front());
+      dp_gap = (dp_program.size() > 0) ? dp_program[0].gap : 0;
+    end
+    if (dp_gap > 0) begin
+      dp_gap--;
+      s_dp_valid <= 1'b0;
+    end else if (dp_program.size() > 0) begin
+      s_dp_valid <= 1'b1;
+      s_dp_op    <= 3'(dp_program[0].op);
+      s_dp_addr  <= dp_program[0].addr[`BBL_ADDR_W-1:0];
+      s_dp_wdata <= dp_program[0].wdata;
+      s_dp_amo   <= 4'(dp_program[0].amo);
+      s_dp_aq    <= dp_program[0].aq;
+      s_dp_rl    <= dp_program[0].rl;
+      s_dp_pred  <= dp_program[0].pred;
+      s_dp_succ  <= dp_program[0].succ;
+    end else begin
+      s_dp_valid <= 1'b0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog: no finish after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+    if (!tb_rst) begin
+      network_step();
+      dp_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus helpers
+
+  function automatic longint byte_address(longint line, int word);
+    return line * 64 + word * 4;
+  endfunction
+
+  function automatic dp_op_t make_op(int op, longint line, int word);
+    dp_op_t entry;
+    entry.op = op;
+    entry.addr = byte_address(line, word);
+    entry.wdata = 0;
+    entry.amo = 0;
+    entry.aq = 1'b0;
+    entry.rl = 1'b0;
+    entry.pred = 2'b00;
+    entry.succ = 2'b00;
+    entry.gap = 0;
+    return entry;
+  endfunction
+
+  task automatic load(longint line, int word);
+    dp_program.push_back(make_op(DP_LOAD, line, word));
+  endtask
+
+  task automatic store(longint line, int word);
+    dp_op_t entry = make_op(DP_STORE, line, word);
+    entry.wdata = fresh_value();
+    dp_program.push_back(entry);
+  endtask
+
+  task automatic amo(longint line, int word, int code, word_t operand, bit aq, bit rl);
+    dp_op_t entry = make_op(DP_AMO, line, word);
+    entry.amo = code;
+    entry.wdata = operand;
+    entry.aq = aq;
+    entry.rl = rl;
+    dp_program.push_back(entry);
+  endtask
+
+  task automatic fence(logic [1:0] pred, logic [1:0] succ);
+    dp_op_t entry = make_op(DP_FENCE, 0, 0);
+    entry.pred = pred;
+    entry.succ = succ;
+    dp_program.push_back(entry);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Wait until every queued request has completed
+  task automatic drain(string what);
+    int waited = 0;
+    while ((dp_program.size() > 0 || expected.size() > 0) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= WAIT_LIMIT) begin
+      error($sformatf("%s: %0d requests never completed", what, expected.size() + dp_program.size()
+            ));
+      dp_program.delete();
+      expected.delete();
+    end
+  endtask
+
+  task automatic wait_records(string what);
+    int waited = 0;
+    while (active_records() > 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= WAIT_LIMIT) begin
+      for (int id = 0; id < RECORDS; id++) begin
+        if (records[id].active) begin
+          error($sformatf(
+                "%s: forward %0h on line %0h never answered (left %h/%h)",
+                what,
+                records[id].kind,
+                records[id].line,
+                records[id].x_left,
+                records[id].h_left
+                ));
+          records[id].active = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic apb_write(logic [3:0] address, logic [31:0] data);
+    @(posedge clk);
+    apb_psel   <= 1'b1;
+    apb_pwrite <= 1'b1;
+    apb_paddr  <= address;
+    apb_pwdata <= data;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    while (!apb_pready) @(posedge clk);
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+  endtask
+
+  task automatic apb_read(logic [3:0] address, output logic [31:0] data, output logic slverr);
+    @(posedge clk);
+    apb_psel   <= 1'b1;
+    apb_pwrite <= 1'b0;
+    apb_paddr  <= address;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    while (!apb_pready) @(posedge clk);
+    data   = apb_prdata;
+    slverr = apb_pslverr;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  function automatic int count_requests(int type_code, longint line, longint since);
+    int count = 0;
+    foreach (request_log[index]) begin
+      if (request_log[index].at >= since && request_log[index].type_code == type_code &&
+          (line < 0 || request_log[index].line == line)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int count_answers(int type_code, longint since);
+    int count = 0;
+    foreach (answer_log[index]) begin
+      if (answer_log[index].at >= since && answer_log[index].type_code == type_code) count++;
+    end
+    return count;
+  endfunction
+
+  // Start from a clean model and a freshly reset cache
+  task automatic fresh_start(logic [31:0] config_word);
+    rst <= 1'b1;
+    background = 1'b0;
+    home_hold = 1'b0;
+    wback_hold = 1'b0;
+    wb_request_hold = 1'b0;
+    nack_all = 1'b0;
+    nack_percent = 0;
+    race_percent = 0;
+    quiesce_req <= 1'b0;
+    wait_cycles(4);
+    dp_program.delete();
+    expected.delete();
+    requests.delete();
+    holds.delete();
+    wback_held.delete();
+    busy_lines.delete();
+    for (int src = 0; src < 32; src++) begin
+      fwd_q[src].delete();
+      rsp_q[src].delete();
+      hold_fwd[src] = 1'b0;
+      hold_rsp[src] = 1'b0;
+    end
+    fwd_current = -1;
+    rsp_current = -1;
+    for (int id = 0; id < RECORDS; id++) records[id].active = 1'b0;
+    home_val.delete();
+    owner.delete();
+    xval.delete();
+    acc_hist.delete();
+    acc_index.delete();
+    home_idx.delete();
+    ext_hist.delete();
+    ext_index.delete();
+    ext_cur.delete();
+    acq_snap.delete();
+    last_seen.delete();
+    written_keys.delete();
+    salt = int'(random32());
+    wait_cycles(2);
+    rst <= 1'b0;
+    wait_cycles(2);
+    apb_write(`BBL_ACC_REG_CONFIG, config_word);
+    // Let the reset walk finish
+    wait_cycles(80);
+  endtask
+
+  // Working set: six lines in each of four sets, one set per slice
+  task automatic make_lines();
+    for (int index = 0; index < LINES; index++) begin
+      lines[index] = 34'h0_1000 + (index % 4) + 64 * (index / 4) + 4 * 3;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed tests
+
+  task automatic test_read_hit_miss();
+    int            start_errors = errors;
+    longint        since;
+    logic   [31:0] value;
+    logic          slverr;
+    fresh_start(32'h0);
+    apb_read(`BBL_ACC_REG_CTRL, value, slverr);
+    if (value != 32'h8 || slverr) error($sformatf("CTRL reset value %08h", value));
+    apb_read(4'hC, value, slverr);
+    if (!slverr || value != 0) error("unmapped register did not answer with an error");
+    since = cycle;
+    load(lines[0], 1);
+    drain("read miss");
+    if (count_requests(`BBL_REQ_V, lines[0], since) != 1) error("miss did not send one ReqV");
+    since = cycle;
+    load(lines[0], 1);
+    drain("read hit");
+    if (last_latency != 4) error($sformatf("hit latency %0d cycles", last_latency));
+    $display("  load hit latency %0d cycles", last_latency);
+    load(lines[0], 6);
+    load(lines[0], 15);
+    drain("line hit");
+    if (count_requests(`BBL_REQ_V, -1, since) != 0) error("hit sent a request");
+    report("read hit and miss", start_errors);
+  endtask
+
+  task automatic test_store_coalescing();
+    int     start_errors = errors;
+    longint since;
+    fresh_start(32'h0);
+    since = cycle;
+    store(lines[1], 0);
+    store(lines[1], 4);
+    store(lines[1], 10);
+    store(lines[1], 4);
+    load(lines[1], 4);
+    drain("coalesce");
+    if (count_requests(`BBL_REQ_O, -1, since) != 0)
+      error("stores left the buffer before a release");
+    fence(2'b10, 2'b10);
+    drain("release");
+    if (count_requests(`BBL_REQ_O, lines[1], since) != 1) error("release did not send one ReqO");
+    else if (request_log[$].mask != 16'h0411) error($sformatf("ReqO mask %h", request_log[$].mask));
+    if (acc_owned_mask(lines[1]) != 16'h0411) error("words not owned after RspO");
+
+    // Stores to owned words stay in the cache
+    since = cycle;
+    store(lines[1], 0);
+    store(lines[1], 10);
+    load(lines[1], 0);
+    fence(2'b10, 2'b10);
+    load(lines[1], 10);
+    drain("owned stores");
+    if (count_requests(`BBL_REQ_O, -1, since) != 0) error("owned store sent a request");
+    report("store coalescing and release of a partial line", start_errors);
+  endtask
+
+  task automatic test_write_through();
+    int     start_errors = errors;
+    longint since;
+    fresh_start(32'h0000_0100);
+    since = cycle;
+    store(lines[2], 2);
+    store(lines[2], 14);
+    fence(2'b10, 2'b00);
+    drain("write-through release");
+    if (count_requests(`BBL_REQ_WT, lines[2], since) != 1) error("release did not send one ReqWT");
+    if (home_val[word_key(lines[2], 14)] != acc_latest(word_key(lines[2], 14))) begin
+      error("ReqWT data not at the home");
+    end
+    load(lines[2], 2);
+    load(lines[2], 14);
+    drain("write-through load");
+    report("write-through release", start_errors);
+  endtask
+
+  task automatic test_forwards();
+    int     start_errors = errors;
+    word_t  none                  [16];
+    longint line = lines[3];
+    longint since;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0);
+
+    // Word 0 owned, the rest valid
+    store(line, 0);
+    fence(2'b10, 2'b10);
+    load(line, 2);
+    drain("setup");
+    if (acc_owned_mask(line) != 16'h0001) error("setup did not own word 0");
+
+    void'(forward(`BBL_FWD_INV, line, 16'hFFFF, AGENT, none));
+    wait_records("FwdInv");
+    since = cycle;
+    void'(forward(`BBL_FWD_REQ_V, line, 16'h0017, 5, none));
+    wait_records("FwdReqV");
+    if (count_answers(`BBL_RSP_NACK, since) != 1) error("FwdReqV did not nack the unowned words");
+    if (count_answers(`BBL_RSP_V, since) != 1) error("FwdReqV did not answer the owned word");
+    void'(forward(`BBL_FWD_RVK_O, line, 16'h0001, AGENT, none));
+    wait_records("FwdRvkO");
+    since = cycle;
+    load(line, 0);
+    drain("load after revoke");
+    if (count_requests(`BBL_REQ_V, line, since) != 0) error("revoked word not kept valid");
+
+    // Own again, then give away with data and by a shared read
+    store(line, 0);
+    store(line, 6);
+    fence(2'b10, 2'b10);
+    drain("own again");
+    void'(forward(`BBL_FWD_REQ_ODATA, line, 16'h0040, 7, none));
+    void'(forward(`BBL_FWD_REQ_S, line, 16'h0001, 1, none));
+    wait_records("FwdReqOdata and FwdReqS");
+    since = cycle;
+    load(line, 6);
+    load(line, 0);
+    drain("load after transfer");
+    if (count_requests(`BBL_REQ_V, line, since) != 1) error("expected one miss after the transfer");
+
+    // Reads that take ownership, then FwdReqO takes an odd word away
+    apb_write(`BBL_ACC_REG_CONFIG, 32'h0000_0005);
+    load(lines[10], 1);
+    drain("owning read");
+    if (acc_owned_mask(lines[10]) != 16'hFFFF) error("owning read did not own the line");
+    void'(forward(`BBL_FWD_REQ_O, lines[10], 16'h0002, 6, none));
+    wait_records("FwdReqO");
+    since = cycle;
+    load(lines[10], 3);
+    load(lines[10], 1);
+    drain("load after FwdReqO");
+    if (count_requests(`BBL_REQ_ODATA, lines[10], since) != 1) error("expected one owning miss");
+
+    // An invalidation and a valid-read for a line that is not present
+    void'(forward(`BBL_FWD_INV, lines[20], 16'h8001, AGENT, none));
+    void'(forward(`BBL_FWD_REQ_V, lines[21], 16'h00F0, 9, none));
+    wait_records("forwards to an absent line");
+    report("forwards in every word state", start_errors);
+  endtask
+
+  task automatic test_deferred();
+    int     start_errors = errors;
+    word_t  none                   [16];
+    longint line = lines[5];
+    int     home = home_node(line);
+    longint since;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0);
+
+    // The grant is held back while forwards for the same word arrive
+    hold_rsp[home] = 1'b1;
+    amo(line, 4, `BBL_AMO_ADD, 32'd5, 1'b0, 1'b0);
+    wait_cycles(40);
+    if (acc_owned_mask(line) != 16'h0010) error("home did not grant the atomic's word");
+    since = cycle;
+    void'(forward(`BBL_FWD_REQ_V, line, 16'h0010, 8, none));
+    wait_records("FwdReqV before the data");
+    if (count_answers(`BBL_RSP_NACK, since) != 1) error("valid-read was not nacked");
+    void'(forward(`BBL_FWD_RVK_O, line, 16'h0010, AGENT, none));
+    wait_cycles(60);
+    if (count_answers(`BBL_RSP_RVK_O, since) != 0) error("owner forward answered before the data");
+    hold_rsp[home] = 1'b0;
+    drain("atomic");
+    wait_records("deferred revoke");
+    if (home_val[word_key(line, 4)] != acc_latest(word_key(line, 4))) begin
+      error("deferred revoke did not carry the atomic result");
+    end
+    report("nack and deferral before the data arrives", start_errors);
+  endtask
+
+  task automatic test_escalation(int limit);
+    int     start_errors = errors;
+    longint line = lines[6];
+    longint since;
+    longint key = word_key(line, 3);
+    fresh_start(32'h0);
+    if (limit != 8) apb_write(`BBL_ACC_REG_CTRL, limit);
+    touch(key);
+    owner[key] = 2;
+    xval[key] = home_val[key];
+    nack_all = 1'b1;
+    since = cycle;
+    load(line, 3);
+    drain("escalated read");
+    if (count_requests(`BBL_REQ_V, line, since) != limit) begin
+      error(
+          $sformatf(
+          "%0d ReqV before escalation, expected %0d", count_requests(`BBL_REQ_V, line, since), limit
+          ));
+    end
+    if (count_requests(`BBL_REQ_ODATA, line, since) != 1) error("no ReqOdata after the limit");
+    else if (request_log[$].mask != 16'h0008) error("escalation asked for other words");
+    report($sformatf("escalation after %0d retries", limit), start_errors);
+  endtask
+
+  task automatic test_epoch_wrap();
+    int            start_errors = errors;
+    longint        flag = lines[7];
+    longint        data_line = lines[8];
+    longint        key = word_key(data_line, 1);
+    logic   [31:0] status;
+    logic          slverr;
+    int            sweeps = 0;
+    fresh_start(32'h0);
+    load(data_line, 1);
+    amo(flag, 0, `BBL_AMO_SWAP, 32'd1, 1'b1, 1'b0);
+    drain("warm up");
+    for (int round = 0; round < 24; round++) begin
+      // Another agent writes, then the spin acquires and reads
+      word_t value = fresh_value();
+      ext_write(key, value);
+      set_home(key, value);
+      amo(flag, 0, `BBL_AMO_SWAP, 32'(round), 1'b1, 1'b0);
+      load(data_line, 1);
+      if (round % 3 == 0) begin
+        amo(flag, 0, `BBL_AMO_ADD, 32'd1, 1'b1, 1'b0);
+        amo(flag, 0, `BBL_AMO_ADD, 32'd1, 1'b1, 1'b0);
+      end
+      drain("acquire storm");
+      apb_read(`BBL_ACC_REG_STATUS, status, slverr);
+      if (status[1]) sweeps++;
+    end
+    $display("  sweep seen running in %0d of 24 rounds", sweeps);
+    report("epoch wrap under an acquire storm", start_errors);
+  endtask
+
+  task automatic test_fill_across_acquire();
+    int     start_errors = errors;
+    longint line = lines[9];
+    longint key = word_key(line, 3);
+    longint since;
+    fresh_start(32'h0);
+    touch(key);
+    owner[key]  = 4;
+    xval[key]   = home_val[key];
+    hold_rsp[4] = 1'b1;
+    load(line, 1);
+    drain("load before acquire");
+    fence(2'b01, 2'b01);
+    drain("acquire");
+    hold_rsp[4] = 1'b0;
+    wait_cycles(40);
+    since = cycle;
+    load(line, 5);
+    drain("load after acquire");
+    if (count_requests(`BBL_REQ_V, line, since) != 1) error("stale fill was installed valid");
+    report("fill across an acquire installed invalid", start_errors);
+  endtask
+
+  task automatic test_writeback_copy();
+    int     start_errors = errors;
+    word_t  none                  [16];
+    longint victim = -1;
+    int     waited = 0;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0);
+    wback_hold = 1'b1;
+    wb_request_hold = 1'b1;
+
+    // Five owned lines in one set of four ways
+    for (int index = 0; index < 5; index++) begin
+      store(lines[4*index], 2);
+      fence(2'b10, 2'b10);
+    end
+    drain("fill the set");
+    while (victim < 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+      for (int index = 0; index < requests.size(); index++) begin
+        req_flit_t flit = requests[index].flit;
+        if (int'(flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB]) == `BBL_REQ_WB) begin
+          victim = longint'(flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]);
+        end
+      end
+    end
+    if (victim < 0) begin
+      error("no write-back after five owned lines in one set");
+    end else begin
+      // The home still sees the words owned and recalls them from the copy
+      void'(forward(`BBL_FWD_REQ_ODATA, victim, 16'h0004, 3, none));
+      wait_records("forward answered from the copy");
+      if (xval[word_key(victim, 2)] != acc_latest(word_key(victim, 2))) begin
+        error("copy answered with the wrong value");
+      end
+    end
+    wb_request_hold = 1'b0;
+    wait_cycles(40);
+    if (wback_held.size() != 1) error("write-back not acknowledged by the home");
+    wback_hold = 1'b0;
+    for (int index = 0; index < wback_held.size(); index++) begin
+      int src = field(wback_held[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+      fwd_q[src].push_back(wback_held[index]);
+    end
+    wback_held.delete();
+    wait_cycles(60);
+    for (int index = 0; index < 5; index++) load(lines[4*index], 2);
+    drain("reload");
+    report("eviction with write-back copy", start_errors);
+  endtask
+
+  task automatic test_quiesce_and_reset();
+    int           start_errors = errors;
+    word_t        none                  [16];
+    int           waited;
+    logic  [31:0] status;
+    logic         slverr;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0000_0100);
+
+    // Traffic that owns nothing: valid reads and write-through stores
+    background = 1'b1;
+    for (int index = 0; index < 200; index++) begin
+      longint line = lines[below(LINES)];
+      int     word = below(16);
+      if (acc_word(word) && below(3) == 0) store(line, word);
+      else load(line, word);
+    end
+    fence(2'b11, 2'b11);
+    drain("traffic before quiesce");
+    background = 1'b0;
+    wait_records("forwards before quiesce");
+
+    // Quiesce while forwards keep arriving
+    quiesce_req <= 1'b1;
+    void'(forward(`BBL_FWD_INV, lines[0], 16'h00FF, AGENT, none));
+    waited = 0;
+    while (!quiesce_ack && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!quiesce_ack) error("no quiesce_ack");
+    if (s_fwd_rx_ready) error("forward rx_ready high while quiesced");
+    apb_read(`BBL_ACC_REG_STATUS, status, slverr);
+    if (!status[0]) error("STATUS.idle low while quiesced");
+    void'(forward(`BBL_FWD_INV, lines[1], 16'h0F00, AGENT, none));
+    void'(forward(`BBL_FWD_REQ_V, lines[2], 16'h0003, 5, none));
+
+    // Reset alone with forwards waiting and a request on the datapath
+    rst <= 1'b1;
+    wait_cycles(2);
+    load(lines[3], 1);
+    wait_cycles(6);
+    if (s_dp_ready || s_fwd_rx_ready || s_rsp_rx_ready || m_req_valid || m_rsp_valid) begin
+      error("a port is live during reset");
+    end
+    quiesce_req <= 1'b0;
+    expected.delete();
+    rst <= 1'b0;
+    // The request is presented in the first cycle after reset
+    if (!s_dp_valid) error("no request on the datapath at reset exit");
+    drain("access after reset");
+    wait_records("forwards after reset");
+    for (int index = 0; index < 20; index++) load(lines[below(LINES)], below(16));
+    drain("traffic after reset");
+    report("quiesce and reset alone", start_errors);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Random traffic
+
+  task automatic test_random(int run_seed, logic [31:0] config_word, int operations);
+    int start_errors = errors;
+    int start_completions;
+    rng_state = 32'h9E37_79B9 ^ run_seed;
+    if (rng_state == 0) rng_state = 1;
+    fresh_start(config_word);
+    background = 1'b1;
+    nack_percent = 20;
+    race_percent = 30;
+    start_completions = completions;
+    for (int index = 0; index < operations; index++) begin
+      int     kind = below(100);
+      longint line = lines[below(LINES)];
+      int     word = below(16);
+      dp_op_t entry;
+      if (kind < 50) begin
+        load(line, word);
+      end else if (kind < 78) begin
+        store(line, word & ~1);
+      end else if (kind < 86) begin
+        amo(line, word & ~1, below(9), random32() % 64, below(3) == 0, below(3) == 0);
+      end else if (kind < 94) begin
+        fence(2'(below(4)), 2'(below(4)));
+      end else begin
+        load(line, word);
+        dp_program[$].gap = below(10);
+      end
+      if (below(4) == 0) dp_program[$].gap = below(gap_max + 1);
+      if (index % 250 == 249) begin
+        drain("random block");
+        $display("  seed %0d: %0d operations done", run_seed, index + 1);
+      end
+    end
+    fence(2'b11, 2'b11);
+    drain("random end");
+    background = 1'b0;
+    wait_records("random forwards");
+    $display("  seed %0d config %08h: %0d completions", run_seed, config_word,
+             completions - start_completions);
+    report($sformatf("random traffic seed %0d config %08h", run_seed, config_word), start_errors);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'hA5A5_0001 ^ seed;
+    $display("tb_acc_cache: seed %0d", seed);
+    make_lines();
+    for (int src = 0; src < 32; src++) begin
+      hold_fwd[src] = 1'b0;
+      hold_rsp[src] = 1'b0;
+    end
+    wait_cycles(3);
+    tb_rst <= 1'b0;
+
+    test_read_hit_miss();
+    test_store_coalescing();
+    test_write_through();
+    test_forwards();
+    test_deferred();
+    test_escalation(8);
+    test_escalation(2);
+    test_epoch_wrap();
+    test_fill_across_acquire();
+    test_writeback_copy();
+    test_quiesce_and_reset();
+    test_random(seed, 32'h0000_0000, 1500);
+    test_random(seed + 1, 32'h0000_0005, 1500);
+    test_random(seed + 2, 32'h0000_0100, 1500);
+    test_random(seed + 3, 32'h0000_0505, 1500);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_acc_cache failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,888 @@
+// Accelerator lookup and protocol decision
+
+`include "bbl_defs.vh"
+
+module bbl_acc_lookup #(
+    parameter SET_W   = 6,
+    parameter WAYS    = 4,
+    parameter WAY_W   = 2,
+    parameter TAG_W   = `BBL_LINE_ADDR_W - SET_W,
+    parameter STATE_W = 4 * `BBL_WORDS,
+    parameter EPOCH_W = 3,
+    parameter IDX_W   = 3,
+    parameter WB_W    = 2,
+    parameter WB_N    = 4,
+    parameter LANE_W  = `BBL_WORD_W + 1,
+    parameter ROW_W   = LANE_W * `BBL_WORDS
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    // Operation in P1
+    input  wire                        p1_valid,
+    input  wire [                 2:0] p1_kind,
+    input  wire [`BBL_LINE_ADDR_W-1:0] p1_line,
+    input  wire [           IDX_W-1:0] p1_idx,
+    input  wire [                 1:0] p1_op,
+    input  wire [ `BBL_WORD_IDX_W-1:0] p1_word,
+    input  wire [     `BBL_WORD_W-1:0] p1_wdata,
+    input  wire [      `BBL_AMO_W-1:0] p1_amo,
+    input  wire                        p1_init,
+    // Arrays
+    input  wire [      WAYS*TAG_W-1:0] tags,
+    input  wire [    WAYS*STATE_W-1:0] states,
+    input  wire [            WAYS-2:0] plru_bits,
+    input  wire [         EPOCH_W-1:0] epoch,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Owner prediction fields are not used until prediction is built
+    input  wire [                15:0] config_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Miss status
+    input  wire                        mshr_hit,
+    input  wire [           IDX_W-1:0] mshr_idx,
+    input  wire [                 1:0] mshr_kind,
+    input  wire [     `BBL_MASK_W-1:0] mshr_req_mask,
+    input  wire [     `BBL_MASK_W-1:0] mshr_done_mask,
+    input  wire [     `BBL_MASK_W-1:0] mshr_own_mask,
+    input  wire [            WAYS-1:0] pinned_ways,
+    input  wire                        mshr_free_any,
+    input  wire [           IDX_W-1:0] mshr_free_idx,
+    input  wire                        sink_valid,
+    input  wire [           IDX_W-1:0] sink_idx,
+    input  wire [     `BBL_MASK_W-1:0] sink_words,
+    input  wire [                 1:0] entry_kind,
+    input  wire [     `BBL_MASK_W-1:0] entry_req_mask,
+    input  wire [     `BBL_MASK_W-1:0] entry_got_mask,
+    input  wire [     `BBL_MASK_W-1:0] entry_err_mask,
+    input  wire [     `BBL_MASK_W-1:0] entry_own_mask,
+    input  wire [         EPOCH_W-1:0] entry_epoch,
+    input  wire                        entry_reserve,
+    input  wire [           IDX_W-1:0] entry_wcb,
+    input  wire [           IDX_W-1:0] entry_dp_idx,
+    input  wire [      `BBL_AMO_W-1:0] entry_amo,
+    input  wire [     `BBL_WORD_W-1:0] entry_operand,
+    input  wire [ `BBL_WORD_IDX_W-1:0] entry_word,
+    // Write-coalescing buffer
+    input  wire                        wcb_hit,
+    input  wire [           IDX_W-1:0] wcb_idx,
+    input  wire                        wcb_flight,
+    input  wire [     `BBL_MASK_W-1:0] wcb_mask,
+    input  wire                        wcb_free_any,
+    input  wire [           IDX_W-1:0] wcb_free_idx,
+    // Write-back copies
+    input  wire [     `BBL_MASK_W-1:0] copy_mask,
+    input  wire [ WB_W*`BBL_WORDS-1:0] copy_select,
+    input  wire                        wb_free_any,
+    input  wire [            WB_W-1:0] wb_free_idx,
+    input  wire                        wb_spare,
+    // Queue space
+    input  wire                        req_space,
+    input  wire                        rsp_space,
+    // Forward in P1
+    input  wire [      `BBL_MSG_W-1:0] fwd_type,
+    input  wire [     `BBL_NODE_W-1:0] fwd_src,
+    input  wire [     `BBL_MASK_W-1:0] fwd_mask,
+    input  wire [    `BBL_AGENT_W-1:0] fwd_req,
+    input  wire [      `BBL_TXN_W-1:0] fwd_txn,
+    input  wire [      `BBL_TXN_W-1:0] fwd_htxn,
+    input  wire                        fwd_half,
+    input  wire [     `BBL_HALF_W-1:0] fwd_data,
+    input  wire                        fwd_defer_ok,
+    // Tag and state write, replacement, data in P1
+    output reg                         tag_wr_en,
+    output reg  [            WAYS-1:0] tag_wr_ways,
+    output reg  [      WAYS*TAG_W-1:0] tag_wr_tags,
+    output reg  [    WAYS*STATE_W-1:0] tag_wr_states,
+    output reg                         touch_en,
+    output reg  [           WAY_W-1:0] touch_way,
+    output reg                         data_rd_en,
+    output reg  [     SET_W+WAY_W-1:0] data_rd_addr,
+    output reg                         data_wr_en,
+    output reg  [     SET_W+WAY_W-1:0] data_wr_addr,
+    output reg  [     `BBL_MASK_W-1:0] data_wr_mask,
+    output reg  [           ROW_W-1:0] data_wr_row,
+    // Datapath result
+    output reg                         dp_result_valid,
+    output reg                         dp_reject,
+    output reg                         dp_wait,
+    output reg  [           IDX_W-1:0] dp_wait_mshr,
+    // Miss status updates
+    output reg                         alloc_en,
+    output reg  [                 1:0] alloc_kind,
+    output reg  [     `BBL_MASK_W-1:0] alloc_req_mask,
+    output reg  [     `BBL_MASK_W-1:0] alloc_own_mask,
+    output reg                         alloc_reserve,
+    output reg                         alloc_pin,
+    output reg  [           WAY_W-1:0] alloc_pin_way,
+    output reg                         install_done,
+    output reg                         install_reject,
+    output reg                         buffer_read_en,
+    // Buffer updates
+    output reg                         store_en,
+    output reg                         store_alloc,
+    output reg  [           IDX_W-1:0] store_idx,
+    output reg                         wcb_read_en,
+    output reg  [           IDX_W-1:0] wcb_read_idx,
+    output reg                         wcb_evict,
+    output reg                         wcb_line_flush,
+    output reg                         flush_done,
+    output reg                         flush_accept,
+    output reg                         wcb_release,
+    output reg                         wb_clear_en,
+    output reg  [     `BBL_MASK_W-1:0] wb_clear_mask,
+    output reg                         wb_ack_en,
+    output reg  [            WB_W-1:0] wb_ack_idx,
+    // Forward result
+    output reg                         fwd_result_valid,
+    output reg                         fwd_accept,
+    output reg                         fwd_defer,
+    output reg                         walk_last_done,
+    // P2 registers
+    output reg                         p2_valid,
+    output reg                         p2_complete,
+    output reg  [           IDX_W-1:0] p2_complete_idx,
+    output reg  [                 1:0] p2_complete_src,
+    output reg                         p2_complete_error,
+    output reg  [ `BBL_WORD_IDX_W-1:0] p2_word,
+    output reg                         p2_amo,
+    output reg                         p2_amo_from_buffer,
+    output reg  [      `BBL_AMO_W-1:0] p2_amo_code,
+    output reg  [     `BBL_WORD_W-1:0] p2_operand,
+    output reg                         p2_write,
+    output reg  [     SET_W+WAY_W-1:0] p2_write_addr,
+    output reg  [     `BBL_MASK_W-1:0] p2_write_mask,
+    output reg                         p2_write_from_wcb,
+    output reg                         p2_req,
+    output reg  [      `BBL_MSG_W-1:0] p2_req_type,
+    output reg  [`BBL_LINE_ADDR_W-1:0] p2_req_line,
+    output reg  [     `BBL_MASK_W-1:0] p2_req_mask,
+    output reg  [      `BBL_TXN_W-1:0] p2_req_txn,
+    output reg  [                 1:0] p2_req_src,
+    output reg                         p2_wb,
+    output reg  [            WB_W-1:0] p2_wb_idx,
+    output reg                         p2_job,
+    output reg                         p2_job_a_valid,
+    output reg  [      `BBL_MSG_W-1:0] p2_job_a_type,
+    output reg  [     `BBL_NODE_W-1:0] p2_job_a_dst,
+    output reg  [     `BBL_MASK_W-1:0] p2_job_a_mask,
+    output reg                         p2_job_a_data,
+    output reg                         p2_job_b_valid,
+    output reg  [      `BBL_MSG_W-1:0] p2_job_b_type,
+    output reg  [     `BBL_NODE_W-1:0] p2_job_b_dst,
+    output reg  [     `BBL_MASK_W-1:0] p2_job_b_mask,
+    output reg                         p2_job_b_data,
+    output reg  [`BBL_LINE_ADDR_W-1:0] p2_job_line,
+    output reg  [    `BBL_AGENT_W-1:0] p2_job_req,
+    output reg  [      `BBL_TXN_W-1:0] p2_job_txn,
+    output reg  [      `BBL_TXN_W-1:0] p2_job_htxn,
+    output reg  [     `BBL_MASK_W-1:0] p2_job_cache,
+    output reg  [     `BBL_MASK_W-1:0] p2_job_copy,
+    output reg  [ WB_W*`BBL_WORDS-1:0] p2_job_select
+);
+
+  // Operation kinds and datapath codes
+  localparam [2:0] KIND_DP = 3'd0;
+  localparam [2:0] KIND_INSTALL = 3'd1;
+  localparam [2:0] KIND_FLUSH = 3'd2;
+  localparam [2:0] KIND_FORWARD = 3'd3;
+  localparam [2:0] KIND_WALK = 3'd4;
+  localparam [1:0] DP_LOAD = 2'd0;
+  localparam [1:0] DP_STORE = 2'd1;
+  localparam [1:0] DP_AMO = 2'd2;
+
+  // Miss kinds
+  localparam [1:0] MISS_READ = 2'd0;
+  localparam [1:0] MISS_AMO = 2'd1;
+  localparam [1:0] MISS_FLUSH_O = 2'd2;
+  localparam [1:0] MISS_FLUSH_WT = 2'd3;
+
+  // Word states: Valid carries its epoch in the low bits
+  localparam [3:0] WORD_INVALID = 4'b0000;
+  localparam [3:0] WORD_OWNED = 4'b0001;
+  localparam VALID_BIT = 3;
+
+  // Completion and request data sources
+  localparam [1:0] FROM_NONE = 2'd0;
+  localparam [1:0] FROM_CACHE = 2'd1;
+  localparam [1:0] FROM_WCB = 2'd2;
+  localparam [1:0] FROM_AMO = 2'd3;
+  localparam [1:0] REQ_FROM_WCB = 2'd1;
+  localparam [1:0] REQ_FROM_VICTIM = 2'd2;
+
+  localparam [`BBL_MASK_W-1:0] LOW_HALF = {{`BBL_HALF_WORDS{1'b0}}, {`BBL_HALF_WORDS{1'b1}}};
+  localparam [`BBL_TXN_W-1:0] WB_TXN_BASE = 5'd8;
+  localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+
+  // Lookup
+  wire    [           SET_W-1:0] set;
+  wire    [           TAG_W-1:0] tag;
+  wire    [                 3:0] valid_code;
+  reg     [            WAYS-1:0] used;
+  reg     [            WAYS-1:0] live;
+  reg     [            WAYS-1:0] hit_ways;
+  reg     [     `BBL_MASK_W-1:0] way_owned            [0:WAYS-1];
+  reg                            hit;
+  reg     [           WAY_W-1:0] hit_way;
+  reg     [         STATE_W-1:0] hit_state;
+  reg     [     `BBL_MASK_W-1:0] owned;
+  reg     [     `BBL_MASK_W-1:0] valid_now;
+  reg     [    WAYS*STATE_W-1:0] swept;
+
+  // Victim
+  reg     [            WAYS-1:0] candidates;
+  reg                            victim_any;
+  reg     [           WAY_W-1:0] victim_way;
+  reg     [           WAY_W-1:0] plru_way;
+  reg                            victim_found;
+  reg     [     `BBL_MASK_W-1:0] victim_owned;
+
+  // Configuration
+  wire                           read_odata;
+  wire                           write_through;
+
+  // Decision scratch
+  reg     [     `BBL_MASK_W-1:0] word_bit;
+  reg     [     `BBL_MASK_W-1:0] miss_mask;
+  reg     [     `BBL_MASK_W-1:0] pending;
+  reg     [     `BBL_MASK_W-1:0] own_words;
+  reg     [     `BBL_MASK_W-1:0] copy_words;
+  reg     [     `BBL_MASK_W-1:0] give;
+  reg     [     `BBL_MASK_W-1:0] refuse;
+  reg     [     `BBL_MASK_W-1:0] install_own;
+  reg     [     `BBL_MASK_W-1:0] install_valid;
+  reg     [     `BBL_MASK_W-1:0] data_ok;
+  reg     [     `BBL_MASK_W-1:0] write_words;
+  reg     [         STATE_W-1:0] new_state;
+  reg     [           WAY_W-1:0] target_way;
+  reg                            allocate;
+  reg                            proceed;
+  reg                            evict_owned;
+  reg     [      `BBL_TXN_W-1:0] ack_txn;
+
+  // P2 next values
+  reg                            complete_next;
+  reg     [                 1:0] complete_src_next;
+  reg                            complete_error_next;
+  reg     [           IDX_W-1:0] complete_idx_next;
+  reg                            amo_next;
+  reg                            amo_from_buffer_next;
+  reg     [      `BBL_AMO_W-1:0] amo_code_next;
+  reg     [     `BBL_WORD_W-1:0] operand_next;
+  reg     [ `BBL_WORD_IDX_W-1:0] word_next;
+  reg                            write_next;
+  reg     [     SET_W+WAY_W-1:0] write_addr_next;
+  reg     [     `BBL_MASK_W-1:0] write_mask_next;
+  reg                            write_from_wcb_next;
+  reg                            req_next;
+  reg     [      `BBL_MSG_W-1:0] req_type_next;
+  reg     [`BBL_LINE_ADDR_W-1:0] req_line_next;
+  reg     [     `BBL_MASK_W-1:0] req_mask_next;
+  reg     [      `BBL_TXN_W-1:0] req_txn_next;
+  reg     [                 1:0] req_src_next;
+  reg                            wb_next;
+  reg                            job_next;
+  reg                            job_a_valid_next;
+  reg     [      `BBL_MSG_W-1:0] job_a_type_next;
+  reg     [     `BBL_NODE_W-1:0] job_a_dst_next;
+  reg     [     `BBL_MASK_W-1:0] job_a_mask_next;
+  reg                            job_a_data_next;
+  reg                            job_b_valid_next;
+  reg     [      `BBL_MSG_W-1:0] job_b_type_next;
+  reg     [     `BBL_NODE_W-1:0] job_b_dst_next;
+  reg     [     `BBL_MASK_W-1:0] job_b_mask_next;
+  reg                            job_b_data_next;
+  reg     [     `BBL_MASK_W-1:0] job_cache_next;
+  reg     [     `BBL_MASK_W-1:0] job_copy_next;
+
+  wire    [     `BBL_NODE_W-1:0] requester_node;
+  wire                           is_dp;
+  wire                           is_install;
+  wire                           is_flush;
+  wire                           is_forward;
+  wire                           is_walk;
+
+  integer                        way;
+  integer                        word;
+
+  assign set = p1_line[SET_W-1:0];
+  assign tag = p1_line[`BBL_LINE_ADDR_W-1:SET_W];
+  assign valid_code = {1'b1, epoch};
+  assign read_odata     = config_word[`BBL_ACFG_R_EN_BIT] &&
+                          (config_word[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] == `BBL_ACFG_RTYPE_ODATA);
+  // ReqWTfwd is sent as ReqWT until owner prediction is built
+  assign write_through  = config_word[`BBL_ACFG_W_EN_BIT] &&
+                          ((config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WT) ||
+                           (config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WTFWD));
+  assign requester_node = {1'b0, fwd_req};
+  assign is_dp = p1_valid && (p1_kind == KIND_DP);
+  assign is_install = p1_valid && (p1_kind == KIND_INSTALL);
+  assign is_flush = p1_valid && (p1_kind == KIND_FLUSH);
+  assign is_forward = p1_valid && (p1_kind == KIND_FORWARD);
+  assign is_walk = p1_valid && (p1_kind == KIND_WALK);
+
+  // Compare tags and decode word states
+  always @* begin
+    hit     = 1'b0;
+    hit_way = {WAY_W{1'b0}};
+    swept   = states;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      used[way]      = (states[way*STATE_W+:STATE_W] != {STATE_W{1'b0}});
+      hit_ways[way]  = used[way] && (tags[way*TAG_W+:TAG_W] == tag);
+      way_owned[way] = {`BBL_MASK_W{1'b0}};
+      live[way]      = 1'b0;
+      for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+        way_owned[way][word] = (states[way*STATE_W+word*4+:4] == WORD_OWNED);
+        if (states[way*STATE_W+word*4+:4] == WORD_OWNED || states[way*STATE_W+word*4+:4] == valid_code) begin
+          live[way] = 1'b1;
+        end
+        if (states[way*STATE_W+word*4+VALID_BIT] &&
+            states[way*STATE_W+word*4+VALID_BIT-1] != epoch[EPOCH_W-1]) begin
+          swept[way*STATE_W+word*4+:4] = WORD_INVALID;
+        end
+      end
+      if (hit_ways[way]) begin
+        hit     = 1'b1;
+        hit_way = way[WAY_W-1:0];
+      end
+    end
+    hit_state = states[hit_way*STATE_W+:STATE_W];
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      owned[word]     = hit && (hit_state[word*4+:4] == WORD_OWNED);
+      valid_now[word] = hit && (hit_state[word*4+:4] == valid_code);
+    end
+  end
+
+  // Choose a victim among unpinned ways: empty, then stale, then tree order
+  always @* begin
+    candidates   = ~pinned_ways;
+    victim_any   = (candidates != {WAYS{1'b0}});
+    victim_found = 1'b0;
+    victim_way   = {WAY_W{1'b0}};
+    plru_way     = plru_bits[0] ? {1'b1, plru_bits[2]} : {1'b0, plru_bits[1]};
+    for (way = WAYS - 1; way >= 0; way = way - 1) begin
+      if (candidates[way] && !used[way]) begin
+        victim_found = 1'b1;
+        victim_way   = way[WAY_W-1:0];
+      end
+    end
+    if (!victim_found) begin
+      for (way = WAYS - 1; way >= 0; way = way - 1) begin
+        if (candidates[way] && !live[way]) begin
+          victim_found = 1'b1;
+          victim_way   = way[WAY_W-1:0];
+        end
+      end
+    end
+    if (!victim_found) begin
+      if (candidates[plru_way]) begin
+        victim_way = plru_way;
+      end else begin
+        for (way = WAYS - 1; way >= 0; way = way - 1) begin
+          if (candidates[way]) begin
+            victim_way = way[WAY_W-1:0];
+          end
+        end
+      end
+    end
+    victim_owned = way_owned[victim_way];
+  end
+
+  // Decide the operation
+  always @* begin
+    tag_wr_en            = 1'b0;
+    tag_wr_ways          = {WAYS{1'b0}};
+    tag_wr_tags          = {WAYS{tag}};
+    tag_wr_states        = {WAYS * STATE_W{1'b0}};
+    touch_en             = 1'b0;
+    touch_way            = hit_way;
+    data_rd_en           = 1'b0;
+    data_rd_addr         = {set, hit_way};
+    data_wr_en           = 1'b0;
+    data_wr_addr         = {set, hit_way};
+    data_wr_mask         = {`BBL_MASK_W{1'b0}};
+    data_wr_row          = {ROW_W{1'b0}};
+    dp_result_valid      = 1'b0;
+    dp_reject            = 1'b0;
+    dp_wait              = 1'b0;
+    dp_wait_mshr         = mshr_idx;
+    alloc_en             = 1'b0;
+    alloc_kind           = MISS_READ;
+    alloc_req_mask       = {`BBL_MASK_W{1'b0}};
+    alloc_own_mask       = {`BBL_MASK_W{1'b0}};
+    alloc_reserve        = 1'b0;
+    alloc_pin            = hit;
+    alloc_pin_way        = hit_way;
+    install_done         = 1'b0;
+    install_reject       = 1'b0;
+    buffer_read_en       = 1'b0;
+    store_en             = 1'b0;
+    store_alloc          = 1'b0;
+    store_idx            = wcb_idx;
+    wcb_read_en          = 1'b0;
+    wcb_read_idx         = wcb_idx;
+    wcb_evict            = 1'b0;
+    wcb_line_flush       = 1'b0;
+    flush_done           = 1'b0;
+    flush_accept         = 1'b0;
+    wcb_release          = 1'b0;
+    wb_clear_en          = 1'b0;
+    wb_clear_mask        = {`BBL_MASK_W{1'b0}};
+    wb_ack_en            = 1'b0;
+    wb_ack_idx           = {WB_W{1'b0}};
+    fwd_result_valid     = 1'b0;
+    fwd_accept           = 1'b0;
+    fwd_defer            = 1'b0;
+    walk_last_done       = 1'b0;
+
+    complete_next        = 1'b0;
+    complete_src_next    = FROM_NONE;
+    complete_error_next  = 1'b0;
+    complete_idx_next    = p1_idx;
+    amo_next             = 1'b0;
+    amo_from_buffer_next = 1'b0;
+    amo_code_next        = p1_amo;
+    operand_next         = p1_wdata;
+    word_next            = p1_word;
+    write_next           = 1'b0;
+    write_addr_next      = {set, hit_way};
+    write_mask_next      = {`BBL_MASK_W{1'b0}};
+    write_from_wcb_next  = 1'b0;
+    req_next             = 1'b0;
+    req_type_next        = `BBL_REQ_V;
+    req_line_next        = p1_line;
+    req_mask_next        = {`BBL_MASK_W{1'b0}};
+    req_txn_next         = {{(`BBL_TXN_W - IDX_W) {1'b0}}, mshr_free_idx};
+    req_src_next         = FROM_NONE;
+    wb_next              = 1'b0;
+    job_next             = 1'b0;
+    job_a_valid_next     = 1'b0;
+    job_a_type_next      = `BBL_RSP_INV_ACK;
+    job_a_dst_next       = fwd_src;
+    job_a_mask_next      = fwd_mask;
+    job_a_data_next      = 1'b0;
+    job_b_valid_next     = 1'b0;
+    job_b_type_next      = `BBL_RSP_NACK;
+    job_b_dst_next       = requester_node;
+    job_b_mask_next      = {`BBL_MASK_W{1'b0}};
+    job_b_data_next      = 1'b0;
+    job_cache_next       = {`BBL_MASK_W{1'b0}};
+    job_copy_next        = {`BBL_MASK_W{1'b0}};
+
+    word_bit             = {`BBL_MASK_W{1'b0}};
+    word_bit[p1_word]    = 1'b1;
+    miss_mask            = {`BBL_MASK_W{1'b0}};
+    pending              = mshr_hit ? mshr_own_mask : {`BBL_MASK_W{1'b0}};
+    own_words            = owned & ~pending;
+    copy_words           = copy_mask & ~own_words & ~pending;
+    give                 = {`BBL_MASK_W{1'b0}};
+    refuse               = {`BBL_MASK_W{1'b0}};
+    install_own          = {`BBL_MASK_W{1'b0}};
+    install_valid        = {`BBL_MASK_W{1'b0}};
+    data_ok              = entry_got_mask & ~entry_err_mask;
+    write_words          = {`BBL_MASK_W{1'b0}};
+    new_state            = hit_state;
+    target_way           = hit_way;
+    allocate             = 1'b0;
+    proceed              = 1'b0;
+    evict_owned          = 1'b0;
+    ack_txn              = fwd_txn - WB_TXN_BASE;
+
+    // Loads
+    if (is_dp && p1_op == DP_LOAD) begin
+      dp_result_valid = 1'b1;
+      if (wcb_hit && wcb_mask[p1_word]) begin
+        wcb_read_en       = 1'b1;
+        complete_next     = 1'b1;
+        complete_src_next = FROM_WCB;
+      end else if (owned[p1_word] || valid_now[p1_word]) begin
+        data_rd_en        = 1'b1;
+        touch_en          = 1'b1;
+        complete_next     = 1'b1;
+        complete_src_next = FROM_CACHE;
+      end else if (mshr_hit) begin
+        if (mshr_kind == MISS_READ && mshr_req_mask[p1_word] && !mshr_done_mask[p1_word] &&
+            !(sink_valid && sink_idx == mshr_idx && sink_words[p1_word])) begin
+          dp_wait = 1'b1;
+        end else begin
+          dp_reject = 1'b1;
+        end
+      end else if (mshr_free_any && req_space && (!read_odata || wb_spare)) begin
+        miss_mask = ~owned & ~(wcb_hit ? wcb_mask : {`BBL_MASK_W{1'b0}});
+        if (read_odata) begin
+          miss_mask = miss_mask & ~valid_now;
+        end
+        alloc_en       = 1'b1;
+        alloc_kind     = MISS_READ;
+        alloc_req_mask = miss_mask;
+        alloc_own_mask = read_odata ? miss_mask : {`BBL_MASK_W{1'b0}};
+        alloc_reserve  = read_odata;
+        dp_wait        = 1'b1;
+        dp_wait_mshr   = mshr_free_idx;
+        req_next       = 1'b1;
+        req_type_next  = read_odata ? `BBL_REQ_ODATA : `BBL_REQ_V;
+        req_mask_next  = miss_mask;
+      end else begin
+        dp_reject = 1'b1;
+      end
+    end
+
+    // Stores
+    if (is_dp && p1_op == DP_STORE) begin
+      dp_result_valid = 1'b1;
+      if (wcb_hit && wcb_flight) begin
+        dp_reject = 1'b1;
+      end else if (wcb_hit) begin
+        store_en      = 1'b1;
+        complete_next = 1'b1;
+      end else if (owned[p1_word]) begin
+        data_wr_en    = 1'b1;
+        data_wr_mask  = word_bit;
+        data_wr_row   = {`BBL_WORDS{1'b0, p1_wdata}};
+        touch_en      = 1'b1;
+        complete_next = 1'b1;
+      end else if (wcb_free_any) begin
+        store_en      = 1'b1;
+        store_alloc   = 1'b1;
+        store_idx     = wcb_free_idx;
+        complete_next = 1'b1;
+      end else begin
+        dp_reject = 1'b1;
+        wcb_evict = 1'b1;
+      end
+    end
+
+    // Atomics
+    if (is_dp && p1_op == DP_AMO) begin
+      dp_result_valid = 1'b1;
+      if (wcb_hit) begin
+        dp_reject      = 1'b1;
+        wcb_line_flush = !wcb_flight;
+      end else if (owned[p1_word]) begin
+        data_rd_en        = 1'b1;
+        touch_en          = 1'b1;
+        complete_next     = 1'b1;
+        complete_src_next = FROM_AMO;
+        amo_next          = 1'b1;
+        write_next        = 1'b1;
+        write_mask_next   = word_bit;
+      end else if (!mshr_hit && mshr_free_any && wb_spare && req_space) begin
+        alloc_en       = 1'b1;
+        alloc_kind     = MISS_AMO;
+        alloc_req_mask = word_bit;
+        alloc_own_mask = word_bit;
+        alloc_reserve  = 1'b1;
+        req_next       = 1'b1;
+        req_type_next  = `BBL_REQ_ODATA;
+        req_mask_next  = word_bit;
+      end else begin
+        dp_reject = 1'b1;
+      end
+    end
+
+    // Installs
+    if (is_install) begin
+      buffer_read_en = 1'b1;
+      wcb_read_idx   = entry_wcb;
+      case (entry_kind)
+        MISS_READ: begin
+          install_own   = data_ok & entry_own_mask;
+          install_valid = (entry_epoch == epoch) ? data_ok & ~entry_own_mask : {`BBL_MASK_W{1'b0}};
+        end
+        MISS_AMO: begin
+          install_own = data_ok & entry_own_mask;
+        end
+        MISS_FLUSH_O: begin
+          install_own = entry_own_mask & ~entry_err_mask;
+          wcb_read_en = 1'b1;
+        end
+        default: begin
+          install_own   = entry_own_mask;
+          install_valid = hit ? entry_req_mask & data_ok : {`BBL_MASK_W{1'b0}};
+          wcb_read_en   = 1'b1;
+        end
+      endcase
+
+      // Owned words always need a way, valid words only take a spare one
+      allocate    = !hit && (install_own != {`BBL_MASK_W{1'b0}} ||
+                             install_valid != {`BBL_MASK_W{1'b0}});
+      evict_owned = allocate && (victim_owned != {`BBL_MASK_W{1'b0}});
+      if (!allocate) begin
+        proceed = 1'b1;
+      end else if (victim_any && (!evict_owned ||
+                                  (req_space && (entry_reserve ? wb_free_any : wb_spare)))) begin
+        proceed = 1'b1;
+      end else if (install_own == {`BBL_MASK_W{1'b0}}) begin
+        proceed       = 1'b1;
+        allocate      = 1'b0;
+        evict_owned   = 1'b0;
+        install_valid = {`BBL_MASK_W{1'b0}};
+      end
+
+      if (!proceed) begin
+        install_reject = 1'b1;
+      end else begin
+        install_done = 1'b1;
+        wcb_release  = (entry_kind == MISS_FLUSH_O) || (entry_kind == MISS_FLUSH_WT);
+        if (!hit && !allocate) begin
+          install_own   = {`BBL_MASK_W{1'b0}};
+          install_valid = {`BBL_MASK_W{1'b0}};
+        end
+        target_way  = allocate ? victim_way : hit_way;
+        new_state   = allocate ? {STATE_W{1'b0}} : hit_state;
+        write_words = install_own | install_valid;
+        for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+          if (install_own[word]) begin
+            new_state[word*4+:4] = WORD_OWNED;
+          end else if (install_valid[word]) begin
+            new_state[word*4+:4] = valid_code;
+          end
+        end
+        if (write_words != {`BBL_MASK_W{1'b0}}) begin
+          tag_wr_en = 1'b1;
+          tag_wr_ways[target_way] = 1'b1;
+          tag_wr_states[target_way*STATE_W+:STATE_W] = new_state;
+          touch_en = 1'b1;
+          touch_way = target_way;
+          write_next = 1'b1;
+          write_addr_next = {set, target_way};
+          write_mask_next = write_words;
+          write_from_wcb_next = (entry_kind == MISS_FLUSH_O) || (entry_kind == MISS_FLUSH_WT);
+        end
+
+        // Write the evicted owner's words back
+        if (evict_owned) begin
+          data_rd_en    = 1'b1;
+          data_rd_addr  = {set, victim_way};
+          req_next      = 1'b1;
+          req_type_next = `BBL_REQ_WB;
+          req_line_next = {tags[victim_way*TAG_W+:TAG_W], set};
+          req_mask_next = victim_owned;
+          req_txn_next  = WB_TXN_BASE + {{(`BBL_TXN_W - WB_W) {1'b0}}, wb_free_idx};
+          req_src_next  = REQ_FROM_VICTIM;
+          wb_next       = 1'b1;
+        end
+
+        // Run the atomic on the arrived word
+        if (entry_kind == MISS_AMO) begin
+          complete_next        = 1'b1;
+          complete_idx_next    = entry_dp_idx;
+          complete_src_next    = FROM_AMO;
+          complete_error_next  = (install_own == {`BBL_MASK_W{1'b0}});
+          amo_next             = (install_own != {`BBL_MASK_W{1'b0}});
+          amo_from_buffer_next = 1'b1;
+          amo_code_next        = entry_amo;
+          operand_next         = entry_operand;
+          word_next            = entry_word;
+        end
+      end
+    end
+
+    // Buffer flushes
+    if (is_flush) begin
+      flush_done = 1'b1;
+      miss_mask  = wcb_mask & ~owned;
+      if (!mshr_hit && mshr_free_any && req_space && (write_through || wb_spare)) begin
+        flush_accept   = 1'b1;
+        alloc_en       = 1'b1;
+        alloc_kind     = write_through ? MISS_FLUSH_WT : MISS_FLUSH_O;
+        alloc_req_mask = miss_mask;
+        alloc_own_mask = write_through ? wcb_mask & owned : wcb_mask;
+        alloc_reserve  = !write_through;
+        wcb_read_en    = write_through;
+        wcb_read_idx   = p1_idx;
+        if (miss_mask != {`BBL_MASK_W{1'b0}}) begin
+          req_next      = 1'b1;
+          req_type_next = write_through ? `BBL_REQ_WT : `BBL_REQ_O;
+          req_mask_next = miss_mask;
+          req_src_next  = write_through ? REQ_FROM_WCB : FROM_NONE;
+        end
+      end
+    end
+
+    // Forwards
+    if (is_forward) begin
+      fwd_result_valid = 1'b1;
+      job_a_mask_next  = fwd_mask;
+      case (fwd_type)
+        `BBL_FWD_INV: begin
+          if (rsp_space) begin
+            fwd_accept       = 1'b1;
+            job_next         = 1'b1;
+            job_a_valid_next = 1'b1;
+            job_a_type_next  = `BBL_RSP_INV_ACK;
+            job_a_dst_next   = fwd_src;
+          end
+        end
+        `BBL_FWD_WB_ACK: begin
+          fwd_accept = 1'b1;
+          if (ack_txn < WB_N) begin
+            wb_ack_en  = 1'b1;
+            wb_ack_idx = ack_txn[WB_W-1:0];
+          end
+        end
+        `BBL_FWD_REQ_V: begin
+          if (rsp_space) begin
+            give             = fwd_mask & (own_words | copy_words);
+            refuse           = fwd_mask & ~give;
+            fwd_accept       = 1'b1;
+            job_next         = 1'b1;
+            job_a_valid_next = (give != {`BBL_MASK_W{1'b0}});
+            job_a_type_next  = `BBL_RSP_V;
+            job_a_dst_next   = requester_node;
+            job_a_mask_next  = give;
+            job_a_data_next  = 1'b1;
+            job_b_valid_next = (refuse != {`BBL_MASK_W{1'b0}});
+            job_b_mask_next  = refuse;
+            job_cache_next   = give & own_words;
+            job_copy_next    = give & copy_words;
+            data_rd_en       = 1'b1;
+          end
+        end
+        `BBL_FWD_REQ_O, `BBL_FWD_REQ_ODATA, `BBL_FWD_RVK_O, `BBL_FWD_REQ_S: begin
+          if ((fwd_mask & pending) != {`BBL_MASK_W{1'b0}}) begin
+            fwd_defer = fwd_defer_ok;
+          end else if (rsp_space) begin
+            fwd_accept       = 1'b1;
+            job_next         = 1'b1;
+            job_a_valid_next = 1'b1;
+            job_a_dst_next   = requester_node;
+            job_a_data_next  = 1'b1;
+            job_cache_next   = fwd_mask & own_words;
+            job_copy_next    = fwd_mask & copy_words;
+            data_rd_en       = 1'b1;
+            wb_clear_en      = ((fwd_mask & copy_words) != {`BBL_MASK_W{1'b0}});
+            wb_clear_mask    = fwd_mask & copy_words;
+            case (fwd_type)
+              `BBL_FWD_REQ_O: begin
+                job_a_type_next = `BBL_RSP_O;
+                job_a_data_next = 1'b0;
+              end
+              `BBL_FWD_REQ_ODATA: begin
+                job_a_type_next = `BBL_RSP_ODATA;
+              end
+              `BBL_FWD_RVK_O: begin
+                job_a_type_next = `BBL_RSP_RVK_O;
+                job_a_dst_next  = fwd_src;
+              end
+              default: begin
+                job_a_type_next  = `BBL_RSP_S;
+                job_b_valid_next = 1'b1;
+                job_b_type_next  = `BBL_RSP_RVK_O;
+                job_b_dst_next   = fwd_src;
+                job_b_mask_next  = fwd_mask;
+                job_b_data_next  = 1'b1;
+              end
+            endcase
+            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+              if (fwd_mask[word] && own_words[word]) begin
+                if (fwd_type == `BBL_FWD_REQ_O || fwd_type == `BBL_FWD_REQ_ODATA) begin
+                  new_state[word*4+:4] = WORD_INVALID;
+                end else begin
+                  new_state[word*4+:4] = valid_code;
+                end
+              end
+            end
+            if ((fwd_mask & own_words) != {`BBL_MASK_W{1'b0}}) begin
+              tag_wr_en                               = 1'b1;
+              tag_wr_ways[hit_way]                    = 1'b1;
+              tag_wr_tags[hit_way*TAG_W+:TAG_W]       = tag;
+              tag_wr_states[hit_way*STATE_W+:STATE_W] = new_state;
+            end
+          end
+        end
+        `BBL_FWD_WTFWD: begin
+          if (rsp_space) begin
+            give             = fwd_mask & (fwd_half ? ~LOW_HALF : LOW_HALF) & own_words;
+            refuse           = fwd_mask & (fwd_half ? ~LOW_HALF : LOW_HALF) & ~give;
+            fwd_accept       = 1'b1;
+            job_next         = 1'b1;
+            job_a_valid_next = (give != {`BBL_MASK_W{1'b0}});
+            job_a_type_next  = `BBL_RSP_WT;
+            job_a_dst_next   = requester_node;
+            job_a_mask_next  = give;
+            job_b_valid_next = (refuse != {`BBL_MASK_W{1'b0}});
+            job_b_mask_next  = refuse;
+            data_wr_en       = (give != {`BBL_MASK_W{1'b0}});
+            data_wr_mask     = give;
+            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+              data_wr_row[word*LANE_W+:LANE_W] = {
+                1'b0, fwd_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+              };
+            end
+          end
+        end
+        default: begin
+          fwd_accept = 1'b1;
+        end
+      endcase
+    end
+
+    // Set walk: clear the stale half, or everything after reset
+    if (is_walk) begin
+      tag_wr_en      = 1'b1;
+      tag_wr_ways    = {WAYS{1'b1}};
+      tag_wr_states  = p1_init ? {WAYS * STATE_W{1'b0}} : swept;
+      tag_wr_tags    = tags;
+      walk_last_done = (set == LAST_SET);
+    end
+
+    // A write keeps the tags of the ways it leaves alone
+    if (!is_walk && !allocate) begin
+      tag_wr_tags = tags;
+    end
+  end
+
+  // Register P2
+  always @(posedge clk) begin
+    if (rst) begin
+      p2_valid    <= 1'b0;
+      p2_complete <= 1'b0;
+      p2_amo      <= 1'b0;
+      p2_write    <= 1'b0;
+      p2_req      <= 1'b0;
+      p2_wb       <= 1'b0;
+      p2_job      <= 1'b0;
+    end else begin
+      p2_valid    <= p1_valid;
+      p2_complete <= complete_next && !dp_reject && !dp_wait;
+      p2_amo      <= amo_next;
+      p2_write    <= write_next;
+      p2_req      <= req_next;
+      p2_wb       <= wb_next;
+      p2_job      <= job_next;
+    end
+    p2_complete_idx    <= complete_idx_next;
+    p2_complete_src    <= complete_src_next;
+    p2_complete_error  <= complete_error_next;
+    p2_word            <= word_next;
+    p2_amo_from_buffer <= amo_from_buffer_next;
+    p2_amo_code        <= amo_code_next;
+    p2_operand         <= operand_next;
+    p2_write_addr      <= write_addr_next;
+    p2_write_mask      <= write_mask_next;
+    p2_write_from_wcb  <= write_from_wcb_next;
+    p2_req_type        <= req_type_next;
+    p2_req_line        <= req_line_next;
+    p2_req_mask        <= req_mask_next;
+    p2_req_txn         <= req_txn_next;
+    p2_req_src         <= req_src_next;
+    p2_wb_idx          <= wb_free_idx;
+    p2_job_a_valid     <= job_a_valid_next;
+    p2_job_a_type      <= job_a_type_next;
+    p2_job_a_dst       <= job_a_dst_next;
+    p2_job_a_mask      <= job_a_mask_next;
+    p2_job_a_data      <= job_a_data_next;
+    p2_job_b_valid     <= job_b_valid_next;
+    p2_job_b_type      <= job_b_type_next;
+    p2_job_b_dst       <= job_b_dst_next;
+    p2_job_b_mask      <= job_b_mask_next;
+    p2_job_b_data      <= job_b_data_next;
+    p2_job_line        <= p1_line;
+    p2_job_req         <= fwd_req;
+    p2_job_txn         <= fwd_txn;
+    p2_job_htxn        <= fwd_htxn;
+    p2_job_cache       <= job_cache_next;
+    p2_job_copy        <= job_copy_next;
+    p2_job_select      <= copy_select;
+  end
+
+endmodule

@@ -1,0 +1,402 @@
+// Accelerator miss status holding registers
+
+`include "bbl_defs.vh"
+
+module bbl_acc_mshr #(
+    parameter ENTRIES = 8,
+    parameter IDX_W   = 3,
+    parameter EPOCH_W = 3,
+    parameter SET_W   = 6,
+    parameter WAYS    = 4,
+    parameter WAY_W   = 2,
+    parameter WCB_W   = 3,
+    parameter DPQ_W   = 3,
+    parameter COUNT_W = $clog2(ENTRIES + 1),
+    parameter LANE_W  = `BBL_WORD_W + 1,
+    parameter ROW_W   = LANE_W * `BBL_WORDS,
+    parameter BACKOFF = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire [                 7:0] retry_limit,
+    // Line lookup in P1
+    input  wire [`BBL_LINE_ADDR_W-1:0] lookup_line,
+    output reg                         lookup_hit,
+    output reg  [           IDX_W-1:0] lookup_idx,
+    output reg  [                 1:0] lookup_kind,
+    output reg  [     `BBL_MASK_W-1:0] lookup_req_mask,
+    output reg  [     `BBL_MASK_W-1:0] lookup_done_mask,
+    output reg  [     `BBL_MASK_W-1:0] lookup_own_mask,
+    output reg  [            WAYS-1:0] pinned_ways,
+    output reg                         free_any,
+    output reg  [           IDX_W-1:0] free_idx,
+    output reg  [         COUNT_W-1:0] reserved_count,
+    input  wire                        reserve_ok,
+    // Allocation in P1
+    input  wire                        alloc_en,
+    input  wire [                 1:0] alloc_kind,
+    input  wire [`BBL_LINE_ADDR_W-1:0] alloc_line,
+    input  wire [     `BBL_MASK_W-1:0] alloc_req_mask,
+    input  wire [     `BBL_MASK_W-1:0] alloc_own_mask,
+    input  wire [         EPOCH_W-1:0] alloc_epoch,
+    input  wire                        alloc_reserve,
+    input  wire [           WCB_W-1:0] alloc_wcb,
+    input  wire                        alloc_pin,
+    input  wire [           WAY_W-1:0] alloc_pin_way,
+    input  wire [           DPQ_W-1:0] alloc_dp_idx,
+    input  wire [      `BBL_AMO_W-1:0] alloc_amo,
+    input  wire [     `BBL_WORD_W-1:0] alloc_operand,
+    input  wire [ `BBL_WORD_IDX_W-1:0] alloc_word,
+    // Response ejection, one flit per cycle
+    input  wire                        rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The sink needs only type, txn, mask, half and payload
+    input  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg                         sink_valid,
+    output wire [           IDX_W-1:0] sink_idx,
+    output reg  [     `BBL_MASK_W-1:0] sink_words,
+    output reg  [     `BBL_MASK_W-1:0] sink_data_words,
+    output reg  [     `BBL_MASK_W-1:0] sink_err_words,
+    output wire [     `BBL_HALF_W-1:0] sink_half_data,
+    output wire [ `BBL_HALF_WORDS-1:0] sink_half_poison,
+    // Retry requests
+    output reg                         retry_valid,
+    output reg  [           IDX_W-1:0] retry_idx,
+    output wire [      `BBL_MSG_W-1:0] retry_type,
+    output wire [`BBL_LINE_ADDR_W-1:0] retry_line,
+    output wire [     `BBL_MASK_W-1:0] retry_mask,
+    input  wire                        retry_take,
+    // Installs
+    output reg                         install_valid,
+    output reg  [           IDX_W-1:0] install_idx,
+    output wire [`BBL_LINE_ADDR_W-1:0] install_line,
+    input  wire                        install_take,
+    input  wire                        install_done,
+    input  wire                        install_reject,
+    input  wire [           IDX_W-1:0] install_result_idx,
+    // Entry fields for the install in P1
+    input  wire [           IDX_W-1:0] entry_idx,
+    output wire [                 1:0] entry_kind,
+    output wire [     `BBL_MASK_W-1:0] entry_req_mask,
+    output wire [     `BBL_MASK_W-1:0] entry_got_mask,
+    output wire [     `BBL_MASK_W-1:0] entry_err_mask,
+    output wire [     `BBL_MASK_W-1:0] entry_own_mask,
+    output wire [         EPOCH_W-1:0] entry_epoch,
+    output wire                        entry_reserve,
+    output wire [           WCB_W-1:0] entry_wcb,
+    output wire [           DPQ_W-1:0] entry_dp_idx,
+    output wire [      `BBL_AMO_W-1:0] entry_amo,
+    output wire [     `BBL_WORD_W-1:0] entry_operand,
+    output wire [ `BBL_WORD_IDX_W-1:0] entry_word,
+    // Line buffer read in P1, row in P2
+    input  wire                        buffer_read_en,
+    output wire [           ROW_W-1:0] buffer_row,
+    output wire                        retire_valid,
+    output wire [           IDX_W-1:0] retire_idx,
+    output wire                        empty
+);
+
+  localparam [1:0] KIND_READ = 2'd0;
+  localparam BACKOFF_W = $clog2(BACKOFF + 1);
+  localparam [BACKOFF_W-1:0] BACKOFF_COUNT = BACKOFF;
+  localparam [`BBL_MASK_W-1:0] LOW_HALF = {{`BBL_HALF_WORDS{1'b0}}, {`BBL_HALF_WORDS{1'b1}}};
+
+  reg     [         ENTRIES-1:0] valid_reg;
+  reg     [                 1:0] kind_reg          [0:ENTRIES-1];
+  reg     [`BBL_LINE_ADDR_W-1:0] line_reg          [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] req_reg           [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] own_reg           [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] out_reg           [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] refused_reg       [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] got_reg           [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] err_reg           [0:ENTRIES-1];
+  reg     [                 7:0] nacks_reg         [0:ENTRIES-1];
+  reg     [         ENTRIES-1:0] reserve_reg;
+  reg     [         ENTRIES-1:0] send_reg;
+  reg     [         ENTRIES-1:0] installing_reg;
+  reg     [         ENTRIES-1:0] pin_reg;
+  reg     [      `BBL_MSG_W-1:0] send_type_reg     [0:ENTRIES-1];
+  reg     [         EPOCH_W-1:0] epoch_reg         [0:ENTRIES-1];
+  reg     [           WCB_W-1:0] wcb_reg           [0:ENTRIES-1];
+  reg     [           WAY_W-1:0] pin_way_reg       [0:ENTRIES-1];
+  reg     [           DPQ_W-1:0] dp_idx_reg        [0:ENTRIES-1];
+  reg     [      `BBL_AMO_W-1:0] amo_reg           [0:ENTRIES-1];
+  reg     [     `BBL_WORD_W-1:0] operand_reg       [0:ENTRIES-1];
+  reg     [ `BBL_WORD_IDX_W-1:0] word_reg          [0:ENTRIES-1];
+  reg     [       BACKOFF_W-1:0] backoff_reg;
+
+  // Response decode
+  wire    [      `BBL_MSG_W-1:0] rsp_type;
+  wire    [      `BBL_TXN_W-1:0] rsp_txn;
+  wire    [     `BBL_MASK_W-1:0] rsp_mask;
+  wire                           rsp_half;
+  wire    [     `BBL_MASK_W-1:0] rsp_half_words;
+  wire                           rsp_known;
+  wire                           rsp_data_type;
+  wire                           rsp_ack_type;
+  wire                           rsp_nack_type;
+  wire                           rsp_err_type;
+  wire    [           IDX_W-1:0] rsp_idx;
+  reg     [     `BBL_MASK_W-1:0] sink_ack_words;
+  reg     [     `BBL_MASK_W-1:0] sink_nack_words;
+  reg     [           ROW_W-1:0] sink_row;
+
+  // Retry scheduling
+  reg                            schedule_valid;
+  reg     [           IDX_W-1:0] schedule_idx;
+  reg                            schedule_escalate;
+  wire                           schedule_go;
+
+  integer                        entry;
+  integer                        word;
+
+  assign rsp_type = rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+  assign rsp_txn = rsp_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+  assign rsp_mask = rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+  assign rsp_half = rsp_flit[`BBL_HDR_HALF_BIT];
+  assign rsp_half_words = rsp_half ? ~LOW_HALF : LOW_HALF;
+  assign rsp_idx = rsp_txn[IDX_W-1:0];
+  assign rsp_known        = rsp_valid && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}}) && valid_reg[rsp_idx];
+  assign rsp_data_type    = (rsp_type == `BBL_RSP_V) || (rsp_type == `BBL_RSP_S) ||
+                            (rsp_type == `BBL_RSP_ODATA);
+  assign rsp_ack_type = (rsp_type == `BBL_RSP_O) || (rsp_type == `BBL_RSP_WT);
+  assign rsp_nack_type = (rsp_type == `BBL_RSP_NACK);
+  assign rsp_err_type = (rsp_type == `BBL_RSP_ERR);
+
+  assign sink_idx = rsp_idx;
+  assign sink_half_data = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+  assign sink_half_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
+
+  // Sort the words of the flit
+  always @* begin
+    sink_valid      = rsp_known;
+    sink_data_words = {`BBL_MASK_W{1'b0}};
+    sink_ack_words  = {`BBL_MASK_W{1'b0}};
+    sink_nack_words = {`BBL_MASK_W{1'b0}};
+    sink_err_words  = {`BBL_MASK_W{1'b0}};
+    if (rsp_known) begin
+      if (rsp_data_type) begin
+        sink_data_words = rsp_mask & rsp_half_words & out_reg[rsp_idx];
+      end
+      if (rsp_ack_type) begin
+        sink_ack_words = rsp_mask & out_reg[rsp_idx];
+      end
+      if (rsp_nack_type) begin
+        sink_nack_words = rsp_mask & out_reg[rsp_idx];
+      end
+      if (rsp_err_type) begin
+        sink_err_words = out_reg[rsp_idx];
+      end
+    end
+    sink_words = sink_data_words | sink_ack_words | sink_nack_words | sink_err_words;
+  end
+
+  // Place the half in the line buffer row
+  always @* begin
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      sink_row[word*LANE_W+:LANE_W] = {
+        sink_half_poison[word%`BBL_HALF_WORDS],
+        sink_half_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+      };
+    end
+  end
+
+  bbl_ram_1r1w #(
+      .WIDTH  (ROW_W),
+      .DEPTH  (ENTRIES),
+      .WMASK_W(`BBL_WORDS)
+  ) line_buffer (
+      .clk    (clk),
+      .rd_en  (buffer_read_en),
+      .rd_addr(entry_idx),
+      .rd_data(buffer_row),
+      .wr_en  (sink_data_words != {`BBL_MASK_W{1'b0}}),
+      .wr_addr(rsp_idx),
+      .wr_data(sink_row),
+      .wr_mask(sink_data_words)
+  );
+
+  // Look up the line, the set pins and the free entry
+  always @* begin
+    lookup_hit       = 1'b0;
+    lookup_idx       = {IDX_W{1'b0}};
+    lookup_kind      = KIND_READ;
+    lookup_req_mask  = {`BBL_MASK_W{1'b0}};
+    lookup_done_mask = {`BBL_MASK_W{1'b0}};
+    lookup_own_mask  = {`BBL_MASK_W{1'b0}};
+    pinned_ways      = {WAYS{1'b0}};
+    free_any         = 1'b0;
+    free_idx         = {IDX_W{1'b0}};
+    reserved_count   = {COUNT_W{1'b0}};
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (valid_reg[entry] && line_reg[entry] == lookup_line) begin
+        lookup_hit       = 1'b1;
+        lookup_idx       = entry[IDX_W-1:0];
+        lookup_kind      = kind_reg[entry];
+        lookup_req_mask  = req_reg[entry];
+        lookup_done_mask = got_reg[entry] | err_reg[entry];
+        lookup_own_mask  = own_reg[entry];
+      end
+      if (valid_reg[entry] && pin_reg[entry] &&
+          line_reg[entry][SET_W-1:0] == lookup_line[SET_W-1:0]) begin
+        pinned_ways[pin_way_reg[entry]] = 1'b1;
+      end
+      if (!valid_reg[entry]) begin
+        free_any = 1'b1;
+        free_idx = entry[IDX_W-1:0];
+      end
+      if (valid_reg[entry] && reserve_reg[entry]) begin
+        reserved_count = reserved_count + 1'b1;
+      end
+    end
+  end
+
+  // Choose the entry whose refused words go out next
+  always @* begin
+    schedule_valid    = 1'b0;
+    schedule_idx      = {IDX_W{1'b0}};
+    schedule_escalate = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (valid_reg[entry] && !send_reg[entry] && out_reg[entry] == {`BBL_MASK_W{1'b0}} &&
+          refused_reg[entry] != {`BBL_MASK_W{1'b0}}) begin
+        schedule_valid = 1'b1;
+        schedule_idx = entry[IDX_W-1:0];
+        schedule_escalate = (kind_reg[entry] == KIND_READ) && !reserve_reg[entry] &&
+                            (nacks_reg[entry] >= retry_limit);
+      end
+    end
+  end
+
+  // An escalation holds a write-back slot like any ownership request
+  assign schedule_go = schedule_valid && (!schedule_escalate || (reserve_ok && !alloc_en));
+
+  // Offer pending retries and ready installs
+  always @* begin
+    retry_valid   = 1'b0;
+    retry_idx     = {IDX_W{1'b0}};
+    install_valid = 1'b0;
+    install_idx   = {IDX_W{1'b0}};
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (valid_reg[entry] && send_reg[entry]) begin
+        retry_valid = 1'b1;
+        retry_idx   = entry[IDX_W-1:0];
+      end
+      if (valid_reg[entry] && !send_reg[entry] && !installing_reg[entry] &&
+          out_reg[entry] == {`BBL_MASK_W{1'b0}} && refused_reg[entry] == {`BBL_MASK_W{1'b0}}) begin
+        install_valid = (backoff_reg == {BACKOFF_W{1'b0}});
+        install_idx   = entry[IDX_W-1:0];
+      end
+    end
+  end
+
+  assign retry_type     = send_type_reg[retry_idx];
+  assign retry_line     = line_reg[retry_idx];
+  assign retry_mask     = refused_reg[retry_idx];
+  assign install_line   = line_reg[install_idx];
+
+  assign entry_kind     = kind_reg[entry_idx];
+  assign entry_req_mask = req_reg[entry_idx];
+  assign entry_got_mask = got_reg[entry_idx];
+  assign entry_err_mask = err_reg[entry_idx];
+  assign entry_own_mask = own_reg[entry_idx];
+  assign entry_epoch    = epoch_reg[entry_idx];
+  assign entry_reserve  = reserve_reg[entry_idx];
+  assign entry_wcb      = wcb_reg[entry_idx];
+  assign entry_dp_idx   = dp_idx_reg[entry_idx];
+  assign entry_amo      = amo_reg[entry_idx];
+  assign entry_operand  = operand_reg[entry_idx];
+  assign entry_word     = word_reg[entry_idx];
+
+  assign retire_valid   = install_done;
+  assign retire_idx     = install_result_idx;
+  assign empty          = (valid_reg == {ENTRIES{1'b0}});
+
+  // Update control state
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg      <= {ENTRIES{1'b0}};
+      reserve_reg    <= {ENTRIES{1'b0}};
+      send_reg       <= {ENTRIES{1'b0}};
+      installing_reg <= {ENTRIES{1'b0}};
+      pin_reg        <= {ENTRIES{1'b0}};
+      backoff_reg    <= {BACKOFF_W{1'b0}};
+    end else begin
+      if (backoff_reg != {BACKOFF_W{1'b0}}) begin
+        backoff_reg <= backoff_reg - 1'b1;
+      end
+
+      // Take responses
+      if (rsp_known) begin
+        out_reg[rsp_idx]     <= out_reg[rsp_idx] & ~sink_words;
+        got_reg[rsp_idx]     <= got_reg[rsp_idx] | sink_data_words | sink_ack_words;
+        err_reg[rsp_idx]     <= err_reg[rsp_idx] | sink_err_words;
+        refused_reg[rsp_idx] <= refused_reg[rsp_idx] | sink_nack_words;
+        if (rsp_nack_type && nacks_reg[rsp_idx] != 8'hFF) begin
+          nacks_reg[rsp_idx] <= nacks_reg[rsp_idx] + 1'b1;
+        end
+      end
+
+      // Schedule a retry of the refused words
+      if (schedule_go) begin
+        send_reg[schedule_idx] <= 1'b1;
+        if (schedule_escalate) begin
+          reserve_reg[schedule_idx] <= 1'b1;
+          own_reg[schedule_idx]     <= own_reg[schedule_idx] | refused_reg[schedule_idx];
+        end
+        if (schedule_escalate || own_reg[schedule_idx] != {`BBL_MASK_W{1'b0}}) begin
+          send_type_reg[schedule_idx] <= `BBL_REQ_ODATA;
+        end else begin
+          send_type_reg[schedule_idx] <= `BBL_REQ_V;
+        end
+      end
+
+      // Send it
+      if (retry_take) begin
+        send_reg[retry_idx]    <= 1'b0;
+        out_reg[retry_idx]     <= refused_reg[retry_idx];
+        refused_reg[retry_idx] <= {`BBL_MASK_W{1'b0}};
+      end
+
+      // Install
+      if (install_take) begin
+        installing_reg[install_idx] <= 1'b1;
+      end
+      if (install_reject) begin
+        installing_reg[install_result_idx] <= 1'b0;
+        backoff_reg                        <= BACKOFF_COUNT;
+      end
+      if (install_done) begin
+        valid_reg[install_result_idx]      <= 1'b0;
+        installing_reg[install_result_idx] <= 1'b0;
+        reserve_reg[install_result_idx]    <= 1'b0;
+      end
+
+      // Allocate
+      if (alloc_en) begin
+        valid_reg[free_idx]      <= 1'b1;
+        kind_reg[free_idx]       <= alloc_kind;
+        line_reg[free_idx]       <= alloc_line;
+        req_reg[free_idx]        <= alloc_req_mask;
+        own_reg[free_idx]        <= alloc_own_mask;
+        out_reg[free_idx]        <= alloc_req_mask;
+        refused_reg[free_idx]    <= {`BBL_MASK_W{1'b0}};
+        got_reg[free_idx]        <= {`BBL_MASK_W{1'b0}};
+        err_reg[free_idx]        <= {`BBL_MASK_W{1'b0}};
+        nacks_reg[free_idx]      <= 8'd0;
+        reserve_reg[free_idx]    <= alloc_reserve;
+        send_reg[free_idx]       <= 1'b0;
+        installing_reg[free_idx] <= 1'b0;
+        pin_reg[free_idx]        <= alloc_pin;
+        pin_way_reg[free_idx]    <= alloc_pin_way;
+        epoch_reg[free_idx]      <= alloc_epoch;
+        wcb_reg[free_idx]        <= alloc_wcb;
+        dp_idx_reg[free_idx]     <= alloc_dp_idx;
+        amo_reg[free_idx]        <= alloc_amo;
+        operand_reg[free_idx]    <= alloc_operand;
+        word_reg[free_idx]       <= alloc_word;
+      end
+    end
+  end
+
+endmodule

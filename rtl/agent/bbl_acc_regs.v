@@ -1,0 +1,94 @@
+// Accelerator cache registers
+
+`include "bbl_defs.vh"
+
+module bbl_acc_regs (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [ 3:0] s_apb_paddr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // CONFIG holds 16 bits and CTRL 8, the upper bytes read as zero
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg  [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output reg         s_apb_pslverr,
+    input  wire        status_idle,
+    input  wire        status_sweep,
+    output wire [15:0] config_word,
+    output wire [ 7:0] retry_limit
+);
+
+  localparam CONFIG_W = 16;
+  localparam [31:0] CTRL_RESET = {24'd0, `BBL_ACC_RETRY_RESET};
+
+  reg  [CONFIG_W-1:0] config_reg;
+  reg  [CONFIG_W-1:0] config_next;
+  reg  [         7:0] retry_reg;
+  reg  [         7:0] retry_next;
+  reg                 ready_reg;
+
+  wire                access;
+  wire                write;
+  wire                hit_config;
+  wire                hit_ctrl;
+  wire                hit_status;
+
+  assign s_apb_pready = ready_reg && !rst;
+  assign access       = s_apb_psel && s_apb_penable && s_apb_pready;
+  assign write        = access && s_apb_pwrite;
+  assign hit_config   = (s_apb_paddr == `BBL_ACC_REG_CONFIG);
+  assign hit_ctrl     = (s_apb_paddr == `BBL_ACC_REG_CTRL);
+  assign hit_status   = (s_apb_paddr == `BBL_ACC_REG_STATUS);
+  assign config_word  = config_reg;
+  assign retry_limit  = retry_reg;
+
+  // Apply byte strobes
+  always @* begin
+    config_next = config_reg;
+    retry_next  = retry_reg;
+    if (write && hit_config) begin
+      if (s_apb_pstrb[0]) begin
+        config_next[7:0] = s_apb_pwdata[7:0];
+      end
+      if (s_apb_pstrb[1]) begin
+        config_next[15:8] = s_apb_pwdata[15:8];
+      end
+    end
+    if (write && hit_ctrl && s_apb_pstrb[0]) begin
+      retry_next = s_apb_pwdata[7:0];
+    end
+  end
+
+  // Read mux and error
+  always @* begin
+    s_apb_prdata  = 32'd0;
+    s_apb_pslverr = 1'b0;
+    if (hit_config) begin
+      s_apb_prdata = {16'd0, config_reg};
+    end else if (hit_ctrl) begin
+      s_apb_prdata = {24'd0, retry_reg};
+    end else if (hit_status) begin
+      s_apb_prdata = {30'd0, status_sweep, status_idle};
+    end else begin
+      s_apb_pslverr = access;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ready_reg  <= 1'b0;
+      config_reg <= {CONFIG_W{1'b0}};
+      retry_reg  <= CTRL_RESET[7:0];
+    end else begin
+      ready_reg  <= 1'b1;
+      config_reg <= config_next;
+      retry_reg  <= retry_next;
+    end
+  end
+
+endmodule

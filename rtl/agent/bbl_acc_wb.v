@@ -1,0 +1,114 @@
+// Accelerator write-back copies
+
+`include "bbl_defs.vh"
+
+module bbl_acc_wb #(
+    parameter ENTRIES = 4,
+    parameter IDX_W   = 2,
+    parameter LANE_W  = `BBL_WORD_W + 1,
+    parameter ROW_W   = LANE_W * `BBL_WORDS,
+    parameter COUNT_W = $clog2(ENTRIES + 1)
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    // Line lookup in P1
+    input  wire [`BBL_LINE_ADDR_W-1:0] lookup_line,
+    output reg  [     `BBL_MASK_W-1:0] lookup_mask,
+    output reg  [IDX_W*`BBL_WORDS-1:0] lookup_select,
+    output reg                         free_any,
+    output reg  [           IDX_W-1:0] free_idx,
+    output reg  [         COUNT_W-1:0] free_count,
+    // Words that left with an owner forward
+    input  wire                        clear_en,
+    input  wire [     `BBL_MASK_W-1:0] clear_mask,
+    // Acknowledged write-back
+    input  wire                        ack_en,
+    input  wire [           IDX_W-1:0] ack_idx,
+    // New copy in P2
+    input  wire                        alloc_en,
+    input  wire [           IDX_W-1:0] alloc_idx,
+    input  wire [`BBL_LINE_ADDR_W-1:0] alloc_line,
+    input  wire [     `BBL_MASK_W-1:0] alloc_mask,
+    input  wire [           ROW_W-1:0] alloc_row,
+    // Copy data in P2
+    input  wire [IDX_W*`BBL_WORDS-1:0] read_select,
+    output reg  [           ROW_W-1:0] read_row,
+    output wire                        empty
+);
+
+  reg     [         ENTRIES-1:0] valid_reg;
+  reg     [`BBL_LINE_ADDR_W-1:0] line_reg    [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] mask_reg    [0:ENTRIES-1];
+  reg     [           ROW_W-1:0] row_reg     [0:ENTRIES-1];
+  reg     [         ENTRIES-1:0] line_match;
+  reg     [         ENTRIES-1:0] alloc_match;
+
+  integer                        entry;
+  integer                        word;
+
+  assign empty = (valid_reg == {ENTRIES{1'b0}});
+
+  // Find the copy of every word and the free entries
+  always @* begin
+    lookup_mask   = {`BBL_MASK_W{1'b0}};
+    lookup_select = {IDX_W * `BBL_WORDS{1'b0}};
+    free_any      = 1'b0;
+    free_idx      = {IDX_W{1'b0}};
+    free_count    = {COUNT_W{1'b0}};
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      line_match[entry]  = valid_reg[entry] && (line_reg[entry] == lookup_line);
+      alloc_match[entry] = valid_reg[entry] && (line_reg[entry] == alloc_line);
+      if (line_match[entry]) begin
+        for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+          if (mask_reg[entry][word]) begin
+            lookup_mask[word] = 1'b1;
+            lookup_select[word*IDX_W+:IDX_W] = entry[IDX_W-1:0];
+          end
+        end
+      end
+      if (!valid_reg[entry]) begin
+        free_any   = 1'b1;
+        free_idx   = entry[IDX_W-1:0];
+        free_count = free_count + 1'b1;
+      end
+    end
+  end
+
+  // Assemble the copy words
+  always @* begin
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      read_row[word*LANE_W+:LANE_W] = row_reg[read_select[word*IDX_W+:IDX_W]][word*LANE_W+:LANE_W];
+    end
+  end
+
+  // Words of a newer copy of the same line leave the older one
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (clear_en && line_match[entry]) begin
+          mask_reg[entry] <= mask_reg[entry] & ~clear_mask;
+        end
+        if (alloc_en && alloc_match[entry]) begin
+          mask_reg[entry] <= mask_reg[entry] & ~alloc_mask;
+        end
+      end
+      if (ack_en) begin
+        valid_reg[ack_idx] <= 1'b0;
+      end
+      if (alloc_en) begin
+        valid_reg[alloc_idx] <= 1'b1;
+        mask_reg[alloc_idx]  <= alloc_mask;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_en) begin
+      line_reg[alloc_idx] <= alloc_line;
+      row_reg[alloc_idx]  <= alloc_row;
+    end
+  end
+
+endmodule
