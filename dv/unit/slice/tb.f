@@ -1,0 +1,37 @@
++incdir+rtl/include
+rtl/common/bbl_fifo.v
+rtl/common/bbl_credit_tx.v
+rtl/common/bbl_credit_rx.v
+rtl/common/bbl_ram_1rw.v
+rtl/common/bbl_ram_1r1w.v
+rtl/common/bbl_secded_enc.v
+rtl/common/bbl_secded_dec.v
+rtl/slice/bbl_arbiter.v
+rtl/slice/bbl_ingress_class.v
+rtl/slice/bbl_ingress.v
+rtl/slice/bbl_tag_array.v
+rtl/slice/bbl_dir_array.v
+rtl/slice/bbl_victim_select.v
+rtl/slice/bbl_protocol.v
+rtl/slice/bbl_dir_pipe.v
+rtl/slice/bbl_tsb_age.v
+rtl/slice/bbl_tsb_sink.v
+rtl/slice/bbl_tsb.v
+rtl/slice/bbl_fwd_engine.v
+rtl/slice/bbl_data_array.v
+rtl/slice/bbl_rsp_links.v
+rtl/slice/bbl_datapath.v
+rtl/slice/bbl_read_tracker.v
+rtl/slice/bbl_wb_buffer.v
+rtl/slice/bbl_mem_unit.v
+rtl/slice/bbl_slice.v
+dv/sva/bbl_fifo_sva.sv
+dv/sva/bbl_credit_tx_sva.sv
+dv/sva/bbl_credit_rx_sva.sv
+dv/sva/bbl_ingress_sva.sv
+dv/sva/bbl_dir_pipe_sva.sv
+dv/sva/bbl_tsb_sva.sv
+dv/sva/bbl_fwd_engine_sva.sv
+dv/sva/bbl_mem_unit_sva.sv
+dv/unit/slice/slice_axi_mem.sv
+dv/unit/slice/tb_slice.sv

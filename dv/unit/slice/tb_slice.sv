@@ -1,0 +1,1180 @@
+// Slice bring-up testbench
+
+`include "bbl_defs.vh"
+
+module tb_slice;
+
+  localparam SETS = 16;
+  localparam SET_W = $clog2(SETS);
+  localparam WATCHDOG_CYCLES = 400000;
+  localparam HOME_NODE = 5'd16;
+  localparam FLIT_W = `BBL_HALF_FLIT_W;
+  localparam LINE_A_W = `BBL_LINE_ADDR_W;
+
+  typedef logic [LINE_A_W-1:0] line_t;
+  typedef logic [`BBL_LINE_W-1:0] data_t;
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst = 1'b1;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Register fields
+  logic [             2*`BBL_AGENTS-1:0] class_map = `BBL_CLASS_MAP_RESET;
+  logic [`BBL_CLASSES*`BBL_WEIGHT_W-1:0] weights = `BBL_WEIGHTS_RESET;
+  logic [ `BBL_CLASSES*`BBL_QUOTA_W-1:0] quotas = {6'd12, 6'd12, 6'd12};
+  logic [                          15:0] ways_cpu = 16'hFFFF;
+  logic [                          15:0] ways_cu = 16'hFFFF;
+  logic [                          15:0] ways_acc = 16'hFFFF;
+
+  // DUT links
+  logic                                  s_req_valid;
+  logic [           `BBL_REQ_FLIT_W-1:0] s_req_flit;
+  logic [              `BBL_CLASS_W-1:0] s_req_pool;
+  logic                                  s_req_tx_ready;
+  logic [              `BBL_CLASSES-1:0] s_req_credit;
+  logic                                  s_req_rx_ready;
+  logic                                  m_fwd_valid;
+  logic [                    FLIT_W-1:0] m_fwd_flit;
+  logic                                  m_fwd_tx_ready;
+  logic                                  m_fwd_credit;
+  logic                                  m_fwd_rx_ready;
+  logic                                  s_rsp_valid;
+  logic [                    FLIT_W-1:0] s_rsp_flit;
+  logic                                  s_rsp_tx_ready;
+  logic                                  s_rsp_credit;
+  logic                                  s_rsp_rx_ready;
+  logic [                           1:0] m_rsp_valid;
+  logic [                  2*FLIT_W-1:0] m_rsp_flit;
+  logic [                           1:0] m_rsp_tx_ready;
+  logic [                           1:0] m_rsp_credit;
+  logic [                           1:0] m_rsp_rx_ready;
+
+  // AXI
+  logic [             `BBL_AXI_ID_W-1:0] awid;
+  logic [               `BBL_ADDR_W-1:0] awaddr;
+  logic [                           7:0] awlen;
+  logic [                           2:0] awsize;
+  logic [                           1:0] awburst;
+  logic                                  awvalid;
+  logic                                  awready;
+  logic [           `BBL_AXI_DATA_W-1:0] wdata;
+  logic [         `BBL_AXI_DATA_W/8-1:0] wstrb;
+  logic [           `BBL_AXI_USER_W-1:0] wuser;
+  logic                                  wlast;
+  logic                                  wvalid;
+  logic                                  wready;
+  logic [             `BBL_AXI_ID_W-1:0] bid;
+  logic [                           1:0] bresp;
+  logic                                  bvalid;
+  logic                                  bready;
+  logic [             `BBL_AXI_ID_W-1:0] arid;
+  logic [               `BBL_ADDR_W-1:0] araddr;
+  logic [                           7:0] arlen;
+  logic [                           2:0] arsize;
+  logic [                           1:0] arburst;
+  logic                                  arvalid;
+  logic                                  arready;
+  logic [             `BBL_AXI_ID_W-1:0] rid;
+  logic [           `BBL_AXI_DATA_W-1:0] rdata;
+  logic [                           1:0] rresp;
+  logic [           `BBL_AXI_USER_W-1:0] ruser;
+  logic                                  rlast;
+  logic                                  rvalid;
+  logic                                  rready;
+
+  // Status
+  logic [              `BBL_TSB_IDX_W:0] tsb_busy_count;
+  logic                                  illegal_pulse;
+  logic                                  tag_ce_pulse;
+  logic                                  tag_ue_pulse;
+  logic                                  dir_ce_pulse;
+  logic                                  dir_ue_pulse;
+  logic                                  data_ce_pulse;
+  logic                                  data_ue_pulse;
+  logic [                           4:0] data_ce_count;
+  logic [                           4:0] data_ue_count;
+  logic [          `BBL_LINE_ADDR_W-1:0] data_err_addr;
+  logic [           `BBL_WORD_IDX_W-1:0] data_err_word;
+  logic [       `BBL_ECC_WORD_CHECK-1:0] data_err_syndrome;
+  logic                                  data_err_double;
+  logic                                  sink_err_pulse;
+  logic                                  axi_err_valid;
+  logic [               `BBL_ADDR_W-1:0] axi_err_addr;
+
+  bbl_slice #(
+      .SETS(SETS)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .slice_id         (2'd0),
+      .class_map        (class_map),
+      .weights          (weights),
+      .quotas           (quotas),
+      .ways_cpu         (ways_cpu),
+      .ways_cu          (ways_cu),
+      .ways_acc         (ways_acc),
+      .s_req_valid      (s_req_valid),
+      .s_req_flit       (s_req_flit),
+      .s_req_pool       (s_req_pool),
+      .s_req_tx_ready   (s_req_tx_ready),
+      .s_req_credit     (s_req_credit),
+      .s_req_rx_ready   (s_req_rx_ready),
+      .m_fwd_valid      (m_fwd_valid),
+      .m_fwd_flit       (m_fwd_flit),
+      .m_fwd_tx_ready   (m_fwd_tx_ready),
+      .m_fwd_credit     (m_fwd_credit),
+      .m_fwd_rx_ready   (m_fwd_rx_ready),
+      .s_rsp_valid      (s_rsp_valid),
+      .s_rsp_flit       (s_rsp_flit),
+      .s_rsp_tx_ready   (s_rsp_tx_ready),
+      .s_rsp_credit     (s_rsp_credit),
+      .s_rsp_rx_ready   (s_rsp_rx_ready),
+      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_flit       (m_rsp_flit),
+      .m_rsp_tx_ready   (m_rsp_tx_ready),
+      .m_rsp_credit     (m_rsp_credit),
+      .m_rsp_rx_ready   (m_rsp_rx_ready),
+      .m_axi_awid       (awid),
+      .m_axi_awaddr     (awaddr),
+      .m_axi_awlen      (awlen),
+      .m_axi_awsize     (awsize),
+      .m_axi_awburst    (awburst),
+      .m_axi_awvalid    (awvalid),
+      .m_axi_awready    (awready),
+      .m_axi_wdata      (wdata),
+      .m_axi_wstrb      (wstrb),
+      .m_axi_wuser      (wuser),
+      .m_axi_wlast      (wlast),
+      .m_axi_wvalid     (wvalid),
+      .m_axi_wready     (wready),
+      .m_axi_bid        (bid),
+      .m_axi_bresp      (bresp),
+      .m_axi_bvalid     (bvalid),
+      .m_axi_bready     (bready),
+      .m_axi_arid       (arid),
+      .m_axi_araddr     (araddr),
+      .m_axi_arlen      (arlen),
+      .m_axi_arsize     (arsize),
+      .m_axi_arburst    (arburst),
+      .m_axi_arvalid    (arvalid),
+      .m_axi_arready    (arready),
+      .m_axi_rid        (rid),
+      .m_axi_rdata      (rdata),
+      .m_axi_rresp      (rresp),
+      .m_axi_ruser      (ruser),
+      .m_axi_rlast      (rlast),
+      .m_axi_rvalid     (rvalid),
+      .m_axi_rready     (rready),
+      .tsb_busy_count   (tsb_busy_count),
+      .illegal_pulse    (illegal_pulse),
+      .tag_ce_pulse     (tag_ce_pulse),
+      .tag_ue_pulse     (tag_ue_pulse),
+      .dir_ce_pulse     (dir_ce_pulse),
+      .dir_ue_pulse     (dir_ue_pulse),
+      .data_ce_pulse    (data_ce_pulse),
+      .data_ue_pulse    (data_ue_pulse),
+      .data_ce_count    (data_ce_count),
+      .data_ue_count    (data_ue_count),
+      .data_err_addr    (data_err_addr),
+      .data_err_word    (data_err_word),
+      .data_err_syndrome(data_err_syndrome),
+      .data_err_double  (data_err_double),
+      .sink_err_pulse   (sink_err_pulse),
+      .axi_err_valid    (axi_err_valid),
+      .axi_err_addr     (axi_err_addr)
+  );
+
+  slice_axi_mem axi_mem (
+      .clk    (clk),
+      .rst    (rst),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wuser  (wuser),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .ruser  (ruser),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Error events that a clean run never sees
+  always @(posedge clk) begin
+    if (!rst && (tag_ce_pulse || tag_ue_pulse || dir_ce_pulse || dir_ue_pulse ||
+                 data_ce_pulse || data_ue_pulse || sink_err_pulse || axi_err_valid)) begin
+      check(1'b0, "unexpected error event");
+    end
+  end
+
+  // Agent classes
+  function automatic int class_of(int agent);
+    return int'(class_map[2*agent+:2] == 2'd3 ? 2'd2 : class_map[2*agent+:2]);
+  endfunction
+
+  // Line address of a tag and set in slice 0
+  function automatic line_t line_of(int tag, int set);
+    line_t line;
+    line = '0;
+    line[`BBL_SLICE_W+:SET_W] = set[SET_W-1:0];
+    line[LINE_A_W-1:`BBL_SLICE_W+SET_W] = tag[LINE_A_W-`BBL_SLICE_W-SET_W-1:0];
+    return line;
+  endfunction
+
+  // Reference values and agent ownership
+  data_t golden[line_t];
+  logic [15:0] owned[16][line_t];
+  int inv_seen[16];
+  int fwd_seen[16];
+  int wb_ack_seen[16];
+  bit hold_fwd[16];
+  logic [31:0] rng = 32'h0BAD_5EED;
+
+  function automatic logic [31:0] random32();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 17);
+    rng = rng ^ (rng << 5);
+    return rng;
+  endfunction
+
+  function automatic data_t golden_line(line_t line);
+    if (!golden.exists(line)) golden[line] = axi_mem.line_value(line);
+    return golden[line];
+  endfunction
+
+  function automatic logic [15:0] owned_by(int agent, line_t line);
+    return owned[agent].exists(line) ? owned[agent][line] : 16'h0;
+  endfunction
+
+  function automatic data_t random_line();
+    data_t value;
+    for (int word = 0; word < `BBL_WORDS; word++) begin
+      value[word*`BBL_WORD_W+:`BBL_WORD_W] = random32();
+    end
+    return value;
+  endfunction
+
+  // An owner writes its own words
+  task automatic store(int agent, line_t line, logic [15:0] mask);
+    data_t value;
+    value = golden_line(line);
+    check((owned_by(agent, line) & mask) == mask, $sformatf("agent %0d stores unowned words", agent
+          ));
+    for (int word = 0; word < `BBL_WORDS; word++) begin
+      if (mask[word]) value[word*`BBL_WORD_W+:`BBL_WORD_W] = random32();
+    end
+    golden[line] = value;
+  endtask
+
+  // Outstanding requests
+  typedef struct {
+    bit          active;
+    bit          done;
+    int          agent;
+    logic [4:0]  txn;
+    logic [4:0]  kind;
+    line_t       line;
+    logic [15:0] mask;
+    logic [15:0] covered;
+    logic [15:0] nacked;
+    data_t       expect_data;
+    bit          check_data;
+    bit          got_err;
+    logic [3:0]  err_code;
+    longint      accept_cycle;
+    longint      last_flit_cycle;
+    int          flits;
+  } request_t;
+
+  request_t requests[int];
+  logic [4:0] next_txn[16];
+  logic [`BBL_REQ_FLIT_W-1:0] req_q[3][$];
+  int req_key_q[3][$];
+
+  function automatic int key_of(int agent, logic [4:0] txn);
+    return agent * 32 + int'(txn);
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] half_flit(
+      logic [4:0] kind, logic [4:0] src, logic [4:0] dst, line_t line, logic [15:0] mask,
+      logic [3:0] req, logic [4:0] txn, logic [4:0] htxn, bit half, data_t data);
+    logic [FLIT_W-1:0] flit;
+    flit = '0;
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = kind;
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = src;
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = dst;
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = line;
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = req;
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = txn;
+    flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = htxn;
+    flit[`BBL_HDR_HALF_BIT] = half;
+    flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] = half ? data[`BBL_LINE_W-1:`BBL_HALF_W] :
+        data[`BBL_HALF_W-1:0];
+    return flit;
+  endfunction
+
+  // Queue a request from an agent and return its key
+  function automatic int issue(int agent, logic [4:0] kind, line_t line, logic [15:0] mask,
+                               data_t data = '0, logic [3:0] amo = 4'd0);
+    request_t request;
+    logic [`BBL_REQ_FLIT_W-1:0] flit;
+    int key;
+    logic [4:0] txn;
+    txn = next_txn[agent];
+    while (requests.exists(key_of(agent, txn)) && requests[key_of(agent, txn)].active) txn++;
+    next_txn[agent] = txn + 1;
+    key = key_of(agent, txn);
+    request = '{default: '0};
+    request.active = 1'b1;
+    request.agent = agent;
+    request.txn = txn;
+    request.kind = kind;
+    request.line = line;
+    request.mask = mask;
+    request.expect_data = golden_line(line);
+    request.check_data = 1'b1;
+    request.accept_cycle = -1;
+    requests[key] = request;
+    if ((kind == `BBL_REQ_WT) || (kind == `BBL_REQ_WB)) begin
+      data_t value;
+      value = golden_line(line);
+      for (int word = 0; word < `BBL_WORDS; word++) begin
+        if (mask[word] && ((kind == `BBL_REQ_WT) || owned_by(agent, line) [word])) begin
+          value[word*`BBL_WORD_W+:`BBL_WORD_W] = data[word*`BBL_WORD_W+:`BBL_WORD_W];
+        end
+      end
+      golden[line] = value;
+    end
+    flit = '0;
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = kind;
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = 5'(agent);
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = HOME_NODE;
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = line;
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = 4'(agent);
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = txn;
+    flit[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB] = amo;
+    flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB] = data;
+    req_q[class_of(agent)].push_back(flit);
+    req_key_q[class_of(agent)].push_back(key);
+    return key;
+  endfunction
+
+  // Request plane sender, one flit per cycle, credits per pool
+  int req_credits [3];
+  int req_rr = 0;
+  bit req_link_up;
+
+  assign req_link_up = s_req_tx_ready && s_req_rx_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_req_tx_ready <= 1'b0;
+      s_req_valid <= 1'b0;
+      for (int pool = 0; pool < 3; pool++) req_credits[pool] = 0;
+    end else begin
+      s_req_tx_ready <= 1'b1;
+      s_req_valid <= 1'b0;
+      if (!req_link_up) begin
+        for (int pool = 0; pool < 3; pool++) req_credits[pool] = 0;
+      end else begin
+        for (int pool = 0; pool < 3; pool++) if (s_req_credit[pool]) req_credits[pool]++;
+        for (int step = 0; step < 3; step++) begin
+          int pool;
+          pool = (req_rr + step) % 3;
+          if (!s_req_valid && (req_q[pool].size() != 0) && (req_credits[pool] != 0)) begin
+            int key;
+            s_req_valid <= 1'b1;
+            s_req_flit  <= req_q[pool].pop_front();
+            s_req_pool  <= 2'(pool);
+            key = req_key_q[pool].pop_front();
+            requests[key].accept_cycle = cycle;
+            req_credits[pool]--;
+            req_rr = (pool + 1) % 3;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Deliver one response flit to its requester and check it
+  function automatic void deliver(logic [FLIT_W-1:0] flit, longint flit_cycle);
+    logic [4:0] kind;
+    logic [3:0] agent;
+    logic [4:0] txn;
+    logic [15:0] mask;
+    logic [15:0] words;
+    bit half;
+    int key;
+    kind  = flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+    agent = flit[`BBL_HDR_DST_LSB+:4];
+    txn   = flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+    mask  = flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+    half  = flit[`BBL_HDR_HALF_BIT];
+    key   = key_of(int'(agent), txn);
+    if (!requests.exists(key) || !requests[key].active) begin
+      check(1'b0, $sformatf(
+            "response type %0h to agent %0d txn %0d has no request", kind, agent, txn));
+      return;
+    end
+    requests[key].flits++;
+    requests[key].last_flit_cycle = flit_cycle;
+    check(flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] == requests[key].line, $sformatf(
+          "response address for agent %0d txn %0d", agent, txn));
+    if (kind == `BBL_RSP_ERR) begin
+      requests[key].got_err = 1'b1;
+      requests[key].err_code = flit[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB];
+      words = requests[key].mask;
+    end else if ((kind == `BBL_RSP_V) || (kind == `BBL_RSP_S) || (kind == `BBL_RSP_ODATA)) begin
+      words = mask & (half ? 16'hFF00 : 16'h00FF);
+      for (int word = 0; word < `BBL_WORDS; word++) begin
+        if (words[word] && requests[key].check_data) begin
+          logic [31:0] got;
+          logic [31:0] want;
+          got  = flit[`BBL_FLIT_DATA_LSB+(word%8)*32+:32];
+          want = requests[key].expect_data[word*32+:32];
+          check(got == want, $sformatf(
+                "agent %0d line %h word %0d got %h want %h",
+                agent,
+                requests[key].line,
+                word,
+                got,
+                want
+                ));
+        end
+      end
+    end else if (kind == `BBL_RSP_NACK) begin
+      words = mask;
+      requests[key].nacked |= mask;
+    end else begin
+      words = mask;
+    end
+    check((requests[key].covered & words) == 16'h0, $sformatf(
+          "agent %0d txn %0d word answered twice", agent, txn));
+    requests[key].covered |= words;
+    if (requests[key].covered == requests[key].mask) begin
+      requests[key].active = 1'b0;
+      requests[key].done   = 1'b1;
+      if ((requests[key].kind == `BBL_REQ_O) || (requests[key].kind == `BBL_REQ_ODATA)) begin
+        if (!requests[key].got_err) begin
+          owned[agent][requests[key].line] = owned_by(int'(agent), requests[key].line) |
+              requests[key].mask;
+        end
+      end
+    end
+  endfunction
+
+  // Response links out of the slice
+  int rsp_owed[2];
+  int responses_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rsp_rx_ready <= 2'b00;
+      m_rsp_credit   <= 2'b00;
+      rsp_owed[0] = `BBL_RSP_CREDITS;
+      rsp_owed[1] = `BBL_RSP_CREDITS;
+    end else begin
+      m_rsp_rx_ready <= 2'b11;
+      for (int link = 0; link < 2; link++) begin
+        if (!(m_rsp_tx_ready[link] && m_rsp_rx_ready[link])) begin
+          rsp_owed[link] = `BBL_RSP_CREDITS;
+          m_rsp_credit[link] <= 1'b0;
+        end else begin
+          if (m_rsp_valid[link]) begin
+            logic [FLIT_W-1:0] flit;
+            flit = m_rsp_flit[link*FLIT_W+:FLIT_W];
+            check(flit[`BBL_HDR_DST_LSB] == link[0], "response on the wrong link");
+            check(flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] == HOME_NODE, "response source");
+            // The flit sampled at this edge was on the link in the previous cycle
+            deliver(flit, cycle - 1);
+            responses_seen++;
+            rsp_owed[link]++;
+          end
+          m_rsp_credit[link] <= (rsp_owed[link] != 0);
+          if (rsp_owed[link] != 0) rsp_owed[link]--;
+        end
+      end
+    end
+  end
+
+  // Forward plane out of the slice
+  logic [FLIT_W-1:0] fwd_q[$];
+  int fwd_owed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_fwd_rx_ready <= 1'b0;
+      m_fwd_credit   <= 1'b0;
+      fwd_owed = `BBL_FWD_CREDITS;
+    end else begin
+      m_fwd_rx_ready <= 1'b1;
+      if (!(m_fwd_tx_ready && m_fwd_rx_ready)) begin
+        fwd_owed = `BBL_FWD_CREDITS;
+        m_fwd_credit <= 1'b0;
+      end else begin
+        if (m_fwd_valid) begin
+          fwd_q.push_back(m_fwd_flit);
+          fwd_owed++;
+        end
+        m_fwd_credit <= (fwd_owed != 0);
+        if (fwd_owed != 0) fwd_owed--;
+      end
+    end
+  end
+
+  // Response plane into the slice
+  logic [FLIT_W-1:0] home_q[$];
+  int home_credits;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_rsp_tx_ready <= 1'b0;
+      s_rsp_valid <= 1'b0;
+      home_credits = 0;
+    end else begin
+      s_rsp_tx_ready <= 1'b1;
+      s_rsp_valid <= 1'b0;
+      if (!(s_rsp_tx_ready && s_rsp_rx_ready)) begin
+        home_credits = 0;
+      end else begin
+        if (s_rsp_credit) home_credits++;
+        if ((home_q.size() != 0) && (home_credits != 0)) begin
+          s_rsp_valid <= 1'b1;
+          s_rsp_flit  <= home_q.pop_front();
+          home_credits--;
+        end
+      end
+    end
+  end
+
+  // Send a message to the home, one flit per touched half
+  function automatic void send_home(logic [4:0] kind, int agent, line_t line, logic [15:0] mask,
+                                    logic [3:0] req, logic [4:0] txn, logic [4:0] htxn,
+                                    bit with_data);
+    data_t value;
+    value = golden_line(line);
+    if (!with_data) begin
+      home_q.push_back(half_flit(kind, 5'(agent), HOME_NODE, line, mask, req, txn, htxn, 1'b0, '0));
+    end else begin
+      if (mask[7:0] != 0) begin
+        home_q.push_back(half_flit(
+                         kind, 5'(agent), HOME_NODE, line, mask, req, txn, htxn, 1'b0, value));
+      end
+      if (mask[15:8] != 0) begin
+        home_q.push_back(half_flit(
+                         kind, 5'(agent), HOME_NODE, line, mask, req, txn, htxn, 1'b1, value));
+      end
+    end
+  endfunction
+
+  // Send a message from an owner straight to a requester
+  function automatic void send_peer(logic [4:0] kind, int agent, line_t line, logic [15:0] mask,
+                                    logic [3:0] req, logic [4:0] txn, bit with_data);
+    data_t value;
+    value = golden_line(line);
+    if (!with_data) begin
+      deliver(half_flit(kind, 5'(agent), 5'(req), line, mask, req, txn, 5'd0, 1'b0, '0), cycle);
+    end else begin
+      if (mask[7:0] != 0) begin
+        deliver(half_flit(kind, 5'(agent), 5'(req), line, mask, req, txn, 5'd0, 1'b0, value),
+                cycle);
+      end
+      if (mask[15:8] != 0) begin
+        deliver(half_flit(kind, 5'(agent), 5'(req), line, mask, req, txn, 5'd0, 1'b1, value),
+                cycle);
+      end
+    end
+  endfunction
+
+  // Agent models answer forwards in arrival order
+  task automatic serve_forward(logic [FLIT_W-1:0] flit);
+    logic [4:0] kind;
+    int agent;
+    logic [3:0] req;
+    logic [4:0] txn;
+    logic [4:0] htxn;
+    logic [15:0] mask;
+    logic [15:0] mine;
+    logic [15:0] back;
+    line_t line;
+    bit cpu;
+    kind  = flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+    agent = int'(flit[`BBL_HDR_DST_LSB+:4]);
+    req   = flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB];
+    txn   = flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+    htxn  = flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB];
+    mask  = flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+    line  = flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB];
+    cpu   = (class_of(agent) == 0);
+    mine  = owned_by(agent, line);
+    check(flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] == HOME_NODE, "forward source");
+    check(flit[`BBL_HDR_DST_MSB] == 1'b0, "forward to an agent node");
+    fwd_seen[agent]++;
+    case (kind)
+      `BBL_FWD_INV: begin
+        inv_seen[agent]++;
+        send_home(`BBL_RSP_INV_ACK, agent, line, mask, req, txn, htxn, 1'b0);
+      end
+      `BBL_FWD_RVK_O: begin
+        check((mine & mask) == mask, $sformatf(
+              "FwdRvkO to agent %0d for words it does not own", agent));
+        back = cpu ? mine : (mine & mask);
+        send_home(`BBL_RSP_RVK_O, agent, line, back, req, txn, htxn, 1'b1);
+        owned[agent][line] = mine & ~back;
+      end
+      `BBL_FWD_REQ_S: begin
+        check((mine & mask) == mask, $sformatf(
+              "FwdReqS to agent %0d for words it does not own", agent));
+        send_peer(`BBL_RSP_S, agent, line, mask, req, txn, 1'b1);
+        back = cpu ? mine : (mine & mask);
+        send_home(`BBL_RSP_RVK_O, agent, line, back, req, txn, htxn, 1'b1);
+        owned[agent][line] = mine & ~back;
+      end
+      `BBL_FWD_REQ_O, `BBL_FWD_REQ_ODATA: begin
+        check((mine & mask) == mask, $sformatf(
+              "FwdReqO to agent %0d for words it does not own", agent));
+        send_peer((kind == `BBL_FWD_REQ_O) ? `BBL_RSP_O : `BBL_RSP_ODATA, agent, line, mask, req,
+                  txn, kind == `BBL_FWD_REQ_ODATA);
+        back = mine & ~mask;
+        if (cpu && (back != 0)) begin
+          send_home(`BBL_RSP_RVK_O, agent, line, back, req, txn, htxn, 1'b1);
+          owned[agent][line] = 16'h0;
+        end else begin
+          owned[agent][line] = mine & ~mask;
+        end
+      end
+      `BBL_FWD_REQ_V: begin
+        if ((mine & mask) != 0) send_peer(`BBL_RSP_V, agent, line, mine & mask, req, txn, 1'b1);
+        if ((mask & ~mine) != 0)
+          send_peer(`BBL_RSP_NACK, agent, line, mask & ~mine, req, txn, 1'b0);
+      end
+      `BBL_FWD_WB_ACK: begin
+        int key;
+        wb_ack_seen[agent]++;
+        owned[agent][line] = mine & ~mask;
+        key = key_of(agent, txn);
+        if (requests.exists(
+                key
+            ) && requests[key].active && (requests[key].kind == `BBL_REQ_WB)) begin
+          requests[key].covered = requests[key].mask;
+          requests[key].active = 1'b0;
+          requests[key].done = 1'b1;
+        end else begin
+          check(1'b0, $sformatf("FwdWBAck to agent %0d without a write-back", agent));
+        end
+      end
+      default: check(1'b0, $sformatf("unknown forward type %0h", kind));
+    endcase
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      while ((fwd_q.size() != 0) && !hold_fwd[fwd_q[0][`BBL_HDR_DST_LSB+:4]]) begin
+        serve_forward(fwd_q.pop_front());
+      end
+    end
+  end
+
+  // Wait helpers
+  task automatic wait_done(int key, int limit = 4000);
+    int waited;
+    waited = 0;
+    while (!requests[key].done && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(requests[key].done, $sformatf(
+          "request of agent %0d txn %0d completes", requests[key].agent, requests[key].txn));
+  endtask
+
+  function automatic bit all_quiet();
+    foreach (requests[key]) if (requests[key].active) return 1'b0;
+    return (fwd_q.size() == 0) && (home_q.size() == 0) && (tsb_busy_count == 0) &&
+        (req_q[0].size() == 0) && (req_q[1].size() == 0) && (req_q[2].size() == 0);
+  endfunction
+
+  task automatic wait_quiet(int limit = 20000);
+    int waited;
+    waited = 0;
+    while (!all_quiet() && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    check(all_quiet(), "slice drains");
+  endtask
+
+  task automatic expect_read(int agent, logic [4:0] kind, line_t line, logic [15:0] mask,
+                             string what);
+    int key;
+    key = issue(agent, kind, line, mask);
+    wait_done(key);
+    check(requests[key].nacked == 16'h0, {what, ": no words refused"});
+    check(!requests[key].got_err, {what, ": no error"});
+  endtask
+
+  task automatic wait_memory(line_t line, string what, int limit = 2000);
+    int waited;
+    waited = 0;
+    while (!(axi_mem.mem.exists(
+        line
+    ) && (axi_mem.mem[line] == golden_line(
+        line
+    ))) && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(axi_mem.mem.exists(line) && (axi_mem.mem[line] == golden_line(line)), what);
+  endtask
+
+  // Directed cases
+  task automatic test_read_miss_hit();
+    line_t line;
+    int reads;
+    $display("test: read miss then hit");
+    line  = line_of(1, 1);
+    reads = axi_mem.read_count;
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "ReqV miss");
+    check(axi_mem.read_count == reads + 1, "ReqV miss reads memory once");
+    expect_read(5, `BBL_REQ_V, line, 16'h0F0F, "ReqV hit");
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "ReqS hit");
+    line = line_of(2, 1);
+    expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS miss");
+    expect_read(6, `BBL_REQ_V, line, 16'h8001, "ReqV hit on shared line");
+    check(axi_mem.read_count == reads + 2, "hits do not read memory");
+    wait_quiet();
+  endtask
+
+  task automatic test_write_through();
+    line_t line;
+    int key;
+    $display("test: write-through hit and miss");
+    line = line_of(1, 1);
+    key  = issue(5, `BBL_REQ_WT, line, 16'h0030, random_line());
+    wait_done(key);
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read after ReqWT hit");
+    line = line_of(3, 2);
+    key  = issue(7, `BBL_REQ_WT, line, 16'h8000, random_line());
+    wait_done(key);
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "read after ReqWT miss");
+    wait_quiet();
+  endtask
+
+  task automatic test_owner_forward();
+    line_t line;
+    int key;
+    int count_before;
+    $display("test: ReqO then ReqV forwarded to the owner");
+    line = line_of(4, 3);
+    key  = issue(12, `BBL_REQ_O, line, 16'h000F);
+    wait_done(key);
+    store(12, line, 16'h000F);
+    count_before = fwd_seen[12];
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "ReqV of an owned line");
+    check(fwd_seen[12] == count_before + 1, "owner gets one FwdReqV");
+    check(owned_by(12, line) == 16'h000F, "owner keeps its words after FwdReqV");
+    wait_quiet();
+  endtask
+
+  task automatic test_reqs_owned();
+    line_t line;
+    int count_before;
+    $display("test: ReqS to an owned line");
+    line = line_of(5, 3);
+    expect_read(13, `BBL_REQ_O, line, 16'h00F0, "ReqO from ACC13");
+    store(13, line, 16'h00F0);
+    count_before = fwd_seen[13];
+    expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS of an owned line");
+    check(fwd_seen[13] == count_before + 1, "owner gets one FwdReqS");
+    wait_quiet();
+    count_before = fwd_seen[13];
+    expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "ReqV after the revoke");
+    check(fwd_seen[13] == count_before, "revoked words are served by the home");
+    wait_quiet();
+  endtask
+
+  task automatic test_shared_invalidate();
+    line_t line;
+    int inv0;
+    int inv1;
+    int inv6;
+    int key;
+    $display("test: Shared line invalidated by a ReqWT");
+    line = line_of(6, 4);
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "ReqS from CPU0");
+    expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS from CPU1");
+    inv0 = inv_seen[0];
+    inv1 = inv_seen[1];
+    inv6 = inv_seen[6];
+    key  = issue(6, `BBL_REQ_WT, line, 16'h0020, random_line());
+    wait_done(key);
+    check(inv_seen[0] == inv0 + 1, "CPU0 invalidated");
+    check(inv_seen[1] == inv1 + 1, "CPU1 invalidated");
+    check(inv_seen[6] == inv6, "writer not invalidated");
+    expect_read(7, `BBL_REQ_V, line, 16'hFFFF, "read after invalidating write");
+    wait_quiet();
+  endtask
+
+  task automatic test_odata_with_sharers();
+    line_t line;
+    int inv2;
+    int inv7;
+    int key;
+    $display("test: ReqOdata from a CPU with sharers");
+    line = line_of(7, 4);
+    expect_read(2, `BBL_REQ_S, line, 16'hFFFF, "ReqS from CPU2");
+    expect_read(7, `BBL_REQ_S, line, 16'hFFFF, "ReqS from CU7");
+    inv2 = inv_seen[2];
+    inv7 = inv_seen[7];
+    expect_read(2, `BBL_REQ_ODATA, line, 16'hFFFF, "ReqOdata from CPU2");
+    check(inv_seen[7] == inv7 + 1, "CU7 invalidated");
+    check(inv_seen[2] == inv2, "requester not invalidated");
+    check(owned_by(2, line) == 16'hFFFF, "CPU2 owns the line");
+    store(2, line, 16'hFFFF);
+    wait_quiet();
+
+    $display("test: write-back");
+    key = issue(2, `BBL_REQ_WB, line, 16'hFFFF, golden_line(line));
+    wait_done(key);
+    check(owned_by(2, line) == 16'h0, "write-back drops ownership");
+    expect_read(8, `BBL_REQ_V, line, 16'hFFFF, "read after write-back");
+    wait_quiet();
+  endtask
+
+  task automatic test_back_to_back();
+    line_t line;
+    int keys[$];
+    $display("test: back-to-back lookups to one line and one set");
+    line = line_of(8, 5);
+    keys.push_back(issue(4, `BBL_REQ_V, line, 16'hFFFF));
+    keys.push_back(issue(4, `BBL_REQ_WT, line, 16'h0001, random_line()));
+    keys.push_back(issue(4, `BBL_REQ_V, line, 16'h0003));
+    keys.push_back(issue(4, `BBL_REQ_WT, line, 16'h0002, random_line()));
+    keys.push_back(issue(4, `BBL_REQ_V, line, 16'hFFFF));
+    for (int tag = 9; tag < 13; tag++) begin
+      keys.push_back(issue(5, `BBL_REQ_V, line_of(tag, 5), 16'hFFFF));
+    end
+    for (int tag = 9; tag < 13; tag++) begin
+      keys.push_back(issue(9, `BBL_REQ_V, line_of(tag, 5), 16'hFFFF));
+    end
+    foreach (keys[index]) wait_done(keys[index]);
+    wait_quiet();
+  endtask
+
+  task automatic test_evictions();
+    int set;
+    line_t line_a;
+    line_t line_b;
+    int writes;
+    int inv0;
+    int inv1;
+    int key;
+    set = 9;
+    line_a = line_of(20, set);
+    line_b = line_of(21, set);
+    ways_cu = 16'h0001;
+    ways_cpu = 16'h0001;
+    ways_acc = 16'h0001;
+
+    $display("test: clean eviction");
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill A");
+    writes = axi_mem.write_count;
+    expect_read(4, `BBL_REQ_V, line_b, 16'hFFFF, "fill B over clean A");
+    wait_quiet();
+    check(axi_mem.write_count == writes, "clean victim not written");
+    expect_read(5, `BBL_REQ_V, line_a, 16'hFFFF, "refill A");
+
+    $display("test: dirty eviction");
+    key = issue(6, `BBL_REQ_WT, line_a, 16'h0108, random_line());
+    wait_done(key);
+    expect_read(4, `BBL_REQ_V, line_b, 16'hFFFF, "fill B over dirty A");
+    wait_memory(line_a, "dirty A written to memory");
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "read A back");
+
+    $display("test: shared eviction");
+    expect_read(0, `BBL_REQ_S, line_b, 16'hFFFF, "CPU0 shares B");
+    expect_read(1, `BBL_REQ_S, line_b, 16'hFFFF, "CPU1 shares B");
+    inv0 = inv_seen[0];
+    inv1 = inv_seen[1];
+    expect_read(0, `BBL_REQ_S, line_a, 16'hFFFF, "CPU0 fills A over shared B");
+    check(inv_seen[0] == inv0 + 1, "victim sharer CPU0 invalidated, requester included");
+    check(inv_seen[1] == inv1 + 1, "victim sharer CPU1 invalidated");
+    wait_quiet();
+
+    $display("test: eviction of a line owned by three agents");
+    expect_read(12, `BBL_REQ_O, line_b, 16'h000F, "ACC12 owns B words 0-3");
+    store(12, line_b, 16'h000F);
+    expect_read(13, `BBL_REQ_O, line_b, 16'h0300, "ACC13 owns B words 8-9");
+    store(13, line_b, 16'h0300);
+    expect_read(14, `BBL_REQ_ODATA, line_b, 16'h1000, "ACC14 owns B word 12");
+    store(14, line_b, 16'h1000);
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill A over owned B");
+    check((owned_by(12, line_b) | owned_by(13, line_b) | owned_by(14, line_b)) == 16'h0,
+          "every owner of B recalled");
+    wait_memory(line_b, "recalled B written to memory");
+    expect_read(7, `BBL_REQ_V, line_b, 16'hFFFF, "read B back");
+    wait_quiet();
+
+    $display("test: miss with every permitted way held");
+    expect_read(12, `BBL_REQ_O, line_a, 16'h0001, "ACC12 owns A word 0");
+    store(12, line_a, 16'h0001);
+    hold_fwd[12] = 1'b1;
+    begin
+      int first;
+      int second;
+      first = issue(4, `BBL_REQ_V, line_b, 16'hFFFF);
+      repeat (40) @(posedge clk);
+      second = issue(5, `BBL_REQ_V, line_of(22, set), 16'hFFFF);
+      repeat (60) @(posedge clk);
+      check(!requests[first].done && !requests[second].done, "both misses wait for the recall");
+      check(tsb_busy_count == 2, "second miss waits in its own entry");
+      hold_fwd[12] = 1'b0;
+      wait_done(first);
+      wait_done(second);
+    end
+    wait_memory(line_a, "recalled A written to memory");
+    wait_quiet();
+    ways_cu  = 16'hFFFF;
+    ways_cpu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+  endtask
+
+  task automatic test_revocations();
+    line_t line;
+    int key;
+    int inv0;
+    int inv4;
+    int seen12;
+    int seen13;
+    $display("test: CPU owner downgraded by ReqS stays a sharer");
+    line = line_of(70, 10);
+    expect_read(0, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU0 takes line G");
+    store(0, line, 16'hFFFF);
+    expect_read(4, `BBL_REQ_S, line, 16'hFFFF, "CU4 reads G from its CPU owner");
+    check(owned_by(0, line) == 16'h0, "CPU0 gave up G");
+    wait_quiet();
+    inv0 = inv_seen[0];
+    inv4 = inv_seen[4];
+    key  = issue(5, `BBL_REQ_WT, line, 16'h0002, random_line());
+    wait_done(key);
+    check(inv_seen[0] == inv0 + 1, "former CPU owner invalidated as a sharer");
+    check(inv_seen[4] == inv4 + 1, "CU4 invalidated");
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read G after the write");
+    wait_quiet();
+
+    $display("test: ReqWT revokes a whole CPU line");
+    line = line_of(71, 10);
+    expect_read(1, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU1 takes line H");
+    store(1, line, 16'hFFFF);
+    key = issue(6, `BBL_REQ_WT, line, 16'h0004, random_line());
+    wait_done(key);
+    check(owned_by(1, line) == 16'h0, "CPU1 returned every word");
+    expect_read(7, `BBL_REQ_V, line, 16'hFFFF, "read H after the revoke");
+    wait_quiet();
+
+    $display("test: ReqWT revokes words of two owners");
+    line = line_of(72, 10);
+    expect_read(12, `BBL_REQ_O, line, 16'h00FF, "ACC12 owns I words 0-7");
+    store(12, line, 16'h00FF);
+    expect_read(13, `BBL_REQ_O, line, 16'hFF00, "ACC13 owns I words 8-15");
+    store(13, line, 16'hFF00);
+    key = issue(7, `BBL_REQ_WT, line, 16'h03C0, random_line());
+    wait_done(key);
+    check(owned_by(12, line) == 16'h003F, "ACC12 keeps words 0-5");
+    check(owned_by(13, line) == 16'hFC00, "ACC13 keeps words 10-15");
+    seen12 = fwd_seen[12];
+    seen13 = fwd_seen[13];
+    expect_read(8, `BBL_REQ_V, line, 16'hFFFF, "read I from home and both owners");
+    check((fwd_seen[12] == seen12 + 1) && (fwd_seen[13] == seen13 + 1), "one FwdReqV per owner");
+    wait_quiet();
+
+    $display("test: ReqO takes part of a CPU line");
+    line = line_of(73, 10);
+    expect_read(2, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU2 takes line J");
+    store(2, line, 16'hFFFF);
+    expect_read(14, `BBL_REQ_O, line, 16'h0003, "ACC14 takes J words 0-1");
+    check(owned_by(2, line) == 16'h0, "CPU2 returned the words it kept");
+    store(14, line, 16'h0003);
+    expect_read(9, `BBL_REQ_V, line, 16'hFFFF, "read J");
+    wait_quiet();
+
+    $display("test: accelerator write-back of part of a line");
+    line = line_of(74, 10);
+    expect_read(12, `BBL_REQ_O, line, 16'h0F00, "ACC12 owns K words 8-11");
+    store(12, line, 16'h0F00);
+    key = issue(12, `BBL_REQ_WB, line, 16'h0F00, golden_line(line));
+    wait_done(key);
+    expect_read(10, `BBL_REQ_V, line, 16'hFFFF, "read K after the write-back");
+    wait_quiet();
+  endtask
+
+  task automatic test_quota_flood();
+    int cu_keys[$];
+    int cpu_key;
+    int max_cu_held;
+    int cu_done_at_cpu;
+    $display("test: CU flood against the CU quota");
+    quotas = {6'd12, 6'd4, 6'd12};
+    axi_mem.latency_min = 150;
+    axi_mem.latency_max = 150;
+    for (int index = 0; index < 16; index++) begin
+      cu_keys.push_back(issue(
+                        4 + (index % 8), `BBL_REQ_V, line_of(40 + index, index % SETS), 16'hFFFF));
+    end
+    repeat (30) @(posedge clk);
+    cpu_key = issue(3, `BBL_REQ_S, line_of(60, 7), 16'hFFFF);
+    max_cu_held = 0;
+    while (!requests[cpu_key].done && (cycle < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      if (dut.ingress.held_reg[1] > max_cu_held) max_cu_held = dut.ingress.held_reg[1];
+    end
+    cu_done_at_cpu = 0;
+    foreach (cu_keys[index]) if (requests[cu_keys[index]].done) cu_done_at_cpu++;
+    check(max_cu_held <= 4, $sformatf("CU entries stay within quota (max %0d)", max_cu_held));
+    check(cu_done_at_cpu <= 4, $sformatf(
+          "CPU miss admitted ahead of queued CU misses (%0d done)", cu_done_at_cpu));
+    foreach (cu_keys[index]) wait_done(cu_keys[index], 20000);
+    wait_quiet();
+    axi_mem.latency_min = 6;
+    axi_mem.latency_max = 20;
+    quotas = {6'd12, 6'd12, 6'd12};
+  endtask
+
+  task automatic test_hit_latency();
+    line_t line;
+    int key;
+    longint latency;
+    $display("test: unloaded shared-read hit latency");
+    line = line_of(1, 1);
+    expect_read(2, `BBL_REQ_S, line, 16'hFFFF, "warm the line");
+    wait_quiet();
+    key = issue(0, `BBL_REQ_S, line, 16'hFFFF);
+    wait_done(key);
+    latency = requests[key].last_flit_cycle - requests[key].accept_cycle;
+    $display("ReqS hit latency: %0d cycles from acceptance to the second response flit", latency);
+    check(requests[key].flits == 2, "hit answered with two flits");
+    check(latency <= 10, $sformatf("hit latency %0d within 10 cycles", latency));
+    wait_quiet();
+  endtask
+
+  task automatic expect_error(int agent, logic [4:0] kind, line_t line, logic [15:0] mask,
+                              logic [3:0] code, string what, logic [3:0] amo = 4'd0);
+    int key;
+    key = issue(agent, kind, line, mask, '0, amo);
+    wait_done(key);
+    check(requests[key].got_err && (requests[key].err_code == code), $sformatf(
+          "%s answered RspErr code %0d (got %0d)", what, code, requests[key].err_code));
+  endtask
+
+  int illegal_count = 0;
+
+  always @(posedge clk) if (illegal_pulse) illegal_count++;
+
+  task automatic test_illegal();
+    line_t line;
+    line_t other_slice;
+    int count_before;
+    $display("test: illegal requests");
+    line = line_of(30, 6);
+    other_slice = line | line_t'(1);
+    count_before = illegal_count;
+    expect_error(4, `BBL_FWD_INV, line, 16'hFFFF, `BBL_ERR_TYPE, "forward type on request plane");
+    expect_error(4, `BBL_REQ_V, line, 16'h0000, `BBL_ERR_MASK, "empty mask");
+    expect_error(0, `BBL_REQ_S, line, 16'h00FF, `BBL_ERR_MASK, "partial ReqS");
+    expect_error(0, `BBL_REQ_ODATA, line, 16'h0001, `BBL_ERR_MASK, "partial CPU ReqOdata");
+    expect_error(4, `BBL_REQ_O, line, 16'h0001, `BBL_ERR_CLASS, "ReqO from a CU");
+    expect_error(12, `BBL_REQ_S, line, 16'hFFFF, `BBL_ERR_CLASS, "ReqS from an accelerator");
+    expect_error(5, `BBL_REQ_V, other_slice, 16'hFFFF, `BBL_ERR_HOME, "line of another slice");
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0003, `BBL_ERR_AMO, "atomic code above MAXU", 4'd9);
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0006, `BBL_ERR_AMO, "unaligned atomic pair");
+    check(illegal_count == count_before + 9, "every illegal request counted");
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0004, `BBL_ERR_TYPE, "atomic not built yet");
+    expect_error(12, `BBL_REQ_WTFWD, line, 16'h0004, `BBL_ERR_TYPE, "ReqWTfwd not built yet");
+    check(illegal_count == count_before + 9, "types not built are not counted as illegal");
+    wait_quiet();
+  endtask
+
+  // Main sequence
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = 32'(seed) ^ 32'hA5A5_1234;
+    axi_mem.reseed(seed);
+    for (int agent = 0; agent < 16; agent++) begin
+      next_txn[agent] = 5'd0;
+      hold_fwd[agent] = 1'b0;
+      inv_seen[agent] = 0;
+      fwd_seen[agent] = 0;
+      wb_ack_seen[agent] = 0;
+    end
+    $display("tb_slice: seed %0d, %0d sets", seed, SETS);
+    repeat (8) @(posedge clk);
+    rst = 1'b0;
+    repeat (SETS + 8) @(posedge clk);
+
+    test_read_miss_hit();
+    test_write_through();
+    test_owner_forward();
+    test_reqs_owned();
+    test_shared_invalidate();
+    test_odata_with_sharers();
+    test_back_to_back();
+    test_revocations();
+    test_evictions();
+    test_quota_flood();
+    test_hit_latency();
+    test_illegal();
+
+    $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
+             cycle, requests.num(), responses_seen, fwd_seen.sum());
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_slice failed");
+    $finish;
+  end
+
+endmodule
