@@ -130,7 +130,7 @@ module bbl_llc #(
   wire [               SLICES-1:0] axi_err_valid;
   wire [        SLICES*ADDR_W-1:0] axi_err_addr;
   /* verilator lint_off UNUSEDSIGNAL */
-  // A refused response has no register field; the slice checker reports it
+  // A refused response has no register field. The slice checker reports it.
   wire [               SLICES-1:0] sink_err_pulse;
   /* verilator lint_on UNUSEDSIGNAL */
 

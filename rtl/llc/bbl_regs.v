@@ -211,7 +211,7 @@ module bbl_regs #(
   assign s_apb_pready  = !rst;
   assign s_apb_pslverr = access && !mapped;
 
-  // Prepare global writes; an agent class of 3 is stored as ACC
+  // Prepare global writes, storing an agent class of 3 as ACC
   always @* begin
     class_map_write = merge(class_map_reg);
     for (field = 0; field < AGENTS; field = field + 1) begin
@@ -383,7 +383,7 @@ module bbl_regs #(
       assign clear = info_clear_write && slice_hit[slice];
       assign raise_irq[slice] = tag_ue_reg || dir_ue_reg || data_ue || axi_reg;
 
-      // Log the worst of this cycle's events: fatal, then uncorrectable, then corrected
+      // Log the worst event of the cycle: fatal, then uncorrectable, then corrected
       always @* begin
         valid_next    = valid_reg && !clear;
         overflow_next = overflow_reg && !clear;

@@ -97,7 +97,7 @@ module bbl_mem_unit #(
   wire                      fetch_push;
   wire [       FETCH_W-1:0] fetch_push_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The queue holds one fetch per TSB entry; the bound checker proves it never fills
+  // One place per TSB entry, so the queue never fills. The bound checker asserts it.
   wire                      fetch_ready;
   wire [ FETCH_COUNT_W-1:0] fetch_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -328,7 +328,7 @@ module bbl_mem_unit #(
     end
   end
 
-  // Share the fill port; a beat offered but refused keeps its source
+  // Share the fill port. A refused beat keeps the port until it is taken.
   assign select_serve = locked_reg ? locked_serve_reg :
       (serve_valid && (!beat_valid || prefer_serve_reg));
   assign serve_accept = select_serve && serve_valid && fill_ready;

@@ -29,7 +29,7 @@ module bbl_read_tracker (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`BBL_AXI_USER_W-1:0] m_axi_ruser,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Beat order is kept per ID; the bound checker compares rlast with it
+    // Beat order is tracked per ID, and the bound checker compares rlast with it
     input  wire                       m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       m_axi_rvalid,

@@ -238,7 +238,7 @@ module bbl_wb_buffer #(
       end
     end
 
-    // Open a slot; an older live slot of the same line is superseded
+    // Open a slot, superseding an older live slot of the same line
     if (s4_wb_alloc) begin
       live_next[alloc_idx]        = 1'b1;
       victim_seen_next[alloc_idx] = 1'b0;
@@ -305,7 +305,7 @@ module bbl_wb_buffer #(
     end
   end
 
-  // Merge words; recalled words win over the victim read
+  // Merge words, recalled ones over the victim read
   always @(posedge clk) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       for (word = 0; word < WORDS; word = word + 1) begin
