@@ -29,14 +29,15 @@ lint:
 	done
 	@echo "lint: clean"
 
+ELAB_PASSES := hierarchy -check; proc; flatten; opt_clean; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; check -assert
+
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for top in $(TOPS); do \
 	  echo "elab: $$top"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -F rtl/$$top.f --top $$top; \
-	    hierarchy -check -top $$top; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
-	    check -assert"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log \
+	    -p 'read_slang -Irtl/include -f rtl/'$$top'.f --top '$$top'; $(ELAB_PASSES)'; \
 	done
 	@echo "elab: clean"
 
