@@ -1,0 +1,288 @@
+// TSB checker
+
+module bbl_tsb_sva #(
+    parameter int ENTRIES = 32,
+    parameter int IDX_W   = 5,
+    parameter int LINE_W  = 34,
+    parameter int SET_W   = 9,
+    parameter int COUNT_W = 5,
+    parameter int KIND_W  = 3
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic [      ENTRIES*3-1:0] state_reg,
+    input logic [        ENTRIES-1:0] offered_reg,
+    input logic [ENTRIES*COUNT_W-1:0] count_reg,
+    input logic [        ENTRIES-1:0] wait_mem_reg,
+    input logic [      ENTRIES*2-1:0] fill_seen_reg,
+    input logic [ ENTRIES*LINE_W-1:0] line_reg,
+    input logic [  ENTRIES*SET_W-1:0] set_reg,
+    input logic [ ENTRIES*LINE_W-1:0] victim_reg,
+    input logic [        ENTRIES-1:0] has_victim_reg,
+    input logic [        ENTRIES-1:0] sink_dec,
+    input logic [        ENTRIES-1:0] count_zero,
+    input logic                       sink_wr_en,
+    input logic                       fill_wr_en,
+    input logic                       rsp_valid,
+    input logic [              347:0] rsp_flit,
+    input logic                       sink_err_pulse,
+    input logic                       fill_valid,
+    input logic                       fill_ready,
+    input logic [          IDX_W-1:0] fill_tsb,
+    input logic                       fill_half,
+    input logic                       op_valid,
+    input logic                       op_ready,
+    input logic [         KIND_W-1:0] op_kind,
+    input logic [          IDX_W-1:0] op_tsb,
+    input logic                       s4_tsb_alloc,
+    input logic [          IDX_W-1:0] s4_tsb_idx,
+    input logic                       s4_tsb_retire,
+    input logic [          IDX_W-1:0] s4_tsb_retire_idx,
+    input logic [        ENTRIES-1:0] wake_sel,
+    input logic [            IDX_W:0] busy_count
+);
+
+  localparam logic [2:0] ST_FREE = 3'd0;
+  localparam logic [2:0] ST_OWNER = 3'd1;
+  localparam logic [2:0] ST_WAIT_LINE = 3'd2;
+  localparam logic [2:0] ST_WAIT_SET = 3'd3;
+  localparam logic [2:0] ST_READY = 3'd4;
+  localparam logic [KIND_W-1:0] OP_WAKE = 3'd1;
+  localparam logic [KIND_W-1:0] OP_DONE = 3'd2;
+
+  function automatic logic [2:0] state_of(input int entry);
+    return state_reg[entry*3+:3];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_of(input int entry);
+    return line_reg[entry*LINE_W+:LINE_W];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] victim_of(input int entry);
+    return victim_reg[entry*LINE_W+:LINE_W];
+  endfunction
+
+  logic [ENTRIES-1:0] waiting;
+
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      waiting[entry] = state_of(entry) == ST_WAIT_LINE || state_of(entry) == ST_WAIT_SET;
+    end
+  end
+
+  function automatic logic [COUNT_W-1:0] count_of(input int entry);
+    return count_reg[entry*COUNT_W+:COUNT_W];
+  endfunction
+
+  wake_only_waiters :
+  assert property (@(posedge clk) disable iff (rst) wake_sel == (wake_sel & waiting));
+
+  // Addresses held by two owners
+  logic owner_conflict;
+
+  always_comb begin
+    owner_conflict = 1'b0;
+    /*verilator unroll_disable*/
+    for (int first = 0; first < ENTRIES; first++) begin
+      if (state_of(first) == ST_OWNER) begin
+        if (has_victim_reg[first] && victim_of(first) == line_of(first)) owner_conflict = 1'b1;
+        /*verilator unroll_disable*/
+        for (int second = first + 1; second < ENTRIES; second++) begin
+          if (state_of(second) == ST_OWNER) begin
+            if (line_of(first) == line_of(second)) owner_conflict = 1'b1;
+            if (has_victim_reg[second] && line_of(first) == victim_of(second))
+              owner_conflict = 1'b1;
+            if (has_victim_reg[first] && victim_of(first) == line_of(second)) owner_conflict = 1'b1;
+            if (has_victim_reg[first] && has_victim_reg[second] && victim_of(
+                    first
+                ) == victim_of(
+                    second
+                ))
+              owner_conflict = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  one_owner_per_line :
+  assert property (@(posedge clk) disable iff (rst) !owner_conflict);
+
+  // Response sink
+  logic [IDX_W-1:0] rsp_idx;
+
+  assign rsp_idx = rsp_flit[74+:IDX_W];
+
+  count_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) (sink_dec & count_zero) == '0);
+
+  rsp_for_live_entry :
+  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> state_of(
+      int'(rsp_idx)
+  ) == ST_OWNER);
+
+  no_sink_error :
+  assert property (@(posedge clk) disable iff (rst) !sink_err_pulse);
+
+  one_payload_writer :
+  assert property (@(posedge clk) disable iff (rst) !(sink_wr_en && fill_wr_en));
+
+  // Fill port
+  fill_hold :
+  assert property (@(posedge clk) disable iff (rst) fill_valid && !fill_ready |=> fill_valid);
+
+  fill_expected :
+  assert property (@(posedge clk) disable iff (rst) fill_wr_en |-> wait_mem_reg[fill_tsb] &&
+      !fill_seen_reg[int'(fill_tsb)*2+int'(fill_half)] && state_of(
+      int'(fill_tsb)
+  ) == ST_OWNER);
+
+  // Offers to ingress
+  done_count_zero :
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_DONE |-> count_of(
+      int'(op_tsb)
+  ) == '0 && !wait_mem_reg[op_tsb] && state_of(
+      int'(op_tsb)
+  ) == ST_OWNER);
+
+  wake_is_ready :
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_WAKE |-> state_of(
+      int'(op_tsb)
+  ) == ST_READY && !offered_reg[op_tsb]);
+
+  op_hold :
+  assert property (@(posedge clk) disable iff (rst) op_valid && !op_ready |=> op_valid);
+
+  // Pipe writes
+  one_s4_write :
+  assert property (@(posedge clk) disable iff (rst) !(s4_tsb_alloc && s4_tsb_retire));
+
+  alloc_free_or_taken :
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc |-> state_of(
+      int'(s4_tsb_idx)
+  ) == ST_FREE || offered_reg[s4_tsb_idx]);
+
+  retire_taken :
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_retire |-> offered_reg[s4_tsb_retire_idx]
+      && state_of(
+      int'(s4_tsb_retire_idx)
+  ) != ST_FREE);
+
+  // Entries in use
+  logic [IDX_W:0] used;
+
+  always_comb begin
+    used = '0;
+    /*verilator unroll_disable*/
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (state_of(entry) != ST_FREE) used = used + 1'b1;
+    end
+  end
+
+  busy_matches :
+  assert property (@(posedge clk) disable iff (rst) busy_count == used);
+
+  // Allocation order, kept here independently of the age matrix
+  longint unsigned alloc_rank[ENTRIES];
+  longint unsigned next_rank;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      next_rank <= 0;
+    end else if (s4_tsb_alloc && state_of(int'(s4_tsb_idx)) == ST_FREE) begin
+      alloc_rank[s4_tsb_idx] <= next_rank;
+      next_rank <= next_rank + 1;
+    end
+  end
+
+  // Waiters of one line are woken oldest first, and a line has at most one
+  // ready entry
+  logic order_fault;
+  logic ready_twice;
+
+  always_comb begin
+    order_fault = 1'b0;
+    ready_twice = 1'b0;
+    /*verilator unroll_disable*/
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      /*verilator unroll_disable*/
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (other != entry && line_of(other) == line_of(entry)) begin
+          if (wake_sel[entry] && !wake_sel[other] && waiting[other] &&
+              alloc_rank[other] < alloc_rank[entry])
+            order_fault = 1'b1;
+          if (state_of(entry) == ST_READY && state_of(other) == ST_READY) ready_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  oldest_woken_first :
+  assert property (@(posedge clk) disable iff (rst) !order_fault);
+
+  one_ready_per_line :
+  assert property (@(posedge clk) disable iff (rst) !ready_twice);
+
+  // The oldest ready entry is offered first
+  logic wake_order_fault;
+
+  always_comb begin
+    wake_order_fault = 1'b0;
+    if (op_valid && op_kind == OP_WAKE) begin
+      /*verilator unroll_disable*/
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (state_of(
+                other
+            ) == ST_READY && !offered_reg[other] && alloc_rank[other] < alloc_rank[op_tsb])
+          wake_order_fault = 1'b1;
+      end
+    end
+  end
+
+  oldest_offered_first :
+  assert property (@(posedge clk) disable iff (rst) !wake_order_fault);
+
+endmodule
+
+bind bbl_tsb bbl_tsb_sva #(
+    .ENTRIES(ENTRIES),
+    .IDX_W  (IDX_W),
+    .LINE_W (LINE_W),
+    .SET_W  (SET_W),
+    .COUNT_W(COUNT_W),
+    .KIND_W (KIND_W)
+) tsb_sva (
+    .clk              (clk),
+    .rst              (rst),
+    .state_reg        (state_reg),
+    .offered_reg      (offered_reg),
+    .count_reg        (count_reg),
+    .wait_mem_reg     (wait_mem_reg),
+    .fill_seen_reg    (fill_seen_reg),
+    .line_reg         (line_reg),
+    .set_reg          (set_reg),
+    .victim_reg       (victim_reg),
+    .has_victim_reg   (has_victim_reg),
+    .sink_dec         (sink_dec),
+    .count_zero       (count_zero),
+    .sink_wr_en       (sink_wr_en),
+    .fill_wr_en       (fill_wr_en),
+    .rsp_valid        (rsp_valid),
+    .rsp_flit         (rsp_flit),
+    .sink_err_pulse   (sink_err_pulse),
+    .fill_valid       (fill_valid),
+    .fill_ready       (fill_ready),
+    .fill_tsb         (fill_tsb),
+    .fill_half        (fill_half),
+    .op_valid         (op_valid),
+    .op_ready         (op_ready),
+    .op_kind          (op_kind),
+    .op_tsb           (op_tsb),
+    .s4_tsb_alloc     (s4_tsb_alloc),
+    .s4_tsb_idx       (s4_tsb_idx),
+    .s4_tsb_retire    (s4_tsb_retire),
+    .s4_tsb_retire_idx(s4_tsb_retire_idx),
+    .wake_sel         (wake_sel),
+    .busy_count       (busy_count)
+);

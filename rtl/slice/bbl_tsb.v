@@ -1,0 +1,669 @@
+// Transient-state buffer
+
+`include "bbl_defs.vh"
+
+module bbl_tsb #(
+    parameter ENTRIES = `BBL_TSB_ENTRIES,
+    parameter IDX_W = `BBL_TSB_IDX_W,
+    parameter LINE_W = `BBL_LINE_ADDR_W,
+    parameter SET_W = 9,
+    parameter COUNT_W = 5,
+    parameter KIND_W = 3,
+    parameter WAYS = 16,
+    parameter WAY_W = 4,
+    parameter WB_SLOT_W = 3,
+    parameter SLOT_W = 3
+) (
+    input wire clk,
+    input wire rst,
+
+    // S1 lookup
+    input  wire [LINE_W-1:0] s1_lookup_addr,
+    input  wire [ SET_W-1:0] s1_lookup_set,
+    output wire [  WAYS-1:0] tsb_held_ways,
+    output wire              tsb_match,
+    output wire              tsb_match_owner,
+    output wire [ IDX_W-1:0] tsb_match_idx,
+    output wire [ IDX_W-1:0] tsb_free_idx,
+
+    // S4 entry write
+    input wire                    s4_tsb_alloc,
+    input wire [       IDX_W-1:0] s4_tsb_idx,
+    input wire                    s4_tsb_waiter,
+    input wire                    s4_tsb_set_waiter,
+    input wire [      KIND_W-1:0] s4_tsb_kind,
+    input wire [  `BBL_MSG_W-1:0] s4_tsb_type,
+    input wire [`BBL_AGENT_W-1:0] s4_tsb_src,
+    input wire [`BBL_CLASS_W-1:0] s4_tsb_class,
+    input wire [  `BBL_TXN_W-1:0] s4_tsb_txn,
+    input wire [      LINE_W-1:0] s4_tsb_addr,
+    input wire [       SET_W-1:0] s4_tsb_set,
+    input wire [ `BBL_MASK_W-1:0] s4_tsb_mask,
+    input wire [  `BBL_AMO_W-1:0] s4_tsb_amo,
+    input wire [      SLOT_W-1:0] s4_tsb_slot,
+    input wire                    s4_tsb_has_slot,
+    input wire [     COUNT_W-1:0] s4_tsb_count,
+    input wire                    s4_tsb_wait_mem,
+    input wire                    s4_tsb_has_victim,
+    input wire [      LINE_W-1:0] s4_tsb_victim_addr,
+    input wire [       WAY_W-1:0] s4_tsb_victim_way,
+    input wire [       WAY_W-1:0] s4_tsb_way,
+    input wire [   WB_SLOT_W-1:0] s4_tsb_wb_slot,
+    input wire [ `BBL_MASK_W-1:0] s4_tsb_write_mask,
+    input wire                    s4_tsb_rvk_class_cpu,
+    input wire                    s4_tsb_retire,
+    input wire [       IDX_W-1:0] s4_tsb_retire_idx,
+
+    // Payload read, S3 address and S4 data
+    input  wire                   tsb_pay_rd_en,
+    input  wire [      IDX_W-1:0] tsb_pay_rd_idx,
+    output wire [`BBL_LINE_W-1:0] tsb_pay_rd_data,
+    output wire [ `BBL_WORDS-1:0] tsb_pay_rd_poison,
+
+    // Entry fields for the pipe
+    input  wire [      IDX_W-1:0] ent_idx,
+    output wire [     KIND_W-1:0] ent_kind,
+    output wire [      SET_W-1:0] ent_set,
+    output wire [      WAY_W-1:0] ent_way,
+    output wire                   ent_has_victim,
+    output wire [     LINE_W-1:0] ent_victim_addr,
+    output wire [      WAY_W-1:0] ent_victim_way,
+    output wire [  WB_SLOT_W-1:0] ent_wb_slot,
+    output wire [`BBL_MASK_W-1:0] ent_write_mask,
+    output wire                   ent_rvk_class_cpu,
+    output wire [`BBL_MASK_W-1:0] ent_data_mask,
+
+    // Response sink
+    input  wire                        rsp_valid,
+    input  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    output wire                        wbd_valid,
+    output wire [       WB_SLOT_W-1:0] wbd_slot,
+    output wire                        wbd_half,
+    output wire [ `BBL_HALF_WORDS-1:0] wbd_mask,
+    output wire [     `BBL_HALF_W-1:0] wbd_data,
+    output wire [ `BBL_HALF_WORDS-1:0] wbd_poison,
+    output wire                        wb_ready,
+    output wire [       WB_SLOT_W-1:0] wb_ready_slot,
+
+    // Fill
+    input  wire                       fill_valid,
+    input  wire [          IDX_W-1:0] fill_tsb,
+    input  wire                       fill_half,
+    input  wire [    `BBL_HALF_W-1:0] fill_data,
+    input  wire [`BBL_HALF_WORDS-1:0] fill_poison,
+    output wire                       fill_ready,
+
+    // Completions and wakeups toward ingress
+    output wire                    op_valid,
+    output wire [      KIND_W-1:0] op_kind,
+    output wire [  `BBL_MSG_W-1:0] op_type,
+    output wire [`BBL_AGENT_W-1:0] op_src,
+    output wire [`BBL_CLASS_W-1:0] op_class,
+    output wire [  `BBL_TXN_W-1:0] op_txn,
+    output wire [      LINE_W-1:0] op_addr,
+    output wire [ `BBL_MASK_W-1:0] op_mask,
+    output wire [  `BBL_AMO_W-1:0] op_amo,
+    output wire [       IDX_W-1:0] op_tsb,
+    output wire [      SLOT_W-1:0] op_slot,
+    output wire                    op_has_slot,
+    input  wire                    op_ready,
+
+    // Quota and status
+    output wire                    retire_valid,
+    output wire [`BBL_CLASS_W-1:0] retire_class,
+    output wire [         IDX_W:0] busy_count,
+    output wire                    sink_err_pulse
+);
+
+  // Operation kinds offered to ingress
+  localparam [KIND_W-1:0] OP_WAKE = 3'd1;
+  localparam [KIND_W-1:0] OP_DONE = 3'd2;
+
+  // Entry states
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_OWNER = 3'd1;
+  localparam [ST_W-1:0] ST_WAIT_LINE = 3'd2;
+  localparam [ST_W-1:0] ST_WAIT_SET = 3'd3;
+  localparam [ST_W-1:0] ST_READY = 3'd4;
+
+  // Payload lanes: one word and its poison bit
+  localparam LANE_W = `BBL_WORD_W + 1;
+  localparam PAY_W = `BBL_WORDS * LANE_W;
+  localparam HALF_WORDS = `BBL_HALF_WORDS;
+  localparam MASK_W = `BBL_MASK_W;
+
+  // Age queries
+  localparam Q_LINE = 0;
+  localparam Q_VICTIM = 1;
+  localparam Q_SET = 2;
+  localparam Q_DONE = 3;
+  localparam Q_READY = 4;
+  localparam Q_MATCH = 5;
+  localparam QUERIES = 6;
+
+  // Control state
+  reg  [        ENTRIES*ST_W-1:0] state_reg;
+  reg  [        ENTRIES*ST_W-1:0] state_next;
+  reg  [             ENTRIES-1:0] offered_reg;
+  reg  [             ENTRIES-1:0] offered_next;
+  reg  [     ENTRIES*COUNT_W-1:0] count_reg;
+  reg  [     ENTRIES*COUNT_W-1:0] count_next;
+  reg  [             ENTRIES-1:0] wait_mem_reg;
+  reg  [             ENTRIES-1:0] wait_mem_next;
+  reg  [           ENTRIES*2-1:0] fill_seen_reg;
+  reg  [           ENTRIES*2-1:0] fill_seen_next;
+  reg  [             ENTRIES-1:0] wb_pend_reg;
+  reg  [             ENTRIES-1:0] wb_pend_next;
+  reg  [      ENTRIES*MASK_W-1:0] data_mask_reg;
+  reg  [      ENTRIES*MASK_W-1:0] data_mask_next;
+  reg  [                 IDX_W:0] busy_reg;
+  reg  [                 IDX_W:0] busy_next;
+
+  // Entry fields, written only by an allocation
+  reg  [      ENTRIES*LINE_W-1:0] line_reg;
+  reg  [       ENTRIES*SET_W-1:0] set_reg;
+  reg  [       ENTRIES*WAY_W-1:0] way_reg;
+  reg  [      ENTRIES*LINE_W-1:0] victim_reg;
+  reg  [       ENTRIES*WAY_W-1:0] victim_way_reg;
+  reg  [             ENTRIES-1:0] has_victim_reg;
+  reg  [   ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
+  reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
+  reg  [             ENTRIES-1:0] rvk_cpu_reg;
+  reg  [      ENTRIES*KIND_W-1:0] kind_reg;
+  reg  [  ENTRIES*`BBL_MSG_W-1:0] type_reg;
+  reg  [ENTRIES*`BBL_AGENT_W-1:0] src_reg;
+  reg  [ENTRIES*`BBL_CLASS_W-1:0] class_reg;
+  reg  [  ENTRIES*`BBL_TXN_W-1:0] txn_reg;
+  reg  [      ENTRIES*MASK_W-1:0] mask_reg;
+  reg  [  ENTRIES*`BBL_AMO_W-1:0] amo_reg;
+  reg  [      ENTRIES*SLOT_W-1:0] slot_reg;
+  reg  [             ENTRIES-1:0] has_slot_reg;
+
+  // Wake stage, the entry retired last cycle
+  reg                             wake_valid_reg;
+  reg  [              LINE_W-1:0] wake_line_reg;
+  reg  [               SET_W-1:0] wake_set_reg;
+  reg  [              LINE_W-1:0] wake_victim_reg;
+  reg                             wake_has_victim_reg;
+
+  // Output registers
+  reg                             wb_ready_reg;
+  reg  [           WB_SLOT_W-1:0] wb_ready_slot_reg;
+  reg                             retire_valid_reg;
+  reg  [        `BBL_CLASS_W-1:0] retire_class_reg;
+
+  // Entry decode
+  wire [             ENTRIES-1:0] is_free;
+  wire [             ENTRIES-1:0] is_owner;
+  wire [             ENTRIES-1:0] is_wait_line;
+  wire [             ENTRIES-1:0] is_wait_set;
+  wire [             ENTRIES-1:0] is_ready;
+  wire [             ENTRIES-1:0] count_zero;
+
+  // Lookup and wake compares
+  wire [             ENTRIES-1:0] line_hit;
+  wire [             ENTRIES-1:0] victim_hit;
+  wire [             ENTRIES-1:0] owner_hit;
+  wire [             ENTRIES-1:0] set_hit;
+  wire [             ENTRIES-1:0] held_way_hit;
+  wire [        ENTRIES*WAYS-1:0] entry_ways;
+  wire [             ENTRIES-1:0] is_waiting;
+  wire [             ENTRIES-1:0] on_wake_line;
+  wire [             ENTRIES-1:0] on_wake_victim;
+  wire [             ENTRIES-1:0] on_wake_set;
+  wire [             ENTRIES-1:0] wake_line_member;
+  wire [             ENTRIES-1:0] wake_victim_member;
+  wire [             ENTRIES-1:0] wake_set_member;
+  wire [             ENTRIES-1:0] done_cand;
+  wire [             ENTRIES-1:0] ready_cand;
+  wire [             ENTRIES-1:0] wb_cand;
+
+  // Sink outputs
+  wire [             ENTRIES-1:0] sink_dec;
+  wire                            sink_wr_en;
+  wire [               IDX_W-1:0] sink_wr_idx;
+
+  // Write selects
+  wire [             ENTRIES-1:0] alloc_sel;
+  wire [             ENTRIES-1:0] retire_sel;
+  wire [             ENTRIES-1:0] fill_sel;
+  wire [             ENTRIES-1:0] fresh_sel;
+  wire [             ENTRIES-1:0] sink_wr_sel;
+  wire [             ENTRIES-1:0] wake_sel;
+  wire [             ENTRIES-1:0] op_sel;
+  wire [             ENTRIES-1:0] wb_sel;
+  wire [     QUERIES*ENTRIES-1:0] age_query;
+  wire [     QUERIES*ENTRIES-1:0] age_oldest;
+
+  wire [                WAYS-1:0] way_one = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+      wire [ ST_W-1:0] state = state_reg[entry*ST_W+:ST_W];
+      wire [WAY_W-1:0] way = way_reg[entry*WAY_W+:WAY_W];
+      wire [WAY_W-1:0] victim_way = victim_way_reg[entry*WAY_W+:WAY_W];
+
+      // Decode the state
+      assign is_free[entry] = (state == ST_FREE);
+      assign is_owner[entry] = (state == ST_OWNER);
+      assign is_wait_line[entry] = (state == ST_WAIT_LINE);
+      assign is_wait_set[entry] = (state == ST_WAIT_SET);
+      assign is_ready[entry] = (state == ST_READY);
+      assign is_waiting[entry] = is_wait_line[entry] || is_wait_set[entry];
+      assign count_zero[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+
+      // Compare against the S1 lookup
+      assign line_hit[entry] = !is_free[entry] &&
+          (line_reg[entry*LINE_W+:LINE_W] == s1_lookup_addr);
+      assign victim_hit[entry] = is_owner[entry] && has_victim_reg[entry] &&
+          (victim_reg[entry*LINE_W+:LINE_W] == s1_lookup_addr);
+      assign owner_hit[entry] = (is_owner[entry] && line_hit[entry]) || victim_hit[entry];
+      assign set_hit[entry] = (set_reg[entry*SET_W+:SET_W] == s1_lookup_set);
+      assign held_way_hit[entry] = is_owner[entry] && set_hit[entry];
+      assign entry_ways[entry*WAYS+:WAYS] = held_way_hit[entry] ?
+          (way_one << way) | ({{(WAYS - 1) {1'b0}}, has_victim_reg[entry]} << victim_way) :
+          {WAYS{1'b0}};
+
+      // Compare against the entry retired last cycle
+      assign on_wake_line[entry] = (line_reg[entry*LINE_W+:LINE_W] == wake_line_reg);
+      assign on_wake_victim[entry] = wake_has_victim_reg &&
+          (line_reg[entry*LINE_W+:LINE_W] == wake_victim_reg);
+      assign on_wake_set[entry] = (set_reg[entry*SET_W+:SET_W] == wake_set_reg);
+      assign wake_line_member[entry] = wake_valid_reg && is_waiting[entry] && on_wake_line[entry];
+      assign wake_victim_member[entry] = wake_valid_reg && is_waiting[entry] &&
+          on_wake_victim[entry];
+      assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] && on_wake_set[entry] &&
+          !on_wake_line[entry] && !on_wake_victim[entry];
+
+      // Candidates for the op port and the write-back port
+      assign done_cand[entry] = is_owner[entry] && count_zero[entry] && !wait_mem_reg[entry] &&
+          !wb_pend_reg[entry] && !offered_reg[entry];
+      assign ready_cand[entry] = is_ready[entry] && !offered_reg[entry];
+      assign wb_cand[entry] = wb_pend_reg[entry] && count_zero[entry];
+
+      // Write selects
+      assign alloc_sel[entry] = s4_tsb_alloc && (s4_tsb_idx == entry);
+      assign retire_sel[entry] = s4_tsb_retire && (s4_tsb_retire_idx == entry);
+      assign fill_sel[entry] = fill_valid && fill_ready && (fill_tsb == entry);
+      assign fresh_sel[entry] = alloc_sel[entry] && is_free[entry];
+      assign sink_wr_sel[entry] = sink_wr_en && (sink_wr_idx == entry);
+    end
+  endgenerate
+
+  // Ways of the S1 set held by owners
+  reg [WAYS-1:0] held_ways;
+  integer held_index;
+
+  always @* begin
+    held_ways = {WAYS{1'b0}};
+    for (held_index = 0; held_index < ENTRIES; held_index = held_index + 1) begin
+      held_ways = held_ways | entry_ways[held_index*WAYS+:WAYS];
+    end
+  end
+
+  assign tsb_held_ways = held_ways;
+
+  // Age order of every entry
+  assign age_query[Q_LINE*ENTRIES+:ENTRIES] = wake_line_member;
+  assign age_query[Q_VICTIM*ENTRIES+:ENTRIES] = wake_victim_member;
+  assign age_query[Q_SET*ENTRIES+:ENTRIES] = wake_set_member;
+  assign age_query[Q_DONE*ENTRIES+:ENTRIES] = done_cand;
+  assign age_query[Q_READY*ENTRIES+:ENTRIES] = ready_cand;
+  assign age_query[Q_MATCH*ENTRIES+:ENTRIES] = line_hit;
+
+  bbl_tsb_age #(
+      .ENTRIES(ENTRIES),
+      .QUERIES(QUERIES)
+  ) u_age (
+      .clk   (clk),
+      .rst   (rst),
+      .touch (fresh_sel),
+      .query (age_query),
+      .oldest(age_oldest)
+  );
+
+  // Lookup results
+  function [IDX_W-1:0] encode;
+    input [ENTRIES-1:0] onehot;
+    integer bit_index;
+    begin
+      encode = {IDX_W{1'b0}};
+      for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) begin
+          encode = encode | bit_index[IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Lowest set bit as a one-hot vector
+  function [ENTRIES-1:0] lowest;
+    input [ENTRIES-1:0] vector;
+    integer bit_index;
+    reg found;
+    begin
+      lowest = {ENTRIES{1'b0}};
+      found  = 1'b0;
+      for (bit_index = 0; bit_index < ENTRIES; bit_index = bit_index + 1) begin
+        if (vector[bit_index] && !found) begin
+          lowest[bit_index] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  assign tsb_match = |(line_hit | victim_hit);
+  assign tsb_match_owner = |owner_hit;
+  assign tsb_match_idx = tsb_match_owner ? encode(
+      owner_hit
+  ) : encode(
+      age_oldest[Q_MATCH*ENTRIES+:ENTRIES]
+  );
+  assign tsb_free_idx = encode(lowest(is_free));
+
+  // Wake the oldest waiter on the retired line, the oldest on its victim line
+  // and the oldest set waiter of its set. A wakeup is dropped while an entry
+  // of that line (or, for the set waiter, of that set) is already ready,
+  // because that entry will retire or re-wait behind an owner later and wake
+  // the next one then. This keeps one ready entry per line, always the oldest
+  // waiter, so a younger waiter never replays ahead of an older one that had
+  // to wait again. Every retirement wakes a set waiter, even one that held no
+  // way, because a woken set waiter that then hits must pass the wakeup on.
+  wire line_has_ready;
+  wire victim_has_ready;
+  wire set_has_ready;
+
+  assign line_has_ready = |(is_ready & on_wake_line);
+  assign victim_has_ready = |(is_ready & on_wake_victim);
+  assign set_has_ready = |(is_ready & on_wake_set);
+  assign wake_sel = (line_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_LINE*ENTRIES+:ENTRIES]) |
+      (victim_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_VICTIM*ENTRIES+:ENTRIES]) |
+      (set_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_SET*ENTRIES+:ENTRIES]);
+
+  // Offer DONE before WAKE, oldest first
+  wire any_done;
+  wire any_ready;
+  wire op_take;
+  wire [IDX_W-1:0] op_idx;
+
+  assign any_done = |done_cand;
+  assign any_ready = |ready_cand;
+  assign op_sel = any_done ? age_oldest[Q_DONE*ENTRIES+:ENTRIES] :
+      age_oldest[Q_READY*ENTRIES+:ENTRIES];
+  assign op_idx = encode(op_sel);
+  assign op_valid = !rst && (any_done || any_ready);
+  assign op_take = op_valid && op_ready;
+  assign op_kind = any_done ? OP_DONE : OP_WAKE;
+  assign op_type = type_reg[op_idx*`BBL_MSG_W+:`BBL_MSG_W];
+  assign op_src = src_reg[op_idx*`BBL_AGENT_W+:`BBL_AGENT_W];
+  assign op_class = class_reg[op_idx*`BBL_CLASS_W+:`BBL_CLASS_W];
+  assign op_txn = txn_reg[op_idx*`BBL_TXN_W+:`BBL_TXN_W];
+  assign op_addr = line_reg[op_idx*LINE_W+:LINE_W];
+  assign op_mask = mask_reg[op_idx*MASK_W+:MASK_W];
+  assign op_amo = amo_reg[op_idx*`BBL_AMO_W+:`BBL_AMO_W];
+  assign op_tsb = op_idx;
+  assign op_slot = slot_reg[op_idx*SLOT_W+:SLOT_W];
+  assign op_has_slot = has_slot_reg[op_idx];
+
+  // Entry read port
+  assign ent_kind = kind_reg[ent_idx*KIND_W+:KIND_W];
+  assign ent_set = set_reg[ent_idx*SET_W+:SET_W];
+  assign ent_way = way_reg[ent_idx*WAY_W+:WAY_W];
+  assign ent_has_victim = has_victim_reg[ent_idx];
+  assign ent_victim_addr = victim_reg[ent_idx*LINE_W+:LINE_W];
+  assign ent_victim_way = victim_way_reg[ent_idx*WAY_W+:WAY_W];
+  assign ent_wb_slot = wb_slot_reg[ent_idx*WB_SLOT_W+:WB_SLOT_W];
+  assign ent_write_mask = write_mask_reg[ent_idx*MASK_W+:MASK_W];
+  assign ent_rvk_class_cpu = rvk_cpu_reg[ent_idx];
+  assign ent_data_mask = data_mask_reg[ent_idx*MASK_W+:MASK_W];
+
+  // Response sink
+  wire                   sink_wr_half;
+  wire [ HALF_WORDS-1:0] sink_wr_lanes;
+  wire [`BBL_HALF_W-1:0] sink_wr_data;
+  wire [ HALF_WORDS-1:0] sink_wr_poison;
+
+  bbl_tsb_sink #(
+      .ENTRIES  (ENTRIES),
+      .IDX_W    (IDX_W),
+      .LINE_W   (LINE_W),
+      .WB_SLOT_W(WB_SLOT_W)
+  ) u_sink (
+      .clk           (clk),
+      .rst           (rst),
+      .rsp_valid     (rsp_valid),
+      .rsp_flit      (rsp_flit),
+      .ent_owner     (is_owner),
+      .ent_count_zero(count_zero),
+      .ent_line      (line_reg),
+      .ent_victim    (victim_reg),
+      .ent_has_victim(has_victim_reg),
+      .ent_write_mask(write_mask_reg),
+      .ent_wb_slot   (wb_slot_reg),
+      .dec           (sink_dec),
+      .pay_wr_en     (sink_wr_en),
+      .pay_wr_idx    (sink_wr_idx),
+      .pay_wr_half   (sink_wr_half),
+      .pay_wr_lanes  (sink_wr_lanes),
+      .pay_wr_data   (sink_wr_data),
+      .pay_wr_poison (sink_wr_poison),
+      .wbd_valid     (wbd_valid),
+      .wbd_slot      (wbd_slot),
+      .wbd_half      (wbd_half),
+      .wbd_mask      (wbd_mask),
+      .wbd_data      (wbd_data),
+      .wbd_poison    (wbd_poison),
+      .err_pulse     (sink_err_pulse)
+  );
+
+  // Fill beats wait for a cycle without a response flit
+  wire                  fill_wr_en;
+  wire [    MASK_W-1:0] fill_write_mask;
+  wire [HALF_WORDS-1:0] fill_lanes;
+
+  assign fill_ready = !rst && !rsp_valid;
+  assign fill_wr_en = fill_valid && fill_ready;
+  assign fill_write_mask = write_mask_reg[fill_tsb*MASK_W+:MASK_W];
+  assign fill_lanes = fill_half ? ~fill_write_mask[MASK_W-1:HALF_WORDS] :
+      ~fill_write_mask[HALF_WORDS-1:0];
+
+  // Payload write port, sink first
+  wire                   pay_wr_en;
+  wire [      IDX_W-1:0] pay_wr_idx;
+  wire                   pay_wr_half;
+  wire [ HALF_WORDS-1:0] pay_wr_lanes;
+  wire [`BBL_HALF_W-1:0] pay_wr_half_data;
+  wire [ HALF_WORDS-1:0] pay_wr_half_poison;
+  wire [     MASK_W-1:0] pay_wr_mask;
+  wire [      PAY_W-1:0] pay_wr_data;
+  wire [      PAY_W-1:0] pay_rd_data;
+
+  assign pay_wr_en = sink_wr_en || fill_wr_en;
+  assign pay_wr_idx = sink_wr_en ? sink_wr_idx : fill_tsb;
+  assign pay_wr_half = sink_wr_en ? sink_wr_half : fill_half;
+  assign pay_wr_lanes = sink_wr_en ? sink_wr_lanes : fill_lanes;
+  assign pay_wr_half_data = sink_wr_en ? sink_wr_data : fill_data;
+  assign pay_wr_half_poison = sink_wr_en ? sink_wr_poison : fill_poison;
+  assign pay_wr_mask = pay_wr_half ? {pay_wr_lanes, {HALF_WORDS{1'b0}}} :
+      {{HALF_WORDS{1'b0}}, pay_wr_lanes};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < `BBL_WORDS; lane = lane + 1) begin : g_lane
+      assign pay_wr_data[lane*LANE_W+:LANE_W] = {
+        pay_wr_half_poison[lane%HALF_WORDS],
+        pay_wr_half_data[(lane%HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+      };
+      assign tsb_pay_rd_data[lane*`BBL_WORD_W+:`BBL_WORD_W] = pay_rd_data[lane*LANE_W+:`BBL_WORD_W];
+      assign tsb_pay_rd_poison[lane] = pay_rd_data[lane*LANE_W+`BBL_WORD_W];
+    end
+  endgenerate
+
+  bbl_ram_1r1w #(
+      .WIDTH  (PAY_W),
+      .DEPTH  (ENTRIES),
+      .WMASK_W(`BBL_WORDS)
+  ) u_payload (
+      .clk    (clk),
+      .rd_en  (tsb_pay_rd_en),
+      .rd_addr(tsb_pay_rd_idx),
+      .rd_data(pay_rd_data),
+      .wr_en  (pay_wr_en),
+      .wr_addr(pay_wr_idx),
+      .wr_data(pay_wr_data),
+      .wr_mask(pay_wr_mask)
+  );
+
+  // Hand one finished victim per cycle to the memory unit
+  assign wb_sel = lowest(wb_cand);
+
+  // Next state of every entry
+  integer index;
+
+  always @* begin
+    state_next = state_reg;
+    offered_next = offered_reg;
+    count_next = count_reg;
+    wait_mem_next = wait_mem_reg;
+    fill_seen_next = fill_seen_reg;
+    wb_pend_next = wb_pend_reg;
+    data_mask_next = data_mask_reg;
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      // Responses, fills and hand-offs
+      if (sink_dec[index]) begin
+        count_next[index*COUNT_W+:COUNT_W] = count_reg[index*COUNT_W+:COUNT_W] - 1'b1;
+      end
+      if (sink_wr_sel[index]) begin
+        data_mask_next[index*MASK_W+:MASK_W] = data_mask_reg[index*MASK_W+:MASK_W] |
+            (sink_wr_half ? {sink_wr_lanes, {HALF_WORDS{1'b0}}} :
+             {{HALF_WORDS{1'b0}}, sink_wr_lanes});
+      end
+      if (fill_sel[index]) begin
+        fill_seen_next[index*2+fill_half] = 1'b1;
+        data_mask_next[index*MASK_W+:MASK_W] = data_mask_reg[index*MASK_W+:MASK_W] | pay_wr_mask;
+        if (fill_seen_reg[index*2+!fill_half]) begin
+          wait_mem_next[index] = 1'b0;
+        end
+      end
+      if (wb_sel[index]) begin
+        wb_pend_next[index] = 1'b0;
+      end
+      if (op_take && op_sel[index]) begin
+        offered_next[index] = 1'b1;
+      end
+      if (wake_sel[index]) begin
+        state_next[index*ST_W+:ST_W] = ST_READY;
+      end
+
+      // Retire
+      if (retire_sel[index]) begin
+        state_next[index*ST_W+:ST_W] = ST_FREE;
+        offered_next[index] = 1'b0;
+        wb_pend_next[index] = 1'b0;
+      end
+
+      // Allocate or rewrite
+      if (alloc_sel[index]) begin
+        if (s4_tsb_set_waiter) begin
+          state_next[index*ST_W+:ST_W] = ST_WAIT_SET;
+        end else if (s4_tsb_waiter) begin
+          state_next[index*ST_W+:ST_W] = ST_WAIT_LINE;
+        end else begin
+          state_next[index*ST_W+:ST_W] = ST_OWNER;
+        end
+        offered_next[index] = 1'b0;
+        count_next[index*COUNT_W+:COUNT_W] = s4_tsb_count;
+        wait_mem_next[index] = s4_tsb_wait_mem;
+        fill_seen_next[index*2+:2] = 2'b00;
+        wb_pend_next[index] = s4_tsb_has_victim && !s4_tsb_waiter && !s4_tsb_set_waiter;
+        data_mask_next[index*MASK_W+:MASK_W] = {MASK_W{1'b0}};
+      end
+    end
+  end
+
+  // Entries in use
+  always @* begin
+    busy_next = busy_reg;
+    if ((|fresh_sel) && !s4_tsb_retire) begin
+      busy_next = busy_reg + 1'b1;
+    end else if (!(|fresh_sel) && s4_tsb_retire) begin
+      busy_next = busy_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= {ENTRIES * ST_W{1'b0}};
+      offered_reg <= {ENTRIES{1'b0}};
+      count_reg <= {ENTRIES * COUNT_W{1'b0}};
+      wait_mem_reg <= {ENTRIES{1'b0}};
+      fill_seen_reg <= {ENTRIES * 2{1'b0}};
+      wb_pend_reg <= {ENTRIES{1'b0}};
+      data_mask_reg <= {ENTRIES * MASK_W{1'b0}};
+      busy_reg <= {(IDX_W + 1) {1'b0}};
+      wake_valid_reg <= 1'b0;
+      wb_ready_reg <= 1'b0;
+      retire_valid_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      offered_reg <= offered_next;
+      count_reg <= count_next;
+      wait_mem_reg <= wait_mem_next;
+      fill_seen_reg <= fill_seen_next;
+      wb_pend_reg <= wb_pend_next;
+      data_mask_reg <= data_mask_next;
+      busy_reg <= busy_next;
+      wake_valid_reg <= s4_tsb_retire;
+      wb_ready_reg <= |wb_cand;
+      retire_valid_reg <= s4_tsb_retire;
+    end
+  end
+
+  // Capture the retiring entry for next cycle's wake search
+  always @(posedge clk) begin
+    if (s4_tsb_retire) begin
+      wake_line_reg <= line_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
+      wake_set_reg <= set_reg[s4_tsb_retire_idx*SET_W+:SET_W];
+      wake_victim_reg <= victim_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
+      wake_has_victim_reg <= is_owner[s4_tsb_retire_idx] && has_victim_reg[s4_tsb_retire_idx];
+      retire_class_reg <= class_reg[s4_tsb_retire_idx*`BBL_CLASS_W+:`BBL_CLASS_W];
+    end
+    if (|wb_cand) begin
+      wb_ready_slot_reg <= wb_slot_reg[encode(wb_sel)*WB_SLOT_W+:WB_SLOT_W];
+    end
+  end
+
+  // Load the fields of an allocated entry
+  always @(posedge clk) begin
+    if (s4_tsb_alloc) begin
+      line_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_addr;
+      set_reg[s4_tsb_idx*SET_W+:SET_W] <= s4_tsb_set;
+      way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_way;
+      victim_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
+      victim_way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_victim_way;
+      has_victim_reg[s4_tsb_idx] <= s4_tsb_has_victim;
+      wb_slot_reg[s4_tsb_idx*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
+      write_mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_write_mask;
+      rvk_cpu_reg[s4_tsb_idx] <= s4_tsb_rvk_class_cpu;
+      kind_reg[s4_tsb_idx*KIND_W+:KIND_W] <= s4_tsb_kind;
+      type_reg[s4_tsb_idx*`BBL_MSG_W+:`BBL_MSG_W] <= s4_tsb_type;
+      src_reg[s4_tsb_idx*`BBL_AGENT_W+:`BBL_AGENT_W] <= s4_tsb_src;
+      class_reg[s4_tsb_idx*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
+      txn_reg[s4_tsb_idx*`BBL_TXN_W+:`BBL_TXN_W] <= s4_tsb_txn;
+      mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_mask;
+      amo_reg[s4_tsb_idx*`BBL_AMO_W+:`BBL_AMO_W] <= s4_tsb_amo;
+      slot_reg[s4_tsb_idx*SLOT_W+:SLOT_W] <= s4_tsb_slot;
+      has_slot_reg[s4_tsb_idx] <= s4_tsb_has_slot;
+    end
+  end
+
+  assign wb_ready = wb_ready_reg;
+  assign wb_ready_slot = wb_ready_slot_reg;
+  assign retire_valid = retire_valid_reg;
+  assign retire_class = retire_class_reg;
+  assign busy_count = busy_reg;
+
+endmodule

@@ -1,0 +1,162 @@
+// TSB response sink
+
+`include "bbl_defs.vh"
+
+module bbl_tsb_sink #(
+    parameter ENTRIES   = `BBL_TSB_ENTRIES,
+    parameter IDX_W     = `BBL_TSB_IDX_W,
+    parameter LINE_W    = `BBL_LINE_ADDR_W,
+    parameter WB_SLOT_W = 3
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           rsp_valid,
+    // Routing and requester fields of the header play no part in sinking
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `BBL_HALF_FLIT_W-1:0] rsp_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            ENTRIES-1:0] ent_owner,
+    input  wire [            ENTRIES-1:0] ent_count_zero,
+    input  wire [     ENTRIES*LINE_W-1:0] ent_line,
+    input  wire [     ENTRIES*LINE_W-1:0] ent_victim,
+    input  wire [            ENTRIES-1:0] ent_has_victim,
+    input  wire [ENTRIES*`BBL_MASK_W-1:0] ent_write_mask,
+    input  wire [  ENTRIES*WB_SLOT_W-1:0] ent_wb_slot,
+    output wire [            ENTRIES-1:0] dec,
+    output wire                           pay_wr_en,
+    output wire [              IDX_W-1:0] pay_wr_idx,
+    output wire                           pay_wr_half,
+    output wire [    `BBL_HALF_WORDS-1:0] pay_wr_lanes,
+    output wire [        `BBL_HALF_W-1:0] pay_wr_data,
+    output wire [    `BBL_HALF_WORDS-1:0] pay_wr_poison,
+    output wire                           wbd_valid,
+    output wire [          WB_SLOT_W-1:0] wbd_slot,
+    output wire                           wbd_half,
+    output wire [    `BBL_HALF_WORDS-1:0] wbd_mask,
+    output wire [        `BBL_HALF_W-1:0] wbd_data,
+    output wire [    `BBL_HALF_WORDS-1:0] wbd_poison,
+    output wire                           err_pulse
+);
+
+  localparam HTXN_W = `BBL_HDR_HTXN_MSB - `BBL_HDR_HTXN_LSB + 1;
+  localparam integer ENTRIES_INT = ENTRIES;
+  localparam [HTXN_W:0] HTXN_LIMIT = ENTRIES_INT[HTXN_W:0];
+
+  // Header fields
+  wire [ `BBL_MSG_W-1:0] flit_type;
+  wire [     LINE_W-1:0] flit_addr;
+  wire [`BBL_MASK_W-1:0] flit_mask;
+  wire [     HTXN_W-1:0] flit_htxn;
+  wire                   flit_half;
+  wire [      IDX_W-1:0] idx;
+
+  assign flit_type = rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+  assign flit_addr = rsp_flit[`BBL_HDR_ADDR_LSB+:LINE_W];
+  assign flit_mask = rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+  assign flit_htxn = rsp_flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB];
+  assign flit_half = rsp_flit[`BBL_HDR_HALF_BIT];
+  assign idx       = flit_htxn[IDX_W-1:0];
+
+  // Entry fields selected by htxn
+  wire                   sel_owner;
+  wire                   sel_count_zero;
+  wire [     LINE_W-1:0] sel_line;
+  wire [     LINE_W-1:0] sel_victim;
+  wire                   sel_has_victim;
+  wire [`BBL_MASK_W-1:0] sel_write_mask;
+  wire [  WB_SLOT_W-1:0] sel_wb_slot;
+
+  assign sel_owner      = ent_owner[idx];
+  assign sel_count_zero = ent_count_zero[idx];
+  assign sel_line       = ent_line[idx*LINE_W+:LINE_W];
+  assign sel_victim     = ent_victim[idx*LINE_W+:LINE_W];
+  assign sel_has_victim = ent_has_victim[idx];
+  assign sel_write_mask = ent_write_mask[idx*`BBL_MASK_W+:`BBL_MASK_W];
+  assign sel_wb_slot    = ent_wb_slot[idx*WB_SLOT_W+:WB_SLOT_W];
+
+  // Classify the flit
+  wire                       is_ack;
+  wire                       is_rvk;
+  wire                       in_range;
+  wire                       to_victim;
+  wire                       to_line;
+  wire                       low_touched;
+  wire                       high_touched;
+  wire                       half_ok;
+  wire                       last_half;
+  wire                       accept;
+  wire [`BBL_HALF_WORDS-1:0] half_mask;
+  wire [`BBL_HALF_WORDS-1:0] half_write_mask;
+
+  assign is_ack = (flit_type == `BBL_RSP_INV_ACK);
+  assign is_rvk = (flit_type == `BBL_RSP_RVK_O);
+  assign in_range = ({1'b0, flit_htxn} < HTXN_LIMIT);
+  assign to_victim = sel_has_victim && (sel_victim == flit_addr);
+  assign to_line = (sel_line == flit_addr);
+  assign low_touched = |flit_mask[`BBL_HALF_WORDS-1:0];
+  assign high_touched = |flit_mask[`BBL_MASK_W-1:`BBL_HALF_WORDS];
+  assign half_ok = is_ack ? !flit_half : (flit_half ? high_touched : low_touched);
+  assign last_half = is_ack || flit_half || !high_touched;
+  assign half_mask = flit_half ? flit_mask[`BBL_MASK_W-1:`BBL_HALF_WORDS] :
+      flit_mask[`BBL_HALF_WORDS-1:0];
+  assign half_write_mask = flit_half ? sel_write_mask[`BBL_MASK_W-1:`BBL_HALF_WORDS] :
+      sel_write_mask[`BBL_HALF_WORDS-1:0];
+
+  // A flit is taken only for an owner that still expects a message
+  assign accept = rsp_valid && (is_ack || is_rvk) && in_range && sel_owner && !sel_count_zero &&
+      (to_victim || to_line) && half_ok;
+
+  // Count one message on its last flit
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_dec
+      assign dec[entry] = accept && last_half && (idx == entry);
+    end
+  endgenerate
+
+  // Merge revoked words of the line into the payload
+  assign pay_wr_en     = accept && is_rvk && !to_victim;
+  assign pay_wr_idx    = idx;
+  assign pay_wr_half   = flit_half;
+  assign pay_wr_lanes  = half_mask & ~half_write_mask;
+  assign pay_wr_data   = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+  assign pay_wr_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
+
+  // Send revoked victim words to the write-back slot
+  reg                       wbd_valid_reg;
+  reg [      WB_SLOT_W-1:0] wbd_slot_reg;
+  reg                       wbd_half_reg;
+  reg [`BBL_HALF_WORDS-1:0] wbd_mask_reg;
+  reg [    `BBL_HALF_W-1:0] wbd_data_reg;
+  reg [`BBL_HALF_WORDS-1:0] wbd_poison_reg;
+  reg                       err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wbd_valid_reg <= 1'b0;
+      err_reg       <= 1'b0;
+    end else begin
+      wbd_valid_reg <= accept && is_rvk && to_victim;
+      err_reg       <= rsp_valid && !accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept && is_rvk && to_victim) begin
+      wbd_slot_reg   <= sel_wb_slot;
+      wbd_half_reg   <= flit_half;
+      wbd_mask_reg   <= half_mask;
+      wbd_data_reg   <= pay_wr_data;
+      wbd_poison_reg <= pay_wr_poison;
+    end
+  end
+
+  assign wbd_valid  = wbd_valid_reg;
+  assign wbd_slot   = wbd_slot_reg;
+  assign wbd_half   = wbd_half_reg;
+  assign wbd_mask   = wbd_mask_reg;
+  assign wbd_data   = wbd_data_reg;
+  assign wbd_poison = wbd_poison_reg;
+  assign err_pulse  = err_reg;
+
+endmodule
