@@ -1,0 +1,294 @@
+// MESI translation unit checker
+
+`include "bbl_defs.vh"
+
+module bbl_mesi_tu_sva #(
+    parameter int ENTRIES = 8,
+    parameter int IDX_W = 3,
+    parameter int REQ_CREDIT_W = 4,
+    parameter int RSP_CREDIT_W = 3
+) (
+    input logic                                clk,
+    input logic                                rst,
+    input logic                                m_req_valid,
+    input logic [         `BBL_REQ_FLIT_W-1:0] m_req_flit,
+    input logic                                m_req_tx_ready,
+    input logic                                m_req_rx_ready,
+    input logic                                s_fwd_valid,
+    input logic [        `BBL_HALF_FLIT_W-1:0] s_fwd_flit,
+    input logic                                s_fwd_tx_ready,
+    input logic                                s_fwd_rx_ready,
+    input logic                                s_rsp_valid,
+    input logic [        `BBL_HALF_FLIT_W-1:0] s_rsp_flit,
+    input logic                                s_rsp_tx_ready,
+    input logic                                s_rsp_rx_ready,
+    input logic                                m_rsp_valid,
+    input logic [        `BBL_HALF_FLIT_W-1:0] m_rsp_flit,
+    input logic                                m_rsp_tx_ready,
+    input logic                                m_rsp_rx_ready,
+    input logic                                s_l2req_ready,
+    input logic                                m_l2rsp_valid,
+    input logic                                m_l2rsp_ready,
+    input logic [                         1:0] m_l2rsp_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] m_l2rsp_addr,
+    input logic [             `BBL_LINE_W-1:0] m_l2rsp_data,
+    input logic [             `BBL_MASK_W-1:0] m_l2rsp_poison,
+    input logic                                m_l2rsp_inv,
+    input logic                                m_l2fwd_valid,
+    input logic                                m_l2fwd_ready,
+    input logic [                         1:0] m_l2fwd_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] m_l2fwd_addr,
+    input logic                                s_l2ans_valid,
+    input logic                                s_l2ans_ready,
+    input logic                                quiesce_ack,
+    input logic                                fifo_ready,
+    input logic [            REQ_CREDIT_W-1:0] req_credits,
+    input logic [            RSP_CREDIT_W-1:0] rsp_credits,
+    input logic [               ENTRIES*3-1:0] state_flat,
+    input logic [ENTRIES*`BBL_LINE_ADDR_W-1:0] addr_flat,
+    input logic                                act_defer,
+    input logic                                act_wb_ack,
+    input logic                                lookup_getm,
+    input logic                                lookup_deferred,
+    input logic                                fwd_freed,
+    input logic [              `BBL_MSG_W-1:0] head_type,
+    input logic                                answers_pending
+);
+
+  localparam logic [2:0] ST_FREE = 3'd0;
+  localparam logic [2:0] ST_WAIT = 3'd1;
+  localparam logic [2:0] ST_WB = 3'd5;
+  localparam logic [1:0] L2_DATA = 2'd0;
+  localparam int ADDR_W = `BBL_LINE_ADDR_W;
+
+  function automatic logic [2:0] state_of(input int entry);
+    return state_flat[entry*3+:3];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] addr_of(input int entry);
+    return addr_flat[entry*ADDR_W+:ADDR_W];
+  endfunction
+
+  function automatic logic [`BBL_NODE_W-1:0] home_of(input logic [ADDR_W-1:0] addr);
+    return {1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, addr[`BBL_SLICE_LSB+:`BBL_SLICE_W]};
+  endfunction
+
+  // Header fields
+  logic [ `BBL_MSG_W-1:0] req_type;
+  logic [`BBL_MASK_W-1:0] req_mask;
+  logic [     ADDR_W-1:0] req_addr;
+  logic [`BBL_NODE_W-1:0] req_dst;
+  logic [ `BBL_TXN_W-1:0] req_txn;
+  logic [ `BBL_MSG_W-1:0] rsp_in_type;
+  logic [ `BBL_TXN_W-1:0] rsp_in_txn;
+  logic [ `BBL_MSG_W-1:0] rsp_out_type;
+  logic [`BBL_NODE_W-1:0] rsp_out_dst;
+  logic [`BBL_MASK_W-1:0] rsp_out_mask;
+  logic                   rsp_out_half;
+  logic                   rsp_out_has_data;
+
+  assign req_type = m_req_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+  assign req_mask = m_req_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+  assign req_addr = m_req_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB];
+  assign req_dst = m_req_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB];
+  assign req_txn = m_req_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+  assign rsp_in_type = s_rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+  assign rsp_in_txn = s_rsp_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+  assign rsp_out_type = m_rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+  assign rsp_out_dst = m_rsp_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB];
+  assign rsp_out_mask = m_rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+  assign rsp_out_half = m_rsp_flit[`BBL_HDR_HALF_BIT];
+  assign rsp_out_has_data = (rsp_out_type == `BBL_RSP_S) || (rsp_out_type == `BBL_RSP_ODATA) ||
+      (rsp_out_type == `BBL_RSP_V) || (rsp_out_type == `BBL_RSP_RVK_O);
+
+  // Quiet in reset
+  reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
+      !m_l2fwd_valid && !s_l2req_ready && !s_l2ans_ready && !quiesce_ack && !m_req_tx_ready &&
+      !m_rsp_tx_ready && !s_fwd_rx_ready && !s_rsp_rx_ready);
+
+  // L2 channels hold until taken
+  l2rsp_hold :
+  assert property (@(posedge clk) disable iff (rst) m_l2rsp_valid && !m_l2rsp_ready |=>
+      m_l2rsp_valid && $stable(
+      {m_l2rsp_type, m_l2rsp_addr, m_l2rsp_data, m_l2rsp_poison, m_l2rsp_inv}
+  ));
+
+  l2fwd_hold :
+  assert property (@(posedge clk) disable iff (rst) m_l2fwd_valid && !m_l2fwd_ready |=>
+      m_l2fwd_valid && $stable(
+      {m_l2fwd_type, m_l2fwd_addr}
+  ));
+
+  l2rsp_inv_on_data :
+  assert property (@(posedge clk) disable iff (rst) m_l2rsp_valid && m_l2rsp_inv |->
+      m_l2rsp_type == L2_DATA);
+
+  l2ans_expected :
+  assert property (@(posedge clk) disable iff (rst) s_l2ans_valid |-> answers_pending);
+
+  // Links carry flits only while up
+  req_link_up :
+  assert property (@(posedge clk) m_req_valid |-> m_req_tx_ready && m_req_rx_ready);
+
+  rsp_out_link_up :
+  assert property (@(posedge clk) m_rsp_valid |-> m_rsp_tx_ready && m_rsp_rx_ready);
+
+  fwd_in_link_up :
+  assert property (@(posedge clk) s_fwd_valid |-> s_fwd_tx_ready && s_fwd_rx_ready);
+
+  rsp_in_link_up :
+  assert property (@(posedge clk) s_rsp_valid |-> s_rsp_tx_ready && s_rsp_rx_ready);
+
+  fwd_fifo_room :
+  assert property (@(posedge clk) disable iff (rst) s_fwd_valid |-> fifo_ready);
+
+  req_credit_bound :
+  assert property (@(posedge clk) disable iff (rst) req_credits <= `BBL_REQ_POOL_CREDITS);
+
+  rsp_credit_bound :
+  assert property (@(posedge clk) disable iff (rst) rsp_credits <= `BBL_RSP_CREDITS);
+
+  // Requests are whole-line, homed and tagged by entry
+  req_format :
+  assert property (@(posedge clk) disable iff (rst) m_req_valid |->
+      (req_mask == {`BBL_MASK_W{1'b1}}) && (req_dst == home_of(
+      req_addr
+  )) && (req_txn < ENTRIES) && ((req_type == `BBL_REQ_S) || (req_type == `BBL_REQ_ODATA) ||
+                                (req_type == `BBL_REQ_WB)) && (state_of(
+      req_txn
+  ) == ST_FREE));
+
+  // Responses land in a waiting entry
+  rsp_names_entry :
+  assert property (@(posedge clk) disable iff (rst) s_rsp_valid |-> (rsp_in_txn < ENTRIES) &&
+      ((state_of(
+      rsp_in_txn
+  ) == ST_WAIT) || ((state_of(
+      rsp_in_txn
+  ) == ST_WB) && (rsp_in_type == `BBL_RSP_ERR))));
+
+  rsp_type_expected :
+  assert property (@(posedge clk) disable iff (rst) s_rsp_valid |->
+      (rsp_in_type == `BBL_RSP_S) || (rsp_in_type == `BBL_RSP_ODATA) ||
+      (rsp_in_type == `BBL_RSP_O) || (rsp_in_type == `BBL_RSP_ERR));
+
+  // One entry per line
+  always_comb begin
+    if (!rst) begin
+      for (int first = 0; first < ENTRIES; first++) begin
+        for (int second = first + 1; second < ENTRIES; second++) begin
+          entry_lines_distinct :
+          assert (state_of(
+              first
+          ) == ST_FREE || state_of(
+              second
+          ) == ST_FREE || addr_of(
+              first
+          ) != addr_of(
+              second
+          ));
+        end
+      end
+    end
+  end
+
+  // Deferred forwards wait only on an ownership request, one per entry
+  defer_on_getm :
+  assert property (@(posedge clk) disable iff (rst) act_defer |-> lookup_getm && !lookup_deferred);
+
+  wb_ack_finds_window :
+  assert property (@(posedge clk) disable iff (rst) fwd_freed && (head_type == `BBL_FWD_WB_ACK)
+      |-> act_wb_ack);
+
+  // Idle when acknowledged
+  logic all_free;
+  always_comb begin
+    all_free = 1'b1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (state_of(entry) != ST_FREE) all_free = 1'b0;
+    end
+  end
+
+  quiesce_idle :
+  assert property (@(posedge clk) disable iff (rst) quiesce_ack |-> !s_fwd_rx_ready && all_free &&
+      !m_l2fwd_valid && !m_l2rsp_valid && !m_rsp_valid && !m_req_valid && !s_l2req_ready);
+
+  // Keep the two flits of a message together
+  logic                   second_due_reg;
+  logic [ `BBL_MSG_W-1:0] second_type_reg;
+  logic [`BBL_NODE_W-1:0] second_dst_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      second_due_reg <= 1'b0;
+    end else if (m_rsp_valid) begin
+      second_due_reg  <= rsp_out_has_data && !rsp_out_half &&
+          (|rsp_out_mask[`BBL_MASK_W-1:`BBL_HALF_WORDS]);
+      second_type_reg <= rsp_out_type;
+      second_dst_reg <= rsp_out_dst;
+    end
+  end
+
+  rsp_second_half :
+  assert property (@(posedge clk) disable iff (rst) m_rsp_valid && second_due_reg |->
+      rsp_out_half && (rsp_out_type == second_type_reg) && (rsp_out_dst == second_dst_reg));
+
+  rsp_first_half :
+  assert property (@(posedge clk) disable iff (rst) m_rsp_valid && !second_due_reg &&
+      rsp_out_half |-> rsp_out_has_data && !(|rsp_out_mask[`BBL_HALF_WORDS-1:0]));
+
+endmodule
+
+bind bbl_mesi_tu bbl_mesi_tu_sva #(
+    .ENTRIES     (ENTRIES),
+    .IDX_W       (IDX_W),
+    .REQ_CREDIT_W(REQ_CREDIT_W),
+    .RSP_CREDIT_W(RSP_CREDIT_W)
+) u_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .m_req_valid    (m_req_valid),
+    .m_req_flit     (m_req_flit),
+    .m_req_tx_ready (m_req_tx_ready),
+    .m_req_rx_ready (m_req_rx_ready),
+    .s_fwd_valid    (s_fwd_valid),
+    .s_fwd_flit     (s_fwd_flit),
+    .s_fwd_tx_ready (s_fwd_tx_ready),
+    .s_fwd_rx_ready (s_fwd_rx_ready),
+    .s_rsp_valid    (s_rsp_valid),
+    .s_rsp_flit     (s_rsp_flit),
+    .s_rsp_tx_ready (s_rsp_tx_ready),
+    .s_rsp_rx_ready (s_rsp_rx_ready),
+    .m_rsp_valid    (m_rsp_valid),
+    .m_rsp_flit     (m_rsp_flit),
+    .m_rsp_tx_ready (m_rsp_tx_ready),
+    .m_rsp_rx_ready (m_rsp_rx_ready),
+    .s_l2req_ready  (s_l2req_ready),
+    .m_l2rsp_valid  (m_l2rsp_valid),
+    .m_l2rsp_ready  (m_l2rsp_ready),
+    .m_l2rsp_type   (m_l2rsp_type),
+    .m_l2rsp_addr   (m_l2rsp_addr),
+    .m_l2rsp_data   (m_l2rsp_data),
+    .m_l2rsp_poison (m_l2rsp_poison),
+    .m_l2rsp_inv    (m_l2rsp_inv),
+    .m_l2fwd_valid  (m_l2fwd_valid),
+    .m_l2fwd_ready  (m_l2fwd_ready),
+    .m_l2fwd_type   (m_l2fwd_type),
+    .m_l2fwd_addr   (m_l2fwd_addr),
+    .s_l2ans_valid  (s_l2ans_valid),
+    .s_l2ans_ready  (s_l2ans_ready),
+    .quiesce_ack    (quiesce_ack),
+    .fifo_ready     (fifo_ready),
+    .req_credits    (req_credits),
+    .rsp_credits    (rsp_credits),
+    .state_flat     (state_flat),
+    .addr_flat      (addr_flat),
+    .act_defer      (act_defer),
+    .act_wb_ack     (act_wb_ack),
+    .lookup_getm    (lookup_getm),
+    .lookup_deferred(lookup_deferred),
+    .fwd_freed      (fwd_freed),
+    .head_type      (u_fwd.head_type),
+    .answers_pending(u_fwd.ans_m_valid)
+);

@@ -1,0 +1,645 @@
+// Translation unit testbench
+
+`include "bbl_defs.vh"
+
+module tb_mesi_tu;
+  import tb_mesi_tu_pkg::*;
+
+  localparam int CASE_LIMIT = 200000;
+  localparam int RANDOM_CYCLES = 40000;
+  localparam int RANDOM_RUNS = 6;
+  localparam longint TOTAL_LIMIT = 2000000;
+
+  logic                               clk = 1'b0;
+  logic                               tb_rst;
+  logic                               dut_rst;
+  logic                               quiesce_req;
+  logic                               quiesce_ack;
+
+  // Links
+  logic                               m_req_valid;
+  logic        [ `BBL_REQ_FLIT_W-1:0] m_req_flit;
+  logic                               m_req_tx_ready;
+  logic                               m_req_credit;
+  logic                               m_req_rx_ready;
+  logic                               s_fwd_valid;
+  logic        [`BBL_HALF_FLIT_W-1:0] s_fwd_flit;
+  logic                               s_fwd_tx_ready;
+  logic                               s_fwd_credit;
+  logic                               s_fwd_rx_ready;
+  logic                               s_rsp_valid;
+  logic        [`BBL_HALF_FLIT_W-1:0] s_rsp_flit;
+  logic                               s_rsp_tx_ready;
+  logic                               s_rsp_credit;
+  logic                               s_rsp_rx_ready;
+  logic                               m_rsp_valid;
+  logic        [`BBL_HALF_FLIT_W-1:0] m_rsp_flit;
+  logic                               m_rsp_tx_ready;
+  logic                               m_rsp_credit;
+  logic                               m_rsp_rx_ready;
+
+  // L2 channels
+  logic                               s_l2req_valid;
+  logic                               s_l2req_ready;
+  logic        [                 1:0] s_l2req_type;
+  logic        [`BBL_LINE_ADDR_W-1:0] s_l2req_addr;
+  logic        [     `BBL_LINE_W-1:0] s_l2req_data;
+  logic                               m_l2rsp_valid;
+  logic                               m_l2rsp_ready;
+  logic        [                 1:0] m_l2rsp_type;
+  logic        [`BBL_LINE_ADDR_W-1:0] m_l2rsp_addr;
+  logic        [     `BBL_LINE_W-1:0] m_l2rsp_data;
+  logic        [     `BBL_MASK_W-1:0] m_l2rsp_poison;
+  logic                               m_l2rsp_inv;
+  logic                               m_l2fwd_valid;
+  logic                               m_l2fwd_ready;
+  logic        [                 1:0] m_l2fwd_type;
+  logic        [`BBL_LINE_ADDR_W-1:0] m_l2fwd_addr;
+  logic                               s_l2ans_valid;
+  logic                               s_l2ans_ready;
+  logic        [     `BBL_LINE_W-1:0] s_l2ans_data;
+  logic                               s_l2ans_has_data;
+  logic                               s_l2ans_dirty;
+
+  int                                 passed;
+  int                                 failed;
+  int unsigned                        base_seed;
+  int                                 only_case;
+  longint                             case_start;
+  bit                                 in_case;
+
+  always #1 clk = ~clk;
+
+  // Count cycles away from the sampling edge
+  always @(negedge clk) cycle++;
+
+  bbl_mesi_tu dut (
+      .clk             (clk),
+      .rst             (dut_rst),
+      .agent_id        (4'(DUT_AGENT)),
+      .m_req_valid     (m_req_valid),
+      .m_req_flit      (m_req_flit),
+      .m_req_tx_ready  (m_req_tx_ready),
+      .m_req_credit    (m_req_credit),
+      .m_req_rx_ready  (m_req_rx_ready),
+      .s_fwd_valid     (s_fwd_valid),
+      .s_fwd_flit      (s_fwd_flit),
+      .s_fwd_tx_ready  (s_fwd_tx_ready),
+      .s_fwd_credit    (s_fwd_credit),
+      .s_fwd_rx_ready  (s_fwd_rx_ready),
+      .s_rsp_valid     (s_rsp_valid),
+      .s_rsp_flit      (s_rsp_flit),
+      .s_rsp_tx_ready  (s_rsp_tx_ready),
+      .s_rsp_credit    (s_rsp_credit),
+      .s_rsp_rx_ready  (s_rsp_rx_ready),
+      .m_rsp_valid     (m_rsp_valid),
+      .m_rsp_flit      (m_rsp_flit),
+      .m_rsp_tx_ready  (m_rsp_tx_ready),
+      .m_rsp_credit    (m_rsp_credit),
+      .m_rsp_rx_ready  (m_rsp_rx_ready),
+      .s_l2req_valid   (s_l2req_valid),
+      .s_l2req_ready   (s_l2req_ready),
+      .s_l2req_type    (s_l2req_type),
+      .s_l2req_addr    (s_l2req_addr),
+      .s_l2req_data    (s_l2req_data),
+      .m_l2rsp_valid   (m_l2rsp_valid),
+      .m_l2rsp_ready   (m_l2rsp_ready),
+      .m_l2rsp_type    (m_l2rsp_type),
+      .m_l2rsp_addr    (m_l2rsp_addr),
+      .m_l2rsp_data    (m_l2rsp_data),
+      .m_l2rsp_poison  (m_l2rsp_poison),
+      .m_l2rsp_inv     (m_l2rsp_inv),
+      .m_l2fwd_valid   (m_l2fwd_valid),
+      .m_l2fwd_ready   (m_l2fwd_ready),
+      .m_l2fwd_type    (m_l2fwd_type),
+      .m_l2fwd_addr    (m_l2fwd_addr),
+      .s_l2ans_valid   (s_l2ans_valid),
+      .s_l2ans_ready   (s_l2ans_ready),
+      .s_l2ans_data    (s_l2ans_data),
+      .s_l2ans_has_data(s_l2ans_has_data),
+      .s_l2ans_dirty   (s_l2ans_dirty),
+      .quiesce_req     (quiesce_req),
+      .quiesce_ack     (quiesce_ack)
+  );
+
+  tb_mesi_l2 u_l2 (
+      .clk             (clk),
+      .rst             (tb_rst),
+      .s_l2req_valid   (s_l2req_valid),
+      .s_l2req_ready   (s_l2req_ready),
+      .s_l2req_type    (s_l2req_type),
+      .s_l2req_addr    (s_l2req_addr),
+      .s_l2req_data    (s_l2req_data),
+      .m_l2rsp_valid   (m_l2rsp_valid),
+      .m_l2rsp_ready   (m_l2rsp_ready),
+      .m_l2rsp_type    (m_l2rsp_type),
+      .m_l2rsp_addr    (m_l2rsp_addr),
+      .m_l2rsp_data    (m_l2rsp_data),
+      .m_l2rsp_poison  (m_l2rsp_poison),
+      .m_l2rsp_inv     (m_l2rsp_inv),
+      .m_l2fwd_valid   (m_l2fwd_valid),
+      .m_l2fwd_ready   (m_l2fwd_ready),
+      .m_l2fwd_type    (m_l2fwd_type),
+      .m_l2fwd_addr    (m_l2fwd_addr),
+      .s_l2ans_valid   (s_l2ans_valid),
+      .s_l2ans_ready   (s_l2ans_ready),
+      .s_l2ans_data    (s_l2ans_data),
+      .s_l2ans_has_data(s_l2ans_has_data),
+      .s_l2ans_dirty   (s_l2ans_dirty)
+  );
+
+  tb_mesi_home u_home (
+      .clk           (clk),
+      .rst           (tb_rst),
+      .m_req_valid   (m_req_valid),
+      .m_req_flit    (m_req_flit),
+      .m_req_tx_ready(m_req_tx_ready),
+      .m_req_credit  (m_req_credit),
+      .m_req_rx_ready(m_req_rx_ready),
+      .s_fwd_valid   (s_fwd_valid),
+      .s_fwd_flit    (s_fwd_flit),
+      .s_fwd_tx_ready(s_fwd_tx_ready),
+      .s_fwd_credit  (s_fwd_credit),
+      .s_fwd_rx_ready(s_fwd_rx_ready),
+      .s_rsp_valid   (s_rsp_valid),
+      .s_rsp_flit    (s_rsp_flit),
+      .s_rsp_tx_ready(s_rsp_tx_ready),
+      .s_rsp_credit  (s_rsp_credit),
+      .s_rsp_rx_ready(s_rsp_rx_ready),
+      .m_rsp_valid   (m_rsp_valid),
+      .m_rsp_flit    (m_rsp_flit),
+      .m_rsp_tx_ready(m_rsp_tx_ready),
+      .m_rsp_credit  (m_rsp_credit),
+      .m_rsp_rx_ready(m_rsp_rx_ready)
+  );
+
+  // Trace every transfer with +verbose
+  bit verbose;
+
+  function automatic string flit_text(logic [`BBL_HALF_FLIT_W-1:0] flit);
+    return $sformatf(
+        "type %h src %0d dst %0d line %0d mask %h req %0d txn %0d htxn %0d half %0d",
+        flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB],
+        flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB],
+        flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB],
+        line_index(
+            flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]
+        ),
+        flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB],
+        flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB],
+        flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB],
+        flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB],
+        flit[`BBL_HDR_HALF_BIT]
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (verbose) begin
+      if (s_l2req_valid && s_l2req_ready) begin
+        $display("[%0d] l2 req %0d line %0d", cycle, s_l2req_type, line_index(s_l2req_addr));
+      end
+      if (m_req_valid) $display("[%0d] req   %s", cycle, flit_text(m_req_flit[`BBL_HDR_W-1:0]));
+      if (s_fwd_valid) $display("[%0d] fwd   %s", cycle, flit_text(s_fwd_flit));
+      if (s_rsp_valid) $display("[%0d] rsp   %s", cycle, flit_text(s_rsp_flit));
+      if (m_rsp_valid) $display("[%0d] out   %s", cycle, flit_text(m_rsp_flit));
+      if (m_l2rsp_valid && m_l2rsp_ready) begin
+        $display("[%0d] l2 rsp %0d line %0d inv %0d poison %h", cycle, m_l2rsp_type, line_index(
+                 m_l2rsp_addr), m_l2rsp_inv, m_l2rsp_poison);
+      end
+      if (m_l2fwd_valid && m_l2fwd_ready) begin
+        $display("[%0d] l2 fwd %0d line %0d", cycle, m_l2fwd_type, line_index(m_l2fwd_addr));
+      end
+      if (s_l2ans_valid && s_l2ans_ready) begin
+        $display("[%0d] l2 ans has_data %0d", cycle, s_l2ans_has_data);
+      end
+    end
+  end
+
+  // Count the corner cases a run reached
+  int deferrals;
+  int use_once_marks;
+  int copy_answers;
+  int upgrade_passes;
+  int stalls;
+
+  always @(posedge clk) begin
+    if (!dut_rst) begin
+      deferrals += int'(dut.act_defer);
+      use_once_marks += int'(dut.act_set_inv);
+      copy_answers += int'(dut.copy_rd_en);
+      stalls += int'(dut.u_fwd.cand_valid && dut.u_fwd.dec_stall);
+    end
+  end
+
+  // Fail a hung case
+  always @(posedge clk) begin
+    if (in_case && !abort && (cycle - case_start > CASE_LIMIT)) begin
+      fail("watchdog: the case made no progress");
+      abort = 1;
+    end
+    if (cycle > TOTAL_LIMIT) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_mesi_tu: watchdog, the run made no progress");
+    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+  endtask
+
+  task automatic wait_requests(int count);
+    while (u_home.requests.size() < count && !abort) tick();
+  endtask
+
+  task automatic wait_expects();
+    while (u_home.expects.size() != 0 && !abort) tick();
+  endtask
+
+  task automatic reset_all();
+    tb_rst      <= 1'b1;
+    dut_rst     <= 1'b1;
+    quiesce_req <= 1'b0;
+    repeat (4) tick();
+    abort = 0;
+    value_reset();
+    u_l2.clear();
+    u_home.clear();
+    u_l2.random_ops       = 0;
+    u_l2.allow_evict      = 1;
+    u_l2.op_percent       = 10;
+    u_l2.ready_percent    = 100;
+    u_l2.answer_delay     = 3;
+    u_home.auto_service   = 1;
+    u_home.random_ops     = 0;
+    u_home.op_percent     = 4;
+    u_home.delay_max      = 12;
+    u_home.credit_percent = 100;
+    u_home.fwd_delay      = -1;
+    u_home.rsp_delay      = -1;
+    u_home.answer_error   = 0;
+    tb_rst  <= 1'b0;
+    dut_rst <= 1'b0;
+    repeat (4) tick();
+  endtask
+
+  // Compare the L2 and the home with the value model
+  task automatic check_coherence();
+    for (int line = 0; line < LINES; line++) begin
+      logic [15:0] dut_words = u_home.owned_by(line, DUT_AGENT);
+      if (u_l2.is_modified(line)) begin
+        u_l2.check_owned(line, "final");
+        if (dut_words != FULL)
+          fail($sformatf("L2 holds line %0d in M, home owners %h", line, dut_words));
+      end else begin
+        if (dut_words != 0) fail($sformatf("home thinks the unit owns line %0d", line));
+      end
+      if (u_l2.is_shared(line)) begin
+        u_l2.check_owned(line, "final shared");
+        if (!u_home.dut_sharer[line]) fail($sformatf("L2 shares line %0d unknown to home", line));
+      end
+    end
+  endtask
+
+  task automatic drain();
+    int calm = 0;
+    u_l2.random_ops   = 0;
+    u_home.random_ops = 0;
+    while (calm < 40 && !abort) begin
+      tick();
+      if (u_l2.quiet() && u_home.quiet()) calm++;
+      else calm = 0;
+    end
+    if (!abort) check_coherence();
+  endtask
+
+  // Run a home operation and wait for it
+  task automatic home_do(int kind, int agent, int line, logic [15:0] mask, bit flag);
+    int target = u_home.commands_done + u_home.commands.size() + 1;
+    u_home.post(kind, agent, line, mask, flag);
+    while (u_home.commands_done < target && !abort) tick();
+  endtask
+
+  // Run a processor operation and wait until the line is stable
+  task automatic l2_do(int kind, int line);
+    u_l2.post(kind, line);
+    tick();
+    while ((u_l2.actions.size() != 0 || !u_l2.stable(line)) && !abort) tick();
+  endtask
+
+  task automatic expect_true(bit condition, string text);
+    if (!condition) fail(text);
+  endtask
+
+  // Directed cases
+  task automatic case_inv_in_is();
+    u_home.auto_service = 0;
+    u_l2.post(ACT_LOAD, 0);
+    wait_requests(1);
+    u_home.rsp_delay = 80;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_home.rsp_delay = -1;
+    u_home.fwd_delay = 0;
+    home_do(CMD_CU_WRITE, 0, 0, 16'h0003, 0);
+    u_home.fwd_delay = -1;
+    expect_true(u_home.acks_seen == 1, "no RspInvAck for the FwdInv");
+    expect_true(u_l2.fill_cycle[0] < 0, "the RspInvAck waited for the fill");
+    u_l2.wait_stable(0);
+    expect_true(u_l2.inv_fills[0] == 1, "the fill was not marked use-once");
+    expect_true(u_l2.is_invalid(0), "the L2 kept the invalidated line");
+    u_home.auto_service = 1;
+    l2_do(ACT_LOAD, 0);
+    expect_true(u_l2.is_shared(0), "the reload did not install the line");
+  endtask
+
+  task automatic case_inv_upgrade();
+    l2_do(ACT_LOAD, 1);
+    expect_true(u_l2.is_shared(1), "the load did not install the line");
+    u_home.auto_service = 0;
+    u_l2.post(ACT_STORE, 1);
+    wait_requests(1);
+    u_home.fwd_delay = 0;
+    home_do(CMD_CU_WRITE, 0, 1, 16'h00F0, 0);
+    u_home.fwd_delay = -1;
+    expect_true(u_l2.upgrade_invs[1] == 1, "FwdInv did not reach the upgrading L2");
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_l2.wait_stable(1);
+    expect_true(u_l2.is_modified(1), "the upgrade did not complete");
+    u_home.auto_service = 1;
+  endtask
+
+  task automatic case_deferred_owner();
+    u_home.auto_service = 0;
+    u_l2.post(ACT_STORE, 2);
+    wait_requests(1);
+    u_home.rsp_delay = 80;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_home.rsp_delay = -1;
+    u_home.fwd_delay = 0;
+    home_do(CMD_ACC_OWN, ACC_A, 2, FULL, 0);
+    u_home.fwd_delay = -1;
+    repeat (20) tick();
+    expect_true(u_home.expects.size() == 1, "the deferred FwdReqO was answered early");
+    expect_true(u_l2.fill_cycle[2] < 0, "the fill came before the forward");
+    wait_expects();
+    u_l2.wait_stable(2);
+    expect_true(u_l2.fill_cycle[2] >= 0 && u_l2.getm_cycle[2] > u_l2.fill_cycle[2],
+                "the deferred forward did not follow the fill");
+    expect_true(u_l2.is_invalid(2), "the L2 kept the line after FwdGetM");
+    u_home.auto_service = 1;
+  endtask
+
+  task automatic case_read_pending_owner();
+    u_home.auto_service = 0;
+    u_l2.post(ACT_STORE, 3);
+    wait_requests(1);
+    u_home.rsp_delay = 80;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_home.rsp_delay = -1;
+    u_home.fwd_delay = 0;
+    home_do(CMD_ACC_READ, ACC_A, 3, 16'h0FF0, 1);
+    u_home.fwd_delay = -1;
+    wait_expects();
+    expect_true(u_home.nacks_seen == 1, "FwdReqV was not nacked");
+    expect_true(u_l2.fill_cycle[3] < 0, "the nack waited for the fill");
+    u_l2.wait_stable(3);
+    expect_true(u_l2.is_modified(3), "the store did not complete");
+    u_home.auto_service = 1;
+  endtask
+
+  task automatic case_partial_owner();
+    l2_do(ACT_STORE, 4);
+    expect_true(u_l2.is_modified(4), "the store did not complete");
+    home_do(CMD_ACC_OWN, ACC_A, 4, 16'h0F0F, 0);
+    wait_expects();
+    expect_true(u_l2.is_invalid(4), "the L2 kept a partly taken line");
+    expect_true(u_home.owned_by(4, ACC_A) == 16'h0F0F, "accelerator words wrong");
+    expect_true(u_home.owned_by(4, HOME) == 16'hF0F0, "returned words wrong");
+    l2_do(ACT_STORE, 5);
+    home_do(CMD_ACC_OWN, ACC_B, 5, 16'h00F0, 1);
+    wait_expects();
+    expect_true(u_l2.is_invalid(5), "the L2 kept a partly taken line");
+  endtask
+
+  task automatic case_reqs_keeps_shared();
+    int sent;
+    l2_do(ACT_STORE, 0);
+    home_do(CMD_CPU_READ, 0, 0, 0, 0);
+    wait_expects();
+    expect_true(u_l2.is_shared(0), "the L2 did not keep S after FwdReqS");
+    expect_true(u_home.dut_sharer[0], "the home lost the unit as sharer");
+    sent = u_l2.requests_sent;
+    l2_do(ACT_LOAD, 0);
+    expect_true(u_l2.requests_sent == sent, "the load missed after FwdReqS");
+  endtask
+
+  task automatic case_writeback_window();
+    int seen;
+    l2_do(ACT_STORE, 1);
+    expect_true(u_l2.is_modified(1), "the store did not complete");
+    u_home.auto_service = 0;
+    seen = u_l2.forwards_seen[1];
+    u_l2.post(ACT_EVICT, 1);
+    wait_requests(1);
+    home_do(CMD_ACC_READ, ACC_A, 1, 16'h00FF, 0);
+    wait_expects();
+    expect_true(u_home.reads_seen == 1, "the home's FwdReqV was not answered from the copy");
+    home_do(CMD_PRED_READ, ACC_B, 1, 16'hF0F0, 0);
+    wait_expects();
+    expect_true(u_home.nacks_seen == 1, "a predicted FwdReqV was answered from the copy");
+    home_do(CMD_PRED_WRITE, ACC_B, 1, 16'hFF00, 0);
+    wait_expects();
+    expect_true(u_home.nacks_seen == 2, "FwdWTfwd was not nacked");
+    home_do(CMD_RECALL, 0, 1, 16'h000F, 0);
+    expect_true(u_l2.forwards_seen[1] == seen, "the L2 saw a forward during its write-back");
+    expect_true(!u_l2.stable(1), "PutAck came before FwdWBAck");
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_l2.wait_stable(1);
+    expect_true(u_l2.is_invalid(1), "the write-back did not complete");
+    expect_true(u_l2.forwards_seen[1] == seen, "the L2 saw a forward during its write-back");
+    u_home.auto_service = 1;
+  endtask
+
+  task automatic case_three_sources();
+    int messages;
+    int flits;
+    home_do(CMD_ACC_OWN, ACC_A, 2, 16'h000F, 1);
+    home_do(CMD_ACC_OWN, ACC_B, 2, 16'h0F00, 1);
+    for (int word = 0; word < WORDS; word++) begin
+      if (word < 4 || (word >= 8 && word < 12)) value_write(2, word, rnd());
+    end
+    u_home.auto_service = 0;
+    u_l2.post(ACT_LOAD, 2);
+    wait_requests(1);
+    messages = u_home.dut_messages[2];
+    flits = u_home.dut_flits[2];
+    u_home.source_delay[ACC_A] = 10;
+    u_home.source_delay[ACC_B] = 40;
+    u_home.source_delay[home_node(2)] = 25;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_l2.wait_stable(2);
+    u_home.source_delay[ACC_A] = -1;
+    u_home.source_delay[ACC_B] = -1;
+    u_home.source_delay[home_node(2)] = -1;
+    expect_true(u_l2.is_shared(2), "the coalesced fill was not installed");
+    expect_true(u_home.dut_messages[2] - messages == 3, "the fill did not come from three sources");
+    expect_true(u_home.dut_flits[2] - flits == 4, "the three messages were not four flits");
+    u_home.auto_service = 1;
+  endtask
+
+  task automatic case_quiesce_reset();
+    longint release_cycle;
+    int accepted;
+    u_l2.random_ops   = 1;
+    u_l2.op_percent   = 15;
+    u_home.random_ops = 1;
+    repeat (3000) tick();
+    u_l2.random_ops = 0;
+    while (!u_l2.quiet() && !abort) tick();
+    for (int line = 0; line < LINES; line++) u_l2.post(ACT_EVICT, line);
+    tick();
+    while (!u_l2.quiet() && !abort) tick();
+    $display("[%0d] quiesce_reset: L2 flushed, asking for quiesce", cycle);
+    quiesce_req <= 1'b1;
+    while (!quiesce_ack && !abort) tick();
+    expect_true(!s_fwd_rx_ready, "quiesce_ack with the forward link open");
+    u_home.random_ops = 0;
+    while (u_home.busy && !abort) tick();
+    u_home.dut_sharer[0] = 1;
+    u_home.post(CMD_PRED_READ, ACC_A, 3, 16'h00FF, 0);
+    u_home.post(CMD_PRED_WRITE, ACC_B, 4, FULL, 0);
+    u_home.post(CMD_CU_WRITE, 0, 0, 16'h0001, 0);
+    repeat (10) tick();
+    $display("[%0d] quiesce_reset: resetting the unit alone", cycle);
+    dut_rst     <= 1'b1;
+    quiesce_req <= 1'b0;
+    tick();
+    accepted = u_l2.requests_sent;
+    u_l2.post(ACT_LOAD, 4);
+    repeat (8) begin
+      tick();
+      expect_true(!s_l2req_ready, "L2 request port ready in reset");
+    end
+    dut_rst <= 1'b0;
+    tick();
+    release_cycle = cycle;
+    while (u_l2.requests_sent == accepted && !abort) tick();
+    expect_true(u_l2.last_accept <= release_cycle + 1,
+                "the request after reset was not taken in the first cycle");
+    u_l2.wait_stable(4);
+    wait_expects();
+    while (u_home.busy && !abort) tick();
+    expect_true(u_home.acks_seen >= 1, "the held FwdInv was not acknowledged");
+  endtask
+
+  task automatic case_error_poison();
+    u_home.answer_error = 1;
+    l2_do(ACT_LOAD, 3);
+    u_home.answer_error = 0;
+    expect_true(u_l2.last_poison[3] == FULL, "RspErr did not poison every word");
+    expect_true(u_l2.is_invalid(3), "the L2 kept a poisoned line");
+    l2_do(ACT_LOAD, 3);
+    expect_true(u_l2.is_shared(3), "the reload failed");
+  endtask
+
+  task automatic case_wtfwd_nack();
+    l2_do(ACT_STORE, 5);
+    home_do(CMD_PRED_WRITE, ACC_B, 5, 16'hFF00, 0);
+    home_do(CMD_PRED_WRITE, ACC_A, 5, 16'h0FF0, 0);
+    wait_expects();
+    expect_true(u_home.nacks_seen == 2, "FwdWTfwd was not nacked");
+    expect_true(u_l2.is_modified(5), "FwdWTfwd disturbed the L2");
+  endtask
+
+  task automatic case_random(int run);
+    u_l2.random_ops       = 1;
+    u_l2.op_percent       = 12 + 4 * run;
+    u_l2.ready_percent    = (run % 2 == 0) ? 100 : 60;
+    u_l2.answer_delay     = 2 + 3 * run;
+    u_home.random_ops     = 1;
+    u_home.op_percent     = 3 + run;
+    u_home.credit_percent = (run % 2 == 0) ? 80 : 50;
+    u_home.delay_max      = 8 + 8 * run;
+    deferrals             = 0;
+    use_once_marks        = 0;
+    copy_answers          = 0;
+    stalls                = 0;
+    for (int step = 0; step < RANDOM_CYCLES && !abort; step += 2000) begin
+      repeat (2000) tick();
+      $display("[%0d] random %0d: %0d requests, %0d peer operations, %0d errors", cycle, run,
+               u_l2.requests_sent, u_home.ops_done, errors);
+    end
+    upgrade_passes = 0;
+    for (int line = 0; line < LINES; line++) upgrade_passes += u_l2.upgrade_invs[line];
+    $display("[%0d] random %0d: %0d deferred, %0d use-once, %0d from copy, %0d upgrade FwdInv,",
+             cycle, run, deferrals, use_once_marks, copy_answers, upgrade_passes);
+    $display("[%0d] random %0d: %0d nacks, %0d reads, %0d acks, %0d forward stall cycles", cycle,
+             run, u_home.nacks_seen, u_home.reads_seen, u_home.acks_seen, stalls);
+  endtask
+
+  function automatic string case_name(int index);
+    case (index)
+      0: return "fwdinv_in_is";
+      1: return "fwdinv_upgrade";
+      2: return "deferred_fwd_reqo";
+      3: return "fwdreqv_pending_owner";
+      4: return "partial_fwd_reqo";
+      5: return "fwdreqs_keeps_s";
+      6: return "writeback_window";
+      7: return "rsps_three_sources";
+      8: return "quiesce_reset";
+      9: return "rsp_err_poison";
+      10: return "fwdwtfwd_nack";
+      default: return $sformatf("random_%0d", index - 11);
+    endcase
+  endfunction
+
+  task automatic run_case(int index);
+    int errors_before = errors;
+    rng_seed(base_seed * 1000 + index);
+    reset_all();
+    case_start = cycle;
+    in_case = 1;
+    $display("[%0d] case %s: start", cycle, case_name(index));
+    case (index)
+      0: case_inv_in_is();
+      1: case_inv_upgrade();
+      2: case_deferred_owner();
+      3: case_read_pending_owner();
+      4: case_partial_owner();
+      5: case_reqs_keeps_shared();
+      6: case_writeback_window();
+      7: case_three_sources();
+      8: case_quiesce_reset();
+      9: case_error_poison();
+      10: case_wtfwd_nack();
+      default: case_random(index - 11);
+    endcase
+    drain();
+    in_case = 0;
+    if (abort) repeat (50) tick();
+    if (errors == errors_before) begin
+      passed++;
+      $display("[%0d] case %s: pass", cycle, case_name(index));
+    end else begin
+      failed++;
+      $display("[%0d] case %s: FAIL (%0d errors)", cycle, case_name(index), errors - errors_before);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("case=%d", only_case)) only_case = -1;
+    $display("tb_mesi_tu: seed %0d", base_seed);
+    tb_rst = 1'b1;
+    dut_rst = 1'b1;
+    quiesce_req = 1'b0;
+    for (int index = 0; index < 11 + RANDOM_RUNS; index++) begin
+      if (only_case < 0 || only_case == index) run_case(index);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_mesi_tu: %0d cases failed", failed);
+    $finish;
+  end
+
+endmodule

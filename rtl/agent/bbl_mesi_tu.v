@@ -1,0 +1,346 @@
+// MESI translation unit
+
+`include "bbl_defs.vh"
+
+module bbl_mesi_tu (
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`BBL_AGENT_W-1:0] agent_id,
+
+    output wire                       m_req_valid,
+    output wire [`BBL_REQ_FLIT_W-1:0] m_req_flit,
+    output wire                       m_req_tx_ready,
+    input  wire                       m_req_credit,
+    input  wire                       m_req_rx_ready,
+
+    input  wire                        s_fwd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Forward payloads carry FwdWTfwd data, which a CPU cluster always nacks.
+    input  wire [`BBL_HALF_FLIT_W-1:0] s_fwd_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_fwd_tx_ready,
+    output wire                        s_fwd_credit,
+    output wire                        s_fwd_rx_ready,
+
+    input  wire                        s_rsp_valid,
+    input  wire [`BBL_HALF_FLIT_W-1:0] s_rsp_flit,
+    input  wire                        s_rsp_tx_ready,
+    output wire                        s_rsp_credit,
+    output wire                        s_rsp_rx_ready,
+
+    output wire                        m_rsp_valid,
+    output wire [`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
+    output wire                        m_rsp_tx_ready,
+    input  wire                        m_rsp_credit,
+    input  wire                        m_rsp_rx_ready,
+
+    input  wire                        s_l2req_valid,
+    output wire                        s_l2req_ready,
+    input  wire [                 1:0] s_l2req_type,
+    input  wire [`BBL_LINE_ADDR_W-1:0] s_l2req_addr,
+    input  wire [     `BBL_LINE_W-1:0] s_l2req_data,
+
+    output wire                        m_l2rsp_valid,
+    input  wire                        m_l2rsp_ready,
+    output wire [                 1:0] m_l2rsp_type,
+    output wire [`BBL_LINE_ADDR_W-1:0] m_l2rsp_addr,
+    output wire [     `BBL_LINE_W-1:0] m_l2rsp_data,
+    output wire [     `BBL_MASK_W-1:0] m_l2rsp_poison,
+    output wire                        m_l2rsp_inv,
+
+    output wire                        m_l2fwd_valid,
+    input  wire                        m_l2fwd_ready,
+    output wire [                 1:0] m_l2fwd_type,
+    output wire [`BBL_LINE_ADDR_W-1:0] m_l2fwd_addr,
+
+    input  wire                   s_l2ans_valid,
+    output wire                   s_l2ans_ready,
+    input  wire [`BBL_LINE_W-1:0] s_l2ans_data,
+    input  wire                   s_l2ans_has_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Revoked data goes home whether or not the L2 modified it.
+    input  wire                   s_l2ans_dirty,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire quiesce_req,
+    output wire quiesce_ack
+);
+
+  localparam ENTRIES = 8;
+  localparam IDX_W = 3;
+  localparam ADDR_W = `BBL_LINE_ADDR_W;
+  localparam MASK_W = `BBL_MASK_W;
+  localparam REQ_CREDIT_W = $clog2(`BBL_REQ_POOL_CREDITS + 1);
+  localparam RSP_CREDIT_W = $clog2(`BBL_RSP_CREDITS + 1);
+
+  // Quiesce control
+  reg                       quiesce_reg;
+  reg                       fwd_hold_reg;
+  reg                       quiesce_ack_reg;
+
+  // Link views
+  wire                      req_ready;
+  wire                      req_offer;
+  wire                      rsp_offer;
+  wire                      rsp_ready;
+  wire                      rsp_freed;
+  wire                      fwd_freed;
+  wire                      fwd_rx_ready;
+
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      fwd_rx_link_up;
+  wire                      rsp_rx_link_up;
+  wire                      req_link_up;
+  wire                      rsp_tx_link_up;
+  wire [  REQ_CREDIT_W-1:0] req_credits;
+  wire [  RSP_CREDIT_W-1:0] rsp_credits;
+  wire                      fifo_ready;
+  wire [     ENTRIES*3-1:0] state_flat;
+  wire [ENTRIES*ADDR_W-1:0] addr_flat;
+  wire [         IDX_W-1:0] replay_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MSHR and forward interface
+  wire [        ADDR_W-1:0] lookup_addr;
+  wire                      lookup_hit;
+  wire [         IDX_W-1:0] lookup_idx;
+  wire                      lookup_gets;
+  wire                      lookup_getm;
+  wire                      lookup_wb;
+  wire                      lookup_owned;
+  wire                      lookup_busy;
+  wire                      lookup_deferred;
+  wire                      act_set_inv;
+  wire                      act_defer;
+  wire                      act_wb_ack;
+  wire                      act_disown;
+  wire [         IDX_W-1:0] act_idx;
+  wire [    `BBL_MSG_W-1:0] act_type;
+  wire [        MASK_W-1:0] act_mask;
+  wire [  `BBL_AGENT_W-1:0] act_req;
+  wire [    `BBL_TXN_W-1:0] act_txn;
+  wire [`BBL_TSB_IDX_W-1:0] act_htxn;
+  wire                      replay_valid;
+  wire [        ADDR_W-1:0] replay_addr;
+  wire [    `BBL_MSG_W-1:0] replay_type;
+  wire [        MASK_W-1:0] replay_mask;
+  wire [  `BBL_AGENT_W-1:0] replay_req;
+  wire [    `BBL_TXN_W-1:0] replay_txn;
+  wire [`BBL_TSB_IDX_W-1:0] replay_htxn;
+  wire                      replay_take;
+  wire                      copy_rd_en;
+  wire [         IDX_W-1:0] copy_rd_idx;
+  wire [   `BBL_LINE_W-1:0] copy_data;
+  wire [        MASK_W-1:0] copy_poison;
+  wire                      mshr_empty;
+  wire                      mshr_idle;
+  wire                      fwd_idle;
+
+  // Hold forwards once the MSHR has drained, because a write-back still open
+  // needs its FwdWBAck from the forward link.
+  always @(posedge clk) begin
+    if (rst) begin
+      quiesce_reg     <= 1'b0;
+      fwd_hold_reg    <= 1'b0;
+      quiesce_ack_reg <= 1'b0;
+    end else begin
+      quiesce_reg     <= quiesce_req;
+      fwd_hold_reg    <= quiesce_reg && (fwd_hold_reg || mshr_empty);
+      quiesce_ack_reg <= quiesce_reg && fwd_hold_reg && mshr_idle && fwd_idle;
+    end
+  end
+
+  assign quiesce_ack = quiesce_ack_reg && !rst;
+
+  // Request plane injection
+  bbl_credit_tx #(
+      .POOLS  (1),
+      .CREDITS(`BBL_REQ_POOL_CREDITS)
+  ) u_req_tx (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (req_offer),
+      .s_pool    (1'b0),
+      .s_ready   (req_ready),
+      .m_valid   (m_req_valid),
+      .m_tx_ready(m_req_tx_ready),
+      .m_credit  (m_req_credit),
+      .m_rx_ready(m_req_rx_ready),
+      .link_up   (req_link_up),
+      .credits   (req_credits)
+  );
+
+  // Forward plane ejection
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_FWD_CREDITS)
+  ) u_fwd_rx (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_fwd_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (s_fwd_tx_ready && !fwd_hold_reg),
+      .s_rx_ready (fwd_rx_ready),
+      .s_credit   (s_fwd_credit),
+      .entry_freed(fwd_freed),
+      .link_up    (fwd_rx_link_up)
+  );
+
+  assign s_fwd_rx_ready = fwd_rx_ready && !fwd_hold_reg;
+
+  // Response plane ejection
+  bbl_credit_rx #(
+      .POOLS(1),
+      .DEPTH(`BBL_RSP_CREDITS)
+  ) u_rsp_rx (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_rsp_valid),
+      .s_pool     (1'b0),
+      .s_tx_ready (s_rsp_tx_ready),
+      .s_rx_ready (s_rsp_rx_ready),
+      .s_credit   (s_rsp_credit),
+      .entry_freed(rsp_freed),
+      .link_up    (rsp_rx_link_up)
+  );
+
+  // Response plane injection
+  bbl_credit_tx #(
+      .POOLS  (1),
+      .CREDITS(`BBL_RSP_CREDITS)
+  ) u_rsp_tx (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (rsp_offer),
+      .s_pool    (1'b0),
+      .s_ready   (rsp_ready),
+      .m_valid   (m_rsp_valid),
+      .m_tx_ready(m_rsp_tx_ready),
+      .m_credit  (m_rsp_credit),
+      .m_rx_ready(m_rsp_rx_ready),
+      .link_up   (rsp_tx_link_up),
+      .credits   (rsp_credits)
+  );
+
+  bbl_mesi_tu_mshr #(
+      .ENTRIES(ENTRIES),
+      .IDX_W  (IDX_W)
+  ) u_mshr (
+      .clk            (clk),
+      .rst            (rst),
+      .agent_id       (agent_id),
+      .hold_requests  (quiesce_reg),
+      .s_l2req_valid  (s_l2req_valid),
+      .s_l2req_ready  (s_l2req_ready),
+      .s_l2req_type   (s_l2req_type),
+      .s_l2req_addr   (s_l2req_addr),
+      .s_l2req_data   (s_l2req_data),
+      .m_req_valid    (req_offer),
+      .m_req_ready    (req_ready),
+      .m_req_flit     (m_req_flit),
+      .s_rsp_valid    (s_rsp_valid),
+      .s_rsp_flit     (s_rsp_flit),
+      .rsp_freed      (rsp_freed),
+      .m_l2rsp_valid  (m_l2rsp_valid),
+      .m_l2rsp_ready  (m_l2rsp_ready),
+      .m_l2rsp_type   (m_l2rsp_type),
+      .m_l2rsp_addr   (m_l2rsp_addr),
+      .m_l2rsp_data   (m_l2rsp_data),
+      .m_l2rsp_poison (m_l2rsp_poison),
+      .m_l2rsp_inv    (m_l2rsp_inv),
+      .lookup_addr    (lookup_addr),
+      .lookup_hit     (lookup_hit),
+      .lookup_idx     (lookup_idx),
+      .lookup_gets    (lookup_gets),
+      .lookup_getm    (lookup_getm),
+      .lookup_wb      (lookup_wb),
+      .lookup_owned   (lookup_owned),
+      .lookup_busy    (lookup_busy),
+      .lookup_deferred(lookup_deferred),
+      .act_set_inv    (act_set_inv),
+      .act_defer      (act_defer),
+      .act_wb_ack     (act_wb_ack),
+      .act_disown     (act_disown),
+      .act_idx        (act_idx),
+      .act_type       (act_type),
+      .act_mask       (act_mask),
+      .act_req        (act_req),
+      .act_txn        (act_txn),
+      .act_htxn       (act_htxn),
+      .replay_valid   (replay_valid),
+      .replay_idx     (replay_idx),
+      .replay_addr    (replay_addr),
+      .replay_type    (replay_type),
+      .replay_mask    (replay_mask),
+      .replay_req     (replay_req),
+      .replay_txn     (replay_txn),
+      .replay_htxn    (replay_htxn),
+      .replay_take    (replay_take),
+      .copy_rd_en     (copy_rd_en),
+      .copy_rd_idx    (copy_rd_idx),
+      .copy_data      (copy_data),
+      .copy_poison    (copy_poison),
+      .state_flat     (state_flat),
+      .addr_flat      (addr_flat),
+      .empty          (mshr_empty),
+      .idle           (mshr_idle)
+  );
+
+  bbl_mesi_tu_fwd #(
+      .IDX_W(IDX_W),
+      .DEPTH(`BBL_FWD_CREDITS)
+  ) u_fwd (
+      .clk             (clk),
+      .rst             (rst),
+      .agent_id        (agent_id),
+      .s_fwd_valid     (s_fwd_valid),
+      .s_fwd_hdr       (s_fwd_flit[`BBL_HDR_W-1:0]),
+      .fwd_freed       (fwd_freed),
+      .fifo_ready      (fifo_ready),
+      .lookup_addr     (lookup_addr),
+      .lookup_hit      (lookup_hit),
+      .lookup_idx      (lookup_idx),
+      .lookup_gets     (lookup_gets),
+      .lookup_getm     (lookup_getm),
+      .lookup_wb       (lookup_wb),
+      .lookup_owned    (lookup_owned),
+      .lookup_busy     (lookup_busy),
+      .lookup_deferred (lookup_deferred),
+      .act_set_inv     (act_set_inv),
+      .act_defer       (act_defer),
+      .act_wb_ack      (act_wb_ack),
+      .act_disown      (act_disown),
+      .act_idx         (act_idx),
+      .act_type        (act_type),
+      .act_mask        (act_mask),
+      .act_req         (act_req),
+      .act_txn         (act_txn),
+      .act_htxn        (act_htxn),
+      .replay_valid    (replay_valid),
+      .replay_addr     (replay_addr),
+      .replay_type     (replay_type),
+      .replay_mask     (replay_mask),
+      .replay_req      (replay_req),
+      .replay_txn      (replay_txn),
+      .replay_htxn     (replay_htxn),
+      .replay_take     (replay_take),
+      .copy_rd_en      (copy_rd_en),
+      .copy_rd_idx     (copy_rd_idx),
+      .copy_data       (copy_data),
+      .copy_poison     (copy_poison),
+      .m_l2fwd_valid   (m_l2fwd_valid),
+      .m_l2fwd_ready   (m_l2fwd_ready),
+      .m_l2fwd_type    (m_l2fwd_type),
+      .m_l2fwd_addr    (m_l2fwd_addr),
+      .s_l2ans_valid   (s_l2ans_valid),
+      .s_l2ans_ready   (s_l2ans_ready),
+      .s_l2ans_data    (s_l2ans_data),
+      .s_l2ans_has_data(s_l2ans_has_data),
+      .m_rsp_valid     (rsp_offer),
+      .m_rsp_ready     (rsp_ready),
+      .m_rsp_flit      (m_rsp_flit),
+      .idle            (fwd_idle)
+  );
+
+endmodule
