@@ -20,4 +20,14 @@ rtl/agent/bbl_acc_cache.v
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
+dv/sva/bbl_acc_cache_sva.sv
+dv/sva/bbl_acc_mshr_sva.sv
+dv/sva/bbl_acc_wcb_sva.sv
+dv/sva/bbl_acc_dpq_sva.sv
+dv/sva/bbl_acc_fwd_sva.sv
+dv/sva/bbl_acc_epoch_sva.sv
+dv/sva/bbl_acc_issue_sva.sv
+dv/sva/bbl_acc_lookup_sva.sv
+dv/sva/bbl_acc_wb_sva.sv
+dv/sva/bbl_acc_rspq_sva.sv
 dv/unit/acc_cache/tb_acc_cache.sv

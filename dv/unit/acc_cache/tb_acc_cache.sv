@@ -1593,6 +1593,24 @@ module tb_acc_cache;
       if (status[1]) sweeps++;
     end
     $display("  sweep seen running in %0d of 24 rounds", sweeps);
+
+    // Words loaded eight acquires earlier sit in the last sets of the walk;
+    // the epoch is back at their tag, so only the sweep keeps them from hitting
+    for (int round = 0; round < 6; round++) begin
+      for (int set = 56; set < 64; set++) load(34'h0_2000 + set, 1 + 2 * (round % 8));
+      drain("bystander loads");
+      for (int set = 56; set < 64; set++) begin
+        longint bystander = word_key(34'h0_2000 + set, 1 + 2 * (round % 8));
+        word_t  value = fresh_value();
+        ext_write(bystander, value);
+        set_home(bystander, value);
+      end
+      for (int spin = 0; spin < 8; spin++) begin
+        amo(flag, 0, `BBL_AMO_ADD, 32'd1, 1'b1, 1'b0);
+      end
+      for (int set = 56; set < 64; set++) load(34'h0_2000 + set, 1 + 2 * (round % 8));
+      drain("bystander reloads");
+    end
     report("epoch wrap under an acquire storm", start_errors);
   endtask
 

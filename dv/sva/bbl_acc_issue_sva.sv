@@ -1,0 +1,35 @@
+// Accelerator pipeline issue checker
+
+module bbl_acc_issue_sva (
+    input logic clk,
+    input logic rst,
+    input logic walk_take,
+    input logic install_take,
+    input logic forward_take,
+    input logic flush_take,
+    input logic dp_take,
+    input logic bubble
+);
+
+  // One operation per cycle, none behind a P2 data write
+  one_take :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {walk_take, install_take, forward_take, flush_take, dp_take}
+  ));
+
+  bubble_respected :
+  assert property (@(posedge clk) disable iff (rst) bubble |->
+                   !(walk_take || install_take || forward_take || flush_take || dp_take));
+
+endmodule
+
+bind bbl_acc_issue bbl_acc_issue_sva issue_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .walk_take   (walk_take),
+    .install_take(install_take),
+    .forward_take(forward_take),
+    .flush_take  (flush_take),
+    .dp_take     (dp_take),
+    .bubble      (bubble)
+);

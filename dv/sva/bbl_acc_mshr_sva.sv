@@ -1,0 +1,95 @@
+// Accelerator MSHR checker
+
+module bbl_acc_mshr_sva #(
+    parameter ENTRIES = 8,
+    parameter IDX_W   = 3
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [ENTRIES-1:0] valid_reg,
+    input logic [       33:0] line_reg          [ENTRIES],
+    input logic [       15:0] req_reg           [ENTRIES],
+    input logic [       15:0] out_reg           [ENTRIES],
+    input logic [       15:0] refused_reg       [ENTRIES],
+    input logic [       15:0] got_reg           [ENTRIES],
+    input logic [       15:0] err_reg           [ENTRIES],
+    input logic [ENTRIES-1:0] send_reg,
+    input logic [ENTRIES-1:0] installing_reg,
+    input logic               alloc_en,
+    input logic               free_any,
+    input logic               lookup_hit,
+    input logic               retry_take,
+    input logic               retry_valid,
+    input logic               install_take,
+    input logic               install_valid,
+    input logic               install_done,
+    input logic               install_reject,
+    input logic [  IDX_W-1:0] install_result_idx
+);
+
+  // Allocation takes a free entry and never a second one for a line
+  alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc_en |-> free_any && !lookup_hit);
+
+  retry_offered :
+  assert property (@(posedge clk) disable iff (rst) retry_take |-> retry_valid);
+
+  install_offered :
+  assert property (@(posedge clk) disable iff (rst) install_take |-> install_valid);
+
+  install_result :
+  assert property (@(posedge clk) disable iff (rst)
+                   (install_done || install_reject) |-> installing_reg[install_result_idx] &&
+                   valid_reg[install_result_idx] && !(install_done && install_reject));
+
+  genvar entry;
+  genvar other;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : entry_gen
+      // Every requested word is outstanding, refused or answered, exactly once
+      words_accounted :
+      assert property (@(posedge clk) disable iff (rst) valid_reg[entry] |->
+                       (out_reg[entry] | refused_reg[entry] | got_reg[entry] | err_reg[entry]) ==
+                       req_reg[entry] && (out_reg[entry] & (refused_reg[entry] | got_reg[entry])) == 0);
+
+      // A retry goes out only when the previous request is fully answered
+      retry_after_answers :
+      assert property (@(posedge clk) disable iff (rst) send_reg[entry] && valid_reg[entry] |->
+                       out_reg[entry] == 0);
+
+      for (other = entry + 1; other < ENTRIES; other = other + 1) begin : other_gen
+        one_entry_per_line :
+        assert property (@(posedge clk) disable iff (rst)
+                         !(valid_reg[entry] && valid_reg[other] && line_reg[entry] == line_reg[other]));
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind bbl_acc_mshr bbl_acc_mshr_sva #(
+    .ENTRIES(ENTRIES),
+    .IDX_W  (IDX_W)
+) mshr_sva (
+    .clk               (clk),
+    .rst               (rst),
+    .valid_reg         (valid_reg),
+    .line_reg          (line_reg),
+    .req_reg           (req_reg),
+    .out_reg           (out_reg),
+    .refused_reg       (refused_reg),
+    .got_reg           (got_reg),
+    .err_reg           (err_reg),
+    .send_reg          (send_reg),
+    .installing_reg    (installing_reg),
+    .alloc_en          (alloc_en),
+    .free_any          (free_any),
+    .lookup_hit        (lookup_hit),
+    .retry_take        (retry_take),
+    .retry_valid       (retry_valid),
+    .install_take      (install_take),
+    .install_valid     (install_valid),
+    .install_done      (install_done),
+    .install_reject    (install_reject),
+    .install_result_idx(install_result_idx)
+);

@@ -1,0 +1,35 @@
+// Accelerator response queue checker
+
+module bbl_acc_rspq_sva (
+    input logic       clk,
+    input logic       rst,
+    input logic       job_valid,
+    input logic       job_ready,
+    input logic       m_rsp_valid,
+    input logic [3:0] current,
+    input logic [3:0] needed,
+    input logic       head_valid
+);
+
+  // Jobs are pushed only with room reserved
+  job_fits :
+  assert property (@(posedge clk) disable iff (rst) job_valid |-> job_ready);
+
+  // A flit leaves only for a job that needs it
+  flit_needed :
+  assert property (@(posedge clk) disable iff (rst) m_rsp_valid |-> head_valid && $onehot(
+      current
+  ) && (current & needed) == current);
+
+endmodule
+
+bind bbl_acc_rspq bbl_acc_rspq_sva rspq_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .job_valid  (job_valid),
+    .job_ready  (job_ready),
+    .m_rsp_valid(m_rsp_valid),
+    .current    (current),
+    .needed     (needed),
+    .head_valid (head_valid)
+);
