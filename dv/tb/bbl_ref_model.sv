@@ -1,0 +1,430 @@
+// Transaction-level reference model
+
+`include "bbl_defs.vh"
+
+package bbl_ref_pkg;
+
+  import bbl_tb_pkg::*;
+
+  // Word value history
+  typedef struct {
+    logic [31:0] committed;
+    bit          written;
+    int          writer;
+    logic [31:0] pending;
+    bit          counter;
+    int          counter_adds;
+    string       history;
+  } word_t;
+
+  word_t words[waddr_t];
+  bit touched[waddr_t];
+  logic [31:0] counter_olds[waddr_t][$];
+  int phase = 0;
+
+  // Ownership as seen at the agents' ports
+  int owner[waddr_t];
+
+  // Outstanding requests, keyed by agent and txn
+  typedef struct {
+    int         agent;
+    logic [4:0] mtype;
+    laddr_t     addr;
+    mask_t      mask;
+    mask_t      covered;
+    longint     start;
+    bit         reported;
+  } track_t;
+
+  track_t tracks[int];
+  int retired_count = 0;
+  longint retire_max_latency = 0;
+
+  // Latency at the slice ports
+  bit lat_enable = 0;
+  longint lat_start[int];
+  int lat_samples[$];
+  longint slice_req_count[SLICES];
+  longint slice_rsp_flits[SLICES];
+  longint class_req_count[SLICES][3];
+
+  function automatic int track_key(int agent, logic [4:0] txn);
+    return agent * 32 + int'(txn);
+  endfunction
+
+  // Word state
+  function automatic void touch(waddr_t waddr);
+    if (!words.exists(waddr)) begin
+      word_t fresh;
+      fresh.committed = init_word(waddr[37:4], int'(waddr[3:0]));
+      fresh.written = 0;
+      fresh.writer = -1;
+      fresh.pending = '0;
+      fresh.counter = 0;
+      fresh.counter_adds = 0;
+      fresh.history = $sformatf("init %h", fresh.committed);
+      words[waddr] = fresh;
+    end
+    touched[waddr] = 1;
+  endfunction
+
+  function automatic string word_text(waddr_t waddr);
+    touch(waddr);
+    return $sformatf(
+        "word %h (line %h word %0d) history: %s",
+        {
+          waddr, 2'b00
+        },
+        waddr[37:4],
+        waddr[3:0],
+        words[waddr].history
+    );
+  endfunction
+
+  function automatic void add_history(waddr_t waddr, string text);
+    string entries = words[waddr].history;
+    if (entries.len() > 240)
+      entries = {"... ", entries.substr(entries.len() - 200, entries.len() - 1)};
+    words[waddr].history = {entries, "; ", text};
+  endfunction
+
+  function automatic void mark_counter(logic [39:0] addr);
+    waddr_t waddr = waddr_of(addr);
+    touch(waddr);
+    words[waddr].counter = 1;
+  endfunction
+
+  // Value a load by this agent must return, in program order
+  function automatic logic [31:0] expect_load(int agent, logic [39:0] addr);
+    waddr_t waddr = waddr_of(addr);
+    touch(waddr);
+    if (words[waddr].counter && words[waddr].counter_adds != 0)
+      fail($sformatf("program: agent %0d loads counter %h while it is counted", agent, addr));
+    if (words[waddr].written && words[waddr].writer != agent)
+      fail($sformatf(
+           "program: agent %0d reads %h written by agent %0d in phase %0d",
+           agent,
+           addr,
+           words[waddr].writer,
+           phase
+           ));
+    if (words[waddr].written) return words[waddr].pending;
+    return words[waddr].committed;
+  endfunction
+
+  function automatic void note_store(int agent, logic [39:0] addr, logic [31:0] value);
+    waddr_t waddr = waddr_of(addr);
+    touch(waddr);
+    if (words[waddr].written && words[waddr].writer != agent)
+      fail($sformatf(
+           "program: agents %0d and %0d both write %h in phase %0d",
+           agent,
+           words[waddr].writer,
+           addr,
+           phase
+           ));
+    words[waddr].written = 1;
+    words[waddr].writer  = agent;
+    words[waddr].pending = value;
+    add_history(waddr, $sformatf("p%0d a%0d %h", phase, agent, value));
+  endfunction
+
+  // Atomic on a word this agent alone writes; returns the expected old value
+  function automatic logic [63:0] note_amo(int agent, logic [39:0] addr, logic [3:0] code,
+                                           logic [63:0] operand, bit wide);
+    logic [63:0] old_value;
+    logic [63:0] new_value;
+    old_value[31:0] = expect_load(agent, addr);
+    old_value[63:32] = wide ? expect_load(agent, addr + 4) : 32'b0;
+    new_value = amo_apply(code, old_value, operand, wide);
+    note_store(agent, addr, new_value[31:0]);
+    if (wide) note_store(agent, addr + 4, new_value[63:32]);
+    return old_value;
+  endfunction
+
+  // Counter words take AMOADD 1 from any agent during a phase
+  function automatic void note_count_issue(int agent, logic [39:0] addr);
+    waddr_t waddr = waddr_of(addr);
+    touch(waddr);
+    if (!words[waddr].counter) fail($sformatf("program: %h is not a counter", addr));
+    words[waddr].counter_adds++;
+  endfunction
+
+  function automatic void note_count_result(int agent, logic [39:0] addr, logic [31:0] old_value);
+    counter_olds[waddr_of(addr)].push_back(old_value);
+  endfunction
+
+  // Check that a load returned the predicted value
+  function automatic void check_load(int agent, logic [39:0] addr, logic [31:0] expected,
+                                     logic [31:0] seen, bit poisoned, string how);
+    if (poisoned) begin
+      fail($sformatf(
+           "agent %0d %s %h returned poison; expected %h; %s",
+           agent,
+           how,
+           addr,
+           expected,
+           word_text(
+               waddr_of(addr)
+           )
+           ));
+    end else if (seen !== expected) begin
+      fail($sformatf(
+           "agent %0d %s %h returned %h, expected %h; %s",
+           agent,
+           how,
+           addr,
+           seen,
+           expected,
+           word_text(
+               waddr_of(addr)
+           )
+           ));
+    end else begin
+      pass();
+    end
+  endfunction
+
+  // Barrier: the released values become the committed ones
+  function automatic void commit_phase();
+    foreach (words[waddr]) begin
+      if (words[waddr].counter && words[waddr].counter_adds != 0) begin
+        logic [31:0] olds[$];
+        logic [31:0] base = words[waddr].committed;
+        int adds = words[waddr].counter_adds;
+        bit ok = 1;
+        olds = counter_olds[waddr];
+        olds.sort();
+        if (olds.size() != adds) ok = 0;
+        for (int i = 0; ok && i < olds.size(); i++) if (olds[i] - base != 32'(i)) ok = 0;
+        if (!ok) begin
+          string seen = "";
+          foreach (olds[i]) seen = {seen, $sformatf(" %h", olds[i])};
+          fail(
+              $sformatf(
+              "counter %h: %0d adds from %h returned old values%s", {waddr, 2'b00}, adds, base, seen
+              ));
+        end else begin
+          pass();
+        end
+        words[waddr].committed = base + 32'(adds);
+        add_history(waddr, $sformatf("p%0d count +%0d", phase, adds));
+        words[waddr].counter_adds = 0;
+        counter_olds[waddr].delete();
+      end
+      if (words[waddr].written) begin
+        words[waddr].committed = words[waddr].pending;
+        words[waddr].written   = 0;
+      end
+    end
+    phase++;
+  endfunction
+
+  function automatic logic [31:0] committed_value(waddr_t waddr);
+    touch(waddr);
+    return words[waddr].committed;
+  endfunction
+
+  // Request tracking at the agent ports
+  function automatic void track_open(int agent, logic [`BBL_HDR_W-1:0] bits);
+    hdr_t hdr = unpack_hdr(bits);
+    int key = track_key(agent, hdr.txn);
+    track_t entry;
+    if (tracks.exists(key)) begin
+      fail($sformatf(
+           "agent %0d reuses txn %0d while %s line %h is outstanding: %s",
+           agent,
+           hdr.txn,
+           type_name(
+               tracks[key].mtype
+           ),
+           tracks[key].addr,
+           hdr_text(
+               hdr
+           )
+           ));
+      return;
+    end
+    entry.agent = agent;
+    entry.mtype = hdr.mtype;
+    entry.addr = hdr.addr;
+    entry.mask = hdr.mask;
+    entry.covered = '0;
+    entry.start = cycle;
+    entry.reported = 0;
+    tracks[key] = entry;
+  endfunction
+
+  function automatic void track_retire(int key);
+    longint latency = cycle - tracks[key].start;
+    if (latency > retire_max_latency) retire_max_latency = latency;
+    retired_count++;
+    tracks.delete(key);
+  endfunction
+
+  function automatic void track_answer(int agent, hdr_t hdr, mask_t words_seen);
+    int key = track_key(agent, hdr.txn);
+    if (!tracks.exists(key)) begin
+      fail($sformatf("agent %0d gets %s with no request outstanding", agent, hdr_text(hdr)));
+      return;
+    end
+    if (tracks[key].addr != hdr.addr) begin
+      fail($sformatf("agent %0d gets %s for txn of line %h", agent, hdr_text(hdr), tracks[key].addr
+           ));
+      return;
+    end
+    if (hdr.mtype == `BBL_FWD_WB_ACK || hdr.mtype == `BBL_RSP_ERR) begin
+      track_retire(key);
+      return;
+    end
+    if ((words_seen & ~tracks[key].mask) != 0)
+      fail($sformatf(
+           "agent %0d gets %s with words outside its %s mask %h",
+           agent,
+           hdr_text(
+               hdr
+           ),
+           type_name(
+               tracks[key].mtype
+           ),
+           tracks[key].mask
+           ));
+    if ((words_seen & tracks[key].covered) != 0)
+      fail($sformatf(
+           "agent %0d gets words %h twice for %s line %h: %s",
+           agent,
+           words_seen & tracks[key].covered,
+           type_name(
+               tracks[key].mtype
+           ),
+           tracks[key].addr,
+           hdr_text(
+               hdr
+           )
+           ));
+    tracks[key].covered |= words_seen;
+    if ((tracks[key].covered & tracks[key].mask) == tracks[key].mask) track_retire(key);
+  endfunction
+
+  function automatic void watchdog();
+    foreach (tracks[key]) begin
+      if (!tracks[key].reported && cycle - tracks[key].start > knob_req_bound) begin
+        tracks[key].reported = 1;
+        fail($sformatf(
+             "agent %0d %s line %h mask %h txn %0d not retired after %0d cycles (words in %h)",
+             tracks[key].agent,
+             type_name(
+                 tracks[key].mtype
+             ),
+             tracks[key].addr,
+             tracks[key].mask,
+             key % 32,
+             knob_req_bound,
+             tracks[key].covered
+             ));
+      end
+    end
+  endfunction
+
+  function automatic int outstanding(int agent);
+    int count = 0;
+    foreach (tracks[key]) if (tracks[key].agent == agent) count++;
+    return count;
+  endfunction
+
+  // Ownership: gained when a grant reaches the agent, lost when the agent gives it away
+  function automatic void own_gain(int agent, hdr_t hdr);
+    mask_t gained = flit_words(hdr);
+    for (int w = 0; w < 16; w++) begin
+      if (!gained[w]) continue;
+      begin
+        waddr_t waddr = {hdr.addr, 4'(w)};
+        if (owner.exists(waddr) && owner[waddr] != agent)
+          fail($sformatf(
+               "word %0d of line %h owned by agents %0d and %0d after %s",
+               w,
+               hdr.addr,
+               owner[waddr],
+               agent,
+               hdr_text(
+                   hdr
+               )
+               ));
+        owner[waddr] = agent;
+      end
+    end
+  endfunction
+
+  function automatic void own_lose(int agent, hdr_t hdr, mask_t lost);
+    for (int w = 0; w < 16; w++) begin
+      if (!lost[w]) continue;
+      begin
+        waddr_t waddr = {hdr.addr, 4'(w)};
+        if (owner.exists(waddr) && owner[waddr] == agent) owner.delete(waddr);
+      end
+    end
+  endfunction
+
+  function automatic int owner_of(waddr_t waddr);
+    return owner.exists(waddr) ? owner[waddr] : -1;
+  endfunction
+
+  // NoC hooks: a flit accepted from a sender
+  function automatic void on_inject(int plane, int port, logic [`BBL_REQ_FLIT_W-1:0] flit);
+    hdr_t hdr = unpack_hdr(flit[`BBL_HDR_W-1:0]);
+    int   agent = -1;
+    if (plane == PLANE_REQ) agent = port;
+    if (plane == PLANE_FWD && port >= SLICES) agent = port - SLICES;
+    if (plane == PLANE_RSP && port >= 2 * SLICES) agent = port - 2 * SLICES;
+    if (verbose) note($sformatf("inject p%0d port %0d %s", plane, port, hdr_text(hdr)));
+
+    // Requests and predicted forwards open a track
+    if (plane == PLANE_REQ) begin
+      track_open(agent, flit[`BBL_HDR_W-1:0]);
+      if (hdr.mtype == `BBL_REQ_WB) own_lose(agent, hdr, hdr.mask);
+    end
+    if (plane == PLANE_FWD && agent >= 0 && (hdr.half == 0 || hdr.mask[7:0] == 0))
+      track_open(agent, flit[`BBL_HDR_W-1:0]);
+
+    // Owners give words away
+    if (plane == PLANE_RSP && agent >= 0) begin
+      case (hdr.mtype)
+        `BBL_RSP_RVK_O, `BBL_RSP_O, `BBL_RSP_ODATA, `BBL_RSP_S:
+        own_lose(agent, hdr, flit_words(hdr));
+        default: ;
+      endcase
+    end
+
+    // Latency at the slice response port
+    if (plane == PLANE_RSP && agent < 0) begin
+      int key = track_key(int'(hdr.req), hdr.txn);
+      slice_rsp_flits[port/2]++;
+      if (lat_start.exists(key) && (hdr.half == 1 || msg_flits(hdr) == 1)) begin
+        lat_samples.push_back(int'(cycle - lat_start[key]));
+        lat_start.delete(key);
+      end
+    end
+  endfunction
+
+  // NoC hooks: a flit handed to a receiver
+  function automatic void on_deliver(int plane, int port, logic [`BBL_REQ_FLIT_W-1:0] flit);
+    hdr_t hdr = unpack_hdr(flit[`BBL_HDR_W-1:0]);
+    if (verbose) note($sformatf("deliver p%0d port %0d %s", plane, port, hdr_text(hdr)));
+    if (plane == PLANE_REQ) begin
+      slice_req_count[port]++;
+      class_req_count[port][class_of(int'(hdr.src))]++;
+      if (lat_enable) lat_start[track_key(int'(hdr.src), hdr.txn)] = cycle;
+    end
+    if (plane == PLANE_FWD && hdr.mtype == `BBL_FWD_WB_ACK) track_answer(port, hdr, hdr.mask);
+    if (plane == PLANE_RSP && port < AGENTS) begin
+      case (hdr.mtype)
+        `BBL_RSP_V, `BBL_RSP_S, `BBL_RSP_O, `BBL_RSP_ODATA, `BBL_RSP_NACK, `BBL_RSP_WT,
+        `BBL_RSP_WTDATA, `BBL_RSP_ERR:
+        track_answer(port, hdr, flit_words(hdr));
+        default: fail($sformatf("agent %0d gets unexpected %s", port, hdr_text(hdr)));
+      endcase
+      if (hdr.mtype == `BBL_RSP_O || hdr.mtype == `BBL_RSP_ODATA) own_gain(port, hdr);
+    end
+  endfunction
+
+endpackage
