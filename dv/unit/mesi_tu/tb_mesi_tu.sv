@@ -502,8 +502,9 @@ module tb_mesi_tu;
     quiesce_req <= 1'b1;
     while (!quiesce_ack && !abort) tick();
     expect_true(!s_fwd_rx_ready, "quiesce_ack with the forward link open");
+    // A home operation may be waiting on a forward that the NoC now holds, so
+    // the posted operations queue behind it and run after the reset.
     u_home.random_ops = 0;
-    while (u_home.busy && !abort) tick();
     u_home.dut_sharer[0] = 1;
     u_home.post(CMD_PRED_READ, ACC_A, 3, 16'h00FF, 0);
     u_home.post(CMD_PRED_WRITE, ACC_B, 4, FULL, 0);
