@@ -319,6 +319,9 @@ module bbl_mesi_tu_fwd #(
             dec_need_stage = 1'b1;
             dec_l2         = 1'b1;
           end else if (lookup_gets || lookup_getm) begin
+            // One slot per entry is enough. The home sends at most one owner
+            // forward per word of a pending request, and a cluster's request
+            // covers the whole line.
             dec_stall = lookup_deferred;
             dec_defer = !lookup_deferred;
           end else begin
@@ -453,8 +456,8 @@ module bbl_mesi_tu_fwd #(
         load_req_data = 1'b1;
       end
     end else begin
-      // An owner forward that finds no M copy is a protocol error; answer
-      // with poisoned words so that the home still retires it.
+      // An owner forward that finds no M copy is a protocol error. Its words
+      // are answered poisoned so that the home still retires it.
       if (take_ans && !s_l2ans_has_data) begin
         load_poison = MASK_FULL;
       end
