@@ -297,17 +297,19 @@ port                        dir   width  meaning
 ``s_l2ans_valid``           in    1      L2 answer to a forward, in order
 ``s_l2ans_ready``           out   1
 ``s_l2ans_data``            in    512
-``s_l2ans_has_data``        in    1      0 when the L2 did not hold the line
-                                         in M (FwdGetV, FwdGetS, FwdGetM) or
-                                         for FwdInv
+``s_l2ans_has_data``        in    1      1 when the L2 held the line in M and
+                                         returns it in ``s_l2ans_data``
 ``s_l2ans_dirty``           in    1      the L2 copy was modified
 ``quiesce_req``             in    1      stop taking forwards
 ``quiesce_ack``             out   1      idle: no forward held, nothing
                                          outstanding, forward rx_ready low
 ==========================  ====  =====  =====================================
 
-The L2 answers every forward, in the order the forwards were given. The L2
-keeps M data until the answer to a FwdGetM or FwdInv is taken.
+The L2 answers every forward, in the order the forwards were given, and
+applies a response before a forward that it takes in the same cycle. The L2
+keeps M data until the answer to a FwdGetM or FwdInv is taken. The request
+injection link of an agent has one pool and no ``pool`` signal, and the router
+sets the pool at the slice from the agent's class.
 
 Ports of ``bbl_acc_cache``
 --------------------------
@@ -543,8 +545,13 @@ pending request. FwdReqV is answered with RspV for the words the agent owns
 and RspNack for the rest, and is never deferred.
 
 While a ReqWB is outstanding, the agent keeps the written-back words and
-answers FwdReqV, FwdRvkO, FwdReqS, FwdReqO and FwdReqOdata for them from that
-copy. FwdWBAck ends the window.
+answers FwdRvkO, FwdReqS, FwdReqO and FwdReqOdata for them from that copy.
+Answering one of these gives up the words, and later forwards for them in the
+window are nacked or answered as for words not owned. A FwdReqV sent by the
+home is answered from the copy while the words are still held. A FwdReqV sent
+by another agent (owner prediction) is nacked in the window, because a write
+through the home may already have replaced the written-back value. FwdWBAck
+ends the window.
 
 =============  ================================================================
 forward        owner's answer
@@ -560,9 +567,10 @@ FwdWBAck       ends the write-back window
 =============  ================================================================
 
 A MESI cluster owns whole lines. When it is asked for part of its line by
-FwdReqO, FwdReqOdata or FwdRvkO, it answers the asked words as above and
-returns every other word it owns to the home with RspRvkO. For FwdReqS it
-sends RspS for the asked words and RspRvkO with the whole line.
+FwdReqO or FwdReqOdata, it answers the asked words as above and returns every
+other word it owns to the home with RspRvkO. A FwdRvkO is answered with one
+RspRvkO carrying every word it owns. For FwdReqS it sends RspS for the asked
+words and RspRvkO with the whole line. A MESI cluster nacks every FwdWTfwd.
 
 The translation unit never grants E. A FwdInv that reaches it while a GetS is
 outstanding (Invalid-to-Shared) is acknowledged at once and recorded. When the
@@ -620,8 +628,11 @@ and software flushes the LLC first if DDR must keep its dirty data.
 ``bbl_mesi_tu`` and ``bbl_acc_cache`` may be reset alone once software has
 flushed the agent (every owned word written back and acknowledged) and the
 unit has raised ``quiesce_ack`` in answer to ``quiesce_req``. While
-``quiesce_req`` is high the unit keeps its forward ``rx_ready`` low, so new
-forwards wait in the NoC, and it finishes every forward it has accepted. After
+``quiesce_req`` is high the unit takes no new request from its L2 or
+datapath. Once nothing is outstanding (an open write-back still needs its
+FwdWBAck from the forward link) it keeps its forward ``rx_ready`` low, so new
+forwards wait in the NoC, finishes every forward it has accepted, and raises
+``quiesce_ack``. After
 reset it acknowledges every FwdInv, including one for a line it does not hold,
 and nacks FwdReqV and FwdWTfwd for words it does not own. Its links come up
 again as described under Links.

@@ -73,10 +73,10 @@ module bbl_mesi_tu_fwd #(
 );
 
   // L2 forward encodings
-  localparam [1:0] L2_FWD_GETS = 2'd0;
-  localparam [1:0] L2_FWD_GETM = 2'd1;
-  localparam [1:0] L2_FWD_INV = 2'd2;
-  localparam [1:0] L2_FWD_GETV = 2'd3;
+  localparam [1:0] L2_FWD_GETS = `BBL_L2_FWD_GETS;
+  localparam [1:0] L2_FWD_GETM = `BBL_L2_FWD_GETM;
+  localparam [1:0] L2_FWD_INV = `BBL_L2_FWD_INV;
+  localparam [1:0] L2_FWD_GETV = `BBL_L2_FWD_GETV;
 
   localparam ADDR_W = `BBL_LINE_ADDR_W;
   localparam MASK_W = `BBL_MASK_W;

@@ -79,12 +79,12 @@ module bbl_mesi_tu_mshr #(
 );
 
   // L2 channel encodings
-  localparam [1:0] L2_GETS = 2'd0;
-  localparam [1:0] L2_GETM = 2'd1;
-  localparam [1:0] L2_PUTS = 2'd2;
-  localparam [1:0] L2_PUTM = 2'd3;
-  localparam [1:0] L2_DATA = 2'd0;
-  localparam [1:0] L2_PUTACK = 2'd1;
+  localparam [1:0] L2_GETS = `BBL_L2_GETS;
+  localparam [1:0] L2_GETM = `BBL_L2_GETM;
+  localparam [1:0] L2_PUTS = `BBL_L2_PUTS;
+  localparam [1:0] L2_PUTM = `BBL_L2_PUTM;
+  localparam [1:0] L2_DATA = `BBL_L2_DATA;
+  localparam [1:0] L2_PUTACK = `BBL_L2_PUTACK;
 
   // Entry states
   localparam STATE_W = 3;

@@ -246,4 +246,22 @@
 `define BBL_ACFG_WTYPE_WTFWD 2'd1
 `define BBL_ACFG_WTYPE_O 2'd2
 
+// MESI L2 channels of the translation unit
+`define BBL_L2_GETS 2'd0
+`define BBL_L2_GETM 2'd1
+`define BBL_L2_PUTS 2'd2
+`define BBL_L2_PUTM 2'd3
+`define BBL_L2_DATA 2'd0
+`define BBL_L2_PUTACK 2'd1
+`define BBL_L2_FWD_GETS 2'd0
+`define BBL_L2_FWD_GETM 2'd1
+`define BBL_L2_FWD_INV 2'd2
+`define BBL_L2_FWD_GETV 2'd3
+
+// Accelerator datapath operations
+`define BBL_DP_LOAD 3'd0
+`define BBL_DP_STORE 3'd1
+`define BBL_DP_AMO 3'd2
+`define BBL_DP_FENCE 3'd3
+
 `endif
