@@ -277,7 +277,8 @@ module bbl_tsb #(
       assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] && on_wake_set[entry] &&
           !on_wake_line[entry] && !on_wake_victim[entry];
 
-      // Candidates for the op port and the write-back port
+      // Candidates for the op port and the write-back port. DONE also waits
+      // for the victim hand-off, so a retirement never drops a wb_ready.
       assign done_cand[entry] = is_owner[entry] && count_zero[entry] && !wait_mem_reg[entry] &&
           !wb_pend_reg[entry] && !offered_reg[entry];
       assign ready_cand[entry] = is_ready[entry] && !offered_reg[entry];
@@ -324,7 +325,7 @@ module bbl_tsb #(
       .oldest(age_oldest)
   );
 
-  // Lookup results
+  // One-hot vector to index
   function [IDX_W-1:0] encode;
     input [ENTRIES-1:0] onehot;
     integer bit_index;
@@ -355,23 +356,22 @@ module bbl_tsb #(
     end
   endfunction
 
+  // Lookup results
+  wire [IDX_W-1:0] owner_idx;
+  wire [IDX_W-1:0] oldest_match_idx;
+
+  assign owner_idx = encode(owner_hit);
+  assign oldest_match_idx = encode(age_oldest[Q_MATCH*ENTRIES+:ENTRIES]);
   assign tsb_match = |(line_hit | victim_hit);
   assign tsb_match_owner = |owner_hit;
-  assign tsb_match_idx = tsb_match_owner ? encode(
-      owner_hit
-  ) : encode(
-      age_oldest[Q_MATCH*ENTRIES+:ENTRIES]
-  );
+  assign tsb_match_idx = tsb_match_owner ? owner_idx : oldest_match_idx;
   assign tsb_free_idx = encode(lowest(is_free));
 
-  // Wake the oldest waiter on the retired line, the oldest on its victim line
-  // and the oldest set waiter of its set. A wakeup is dropped while an entry
-  // of that line (or, for the set waiter, of that set) is already ready,
-  // because that entry will retire or re-wait behind an owner later and wake
-  // the next one then. This keeps one ready entry per line, always the oldest
-  // waiter, so a younger waiter never replays ahead of an older one that had
-  // to wait again. Every retirement wakes a set waiter, even one that held no
-  // way, because a woken set waiter that then hits must pass the wakeup on.
+  // Wake the oldest waiter on the retired line, on its victim and in its set.
+  // A wakeup is dropped while that line (or set) already has a ready entry, so
+  // a younger waiter never replays ahead of an older one that had to wait
+  // again. Every retirement wakes a set waiter, because a woken set waiter
+  // that then hits must pass the wakeup on.
   wire line_has_ready;
   wire victim_has_ready;
   wire set_has_ready;
