@@ -8,21 +8,23 @@ module bbl_arbiter #(
 ) (
     input  wire                           clk,
     input  wire                           rst,
+    input  wire [         REQUESTERS-1:0] waiting,
     input  wire [         REQUESTERS-1:0] request,
     input  wire [REQUESTERS*WEIGHT_W-1:0] weights,
     input  wire                           advance,
     output reg  [         REQUESTERS-1:0] grant
 );
 
-  reg     [  WEIGHT_W-1:0] deficit_reg [0:REQUESTERS-1];
-  reg     [  WEIGHT_W-1:0] deficit_next[0:REQUESTERS-1];
+  reg     [  WEIGHT_W-1:0] deficit_reg  [0:REQUESTERS-1];
+  reg     [  WEIGHT_W-1:0] deficit_next [0:REQUESTERS-1];
+  reg     [  WEIGHT_W-1:0] deficit_round[0:REQUESTERS-1];
   reg     [REQUESTERS-1:0] last_reg;
   reg     [REQUESTERS-1:0] last_next;
 
   reg     [REQUESTERS-1:0] has_deficit;
   reg     [REQUESTERS-1:0] has_weight;
   reg     [REQUESTERS-1:0] funded;
-  reg     [REQUESTERS-1:0] refill_set;
+  reg     [REQUESTERS-1:0] weighted;
   reg     [REQUESTERS-1:0] pool;
   reg                      refill;
 
@@ -32,11 +34,11 @@ module bbl_arbiter #(
   function [REQUESTERS-1:0] round_robin;
     input [REQUESTERS-1:0] candidates;
     input [REQUESTERS-1:0] last;
-    reg     [REQUESTERS-1:0] pick;
-    reg     [REQUESTERS-1:0] mask_after;
-    reg     [REQUESTERS-1:0] upper;
-    reg                      seen;
-    integer                  bit_index;
+    reg [REQUESTERS-1:0] mask_after;
+    reg [REQUESTERS-1:0] upper;
+    reg [REQUESTERS-1:0] pick;
+    reg seen;
+    integer bit_index;
     begin
       seen = 1'b0;
       mask_after = {REQUESTERS{1'b0}};
@@ -52,19 +54,23 @@ module bbl_arbiter #(
     end
   endfunction
 
-  // Pick among funded requesters, else refill and pick again
+  // A round ends when no waiting requester has deficit left. Blocked requesters
+  // keep theirs, and a grant beyond the deficit is free so no cycle is wasted.
   always @* begin
     for (index = 0; index < REQUESTERS; index = index + 1) begin
       has_deficit[index] = (deficit_reg[index] != {WEIGHT_W{1'b0}});
       has_weight[index]  = (weights[index*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
     end
-    funded     = request & has_deficit;
-    refill_set = request & has_weight;
-    refill     = (funded == {REQUESTERS{1'b0}});
-    if (!refill) begin
+    refill = ((waiting & has_deficit) == {REQUESTERS{1'b0}});
+    for (index = 0; index < REQUESTERS; index = index + 1) begin
+      deficit_round[index] = refill ? weights[index*WEIGHT_W+:WEIGHT_W] : deficit_reg[index];
+      funded[index] = request[index] && (deficit_round[index] != {WEIGHT_W{1'b0}});
+    end
+    weighted = request & has_weight;
+    if (funded != {REQUESTERS{1'b0}}) begin
       pool = funded;
-    end else if (refill_set != {REQUESTERS{1'b0}}) begin
-      pool = refill_set;
+    end else if (weighted != {REQUESTERS{1'b0}}) begin
+      pool = weighted;
     end else begin
       pool = request;
     end
@@ -75,12 +81,9 @@ module bbl_arbiter #(
   always @* begin
     last_next = last_reg;
     for (index = 0; index < REQUESTERS; index = index + 1) begin
-      deficit_next[index] = deficit_reg[index];
-      if (advance && refill) begin
-        deficit_next[index] = weights[index*WEIGHT_W+:WEIGHT_W];
-      end
-      if (advance && grant[index] && (deficit_next[index] != {WEIGHT_W{1'b0}})) begin
-        deficit_next[index] = deficit_next[index] - 1'b1;
+      deficit_next[index] = deficit_round[index];
+      if (advance && grant[index] && (deficit_round[index] != {WEIGHT_W{1'b0}})) begin
+        deficit_next[index] = deficit_round[index] - 1'b1;
       end
     end
     if (advance && (grant != {REQUESTERS{1'b0}})) begin

@@ -476,6 +476,7 @@ module bbl_ingress #(
   ) arbiter (
       .clk    (clk),
       .rst    (rst),
+      .waiting(head_valid),
       .request(class_eligible),
       .weights(weights),
       .advance(sel_class != {`BBL_CLASSES{1'b0}}),

@@ -241,10 +241,18 @@ module tb_slice;
   end
 
   // Error events that a clean run never sees
+  bit expect_ecc = 1'b0;
+  int tag_ce_seen = 0;
+  int dir_ce_seen = 0;
+
   always @(posedge clk) begin
-    if (!rst && (tag_ce_pulse || tag_ue_pulse || dir_ce_pulse || dir_ue_pulse ||
-                 data_ce_pulse || data_ue_pulse || sink_err_pulse || axi_err_valid)) begin
-      check(1'b0, "unexpected error event");
+    if (!rst) begin
+      if (tag_ce_pulse) tag_ce_seen++;
+      if (dir_ce_pulse) dir_ce_seen++;
+      if ((!expect_ecc && (tag_ce_pulse || dir_ce_pulse)) || tag_ue_pulse || dir_ue_pulse ||
+          data_ce_pulse || data_ue_pulse || sink_err_pulse || axi_err_valid) begin
+        check(1'b0, "unexpected error event");
+      end
     end
   end
 
@@ -328,6 +336,7 @@ module tb_slice;
   } request_t;
 
   request_t requests[int];
+  int issued = 0;
   logic [4:0] next_txn[16];
   logic [`BBL_REQ_FLIT_W-1:0] req_q[3][$];
   int req_key_q[3][$];
@@ -363,9 +372,16 @@ module tb_slice;
     int key;
     logic [4:0] txn;
     txn = next_txn[agent];
-    while (requests.exists(key_of(agent, txn)) && requests[key_of(agent, txn)].active) txn++;
+    for (int tries = 0; tries < 32; tries++) begin
+      if (!(requests.exists(key_of(agent, txn)) && requests[key_of(agent, txn)].active)) break;
+      txn++;
+    end
+    if (requests.exists(key_of(agent, txn)) && requests[key_of(agent, txn)].active) begin
+      $fatal(1, "agent %0d has every transaction tag outstanding", agent);
+    end
     next_txn[agent] = txn + 1;
     key = key_of(agent, txn);
+    issued++;
     request = '{default: '0};
     request.active = 1'b1;
     request.agent = agent;
@@ -405,6 +421,7 @@ module tb_slice;
   // Request plane sender, one flit per cycle, credits per pool
   int req_credits [3];
   int req_rr = 0;
+  bit req_sent;
   bit req_link_up;
 
   assign req_link_up = s_req_tx_ready && s_req_rx_ready;
@@ -421,11 +438,13 @@ module tb_slice;
         for (int pool = 0; pool < 3; pool++) req_credits[pool] = 0;
       end else begin
         for (int pool = 0; pool < 3; pool++) if (s_req_credit[pool]) req_credits[pool]++;
+        req_sent = 1'b0;
         for (int step = 0; step < 3; step++) begin
           int pool;
           pool = (req_rr + step) % 3;
-          if (!s_req_valid && (req_q[pool].size() != 0) && (req_credits[pool] != 0)) begin
+          if (!req_sent && (req_q[pool].size() != 0) && (req_credits[pool] != 0)) begin
             int key;
+            req_sent = 1'b1;
             s_req_valid <= 1'b1;
             s_req_flit  <= req_q[pool].pop_front();
             s_req_pool  <= 2'(pool);
@@ -509,6 +528,7 @@ module tb_slice;
 
   // Response links out of the slice
   int rsp_owed[2];
+  int rsp_credit_period = 1;
   int responses_seen = 0;
 
   always @(posedge clk) begin
@@ -534,8 +554,13 @@ module tb_slice;
             responses_seen++;
             rsp_owed[link]++;
           end
-          m_rsp_credit[link] <= (rsp_owed[link] != 0);
-          if (rsp_owed[link] != 0) rsp_owed[link]--;
+          // A slow receiver returns a credit only every few cycles
+          if ((rsp_owed[link] != 0) && ((cycle % rsp_credit_period) == 0)) begin
+            m_rsp_credit[link] <= 1'b1;
+            rsp_owed[link]--;
+          end else begin
+            m_rsp_credit[link] <= 1'b0;
+          end
         end
       end
     end
@@ -1053,6 +1078,138 @@ module tb_slice;
     wait_quiet();
   endtask
 
+  // Array geometry for error injection
+  localparam TAG_W = LINE_A_W - `BBL_SLICE_W - SET_W;
+  localparam TAG_ENTRY_W = TAG_W + 1 + $clog2(TAG_W + 1 + $clog2(TAG_W + 1) + 1) + 1;
+
+  function automatic int find_way(line_t line);
+    logic [16*TAG_ENTRY_W-1:0] entries;
+    entries = dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[line[`BBL_SLICE_W+:SET_W]];
+    for (int way = 0; way < 16; way++) begin
+      if (entries[way*TAG_ENTRY_W+TAG_W] &&
+          (entries[way*TAG_ENTRY_W+:TAG_W] == line[LINE_A_W-1:`BBL_SLICE_W+SET_W])) begin
+        return way;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic test_ecc_correction();
+    line_t line;
+    int way;
+    int set;
+    int other;
+    int tag_count;
+    int dir_count;
+    $display("test: tag and directory single-bit errors");
+    set  = 12;
+    line = line_of(100, set);
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill the line");
+    wait_quiet();
+    way = find_way(line);
+    check(way >= 0, "line found in the tag array");
+    other = (way + 3) % 16;
+    expect_ecc = 1'b1;
+    tag_count = tag_ce_seen;
+    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[set][way*TAG_ENTRY_W+2] ^= 1'b1;
+    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[set][other*TAG_ENTRY_W+TAG_W] ^= 1'b1;
+    expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "read through two tag errors");
+    check(tag_ce_seen == tag_count + 2, $sformatf(
+          "two tag corrections (saw %0d)", tag_ce_seen - tag_count));
+    tag_count = tag_ce_seen;
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read after the scrub");
+    check(tag_ce_seen == tag_count, "tags scrubbed");
+    check(find_way(line) == way, "line stays in its way");
+
+    dir_count = dir_ce_seen;
+    dut.dir_pipe.dir_array.dir_ram.flop_gen.mem[set*16+way][5] ^= 1'b1;
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "ReqS through a directory error");
+    check(dir_ce_seen == dir_count + 1, "one directory correction");
+    dir_count = dir_ce_seen;
+    expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS after the directory write");
+    check(dir_ce_seen == dir_count, "directory rewritten clean");
+    wait_quiet();
+    expect_ecc = 1'b0;
+  endtask
+
+  task automatic test_class_share();
+    int grants[3];
+    int window;
+    int total;
+    real share;
+    real want[3];
+    $display("test: class shares under a three-class flood");
+    for (int set = 0; set < 16; set++) begin
+      int agent;
+      agent = (set < 5) ? (set % 4) : (set < 11) ? 4 + (set % 8) : 12 + (set % 4);
+      expect_read(agent, (set < 5) ? `BBL_REQ_S : `BBL_REQ_V, line_of(90, set), 16'hFFFF,
+                  "warm a line");
+    end
+    wait_quiet();
+    for (int index = 0; index < 120; index++) begin
+      void'(issue(index % 4, `BBL_REQ_S, line_of(90, index % 5), 16'hFFFF));
+      void'(issue(4 + (index % 8), `BBL_REQ_V, line_of(90, 5 + (index % 6)), 16'hFFFF));
+      void'(issue(12 + (index % 4), `BBL_REQ_V, line_of(90, 11 + (index % 5)), 16'hFFFF));
+    end
+    rsp_credit_period = 3;
+    repeat (60) @(posedge clk);
+    grants = '{0, 0, 0};
+    window = 0;
+    while ((req_q[0].size() > 8) && (req_q[1].size() > 8) && (req_q[2].size() > 8)) begin
+      @(posedge clk);
+      window++;
+      for (int cls = 0; cls < 3; cls++) if (dut.ingress.sel_class[cls]) grants[cls]++;
+    end
+    rsp_credit_period = 1;
+    total = grants[0] + grants[1] + grants[2];
+    want = '{0.25, 0.5, 0.25};
+    $display("class grants over %0d cycles: CPU %0d, CU %0d, ACC %0d (%0.2f lookups per cycle)",
+             window, grants[0], grants[1], grants[2], real'(total) / real'(window));
+    for (int cls = 0; cls < 3; cls++) begin
+      share = real'(grants[cls]) / real'(total);
+      check((share > want[cls] * 0.95) && (share < want[cls] * 1.05), $sformatf(
+            "class %0d share %0.3f within 5%% of %0.3f", cls, share, want[cls]));
+    end
+    wait_quiet(40000);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    line_t line;
+    int key;
+    $display("test: reset in mid-traffic and a request right after");
+    for (int index = 0; index < 24; index++) begin
+      void'(issue(
+          4 + (index % 8),
+          (index % 3 == 0) ? `BBL_REQ_WT : `BBL_REQ_V,
+          line_of(
+              110 + index, index % SETS
+          ),
+          16'h00FF,
+          random_line()
+      ));
+    end
+    repeat (25) @(posedge clk);
+    rst = 1'b1;
+    repeat (4) @(posedge clk);
+    requests.delete();
+    for (int pool = 0; pool < 3; pool++) begin
+      req_q[pool].delete();
+      req_key_q[pool].delete();
+    end
+    fwd_q.delete();
+    home_q.delete();
+    golden.delete();
+    for (int agent = 0; agent < 16; agent++) owned[agent].delete();
+    rst  = 1'b0;
+    line = line_of(111, 1);
+    key  = issue(7, `BBL_REQ_V, line, 16'hFFFF);
+    wait_done(key, 4000);
+    check(requests[key].nacked == 16'h0 && !requests[key].got_err, "first request after reset");
+    wait_quiet();
+    expect_read(0, `BBL_REQ_S, line_of(112, 2), 16'hFFFF, "ReqS after reset");
+    wait_quiet();
+  endtask
+
   task automatic test_quota_flood();
     int cu_keys[$];
     int cpu_key;
@@ -1169,9 +1326,12 @@ module tb_slice;
     test_quota_flood();
     test_hit_latency();
     test_illegal();
+    test_ecc_correction();
+    test_class_share();
+    test_reset_in_traffic();
 
     $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
-             cycle, requests.num(), responses_seen, fwd_seen.sum());
+             cycle, issued, responses_seen, fwd_seen.sum());
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_slice failed");
     $finish;
