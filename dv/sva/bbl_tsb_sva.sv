@@ -1,5 +1,7 @@
 // TSB checker
 
+`include "bbl_defs.vh"
+
 module bbl_tsb_sva #(
     parameter int ENTRIES = 32,
     parameter int IDX_W   = 5,
@@ -8,38 +10,38 @@ module bbl_tsb_sva #(
     parameter int COUNT_W = 5,
     parameter int KIND_W  = 3
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic [      ENTRIES*3-1:0] state_reg,
-    input logic [        ENTRIES-1:0] offered_reg,
-    input logic [ENTRIES*COUNT_W-1:0] count_reg,
-    input logic [        ENTRIES-1:0] wait_mem_reg,
-    input logic [      ENTRIES*2-1:0] fill_seen_reg,
-    input logic [ ENTRIES*LINE_W-1:0] line_reg,
-    input logic [  ENTRIES*SET_W-1:0] set_reg,
-    input logic [ ENTRIES*LINE_W-1:0] victim_reg,
-    input logic [        ENTRIES-1:0] has_victim_reg,
-    input logic [        ENTRIES-1:0] sink_dec,
-    input logic [        ENTRIES-1:0] count_zero,
-    input logic                       sink_wr_en,
-    input logic                       fill_wr_en,
-    input logic                       rsp_valid,
-    input logic [              347:0] rsp_flit,
-    input logic                       sink_err_pulse,
-    input logic                       fill_valid,
-    input logic                       fill_ready,
-    input logic [          IDX_W-1:0] fill_tsb,
-    input logic                       fill_half,
-    input logic                       op_valid,
-    input logic                       op_ready,
-    input logic [         KIND_W-1:0] op_kind,
-    input logic [          IDX_W-1:0] op_tsb,
-    input logic                       s4_tsb_alloc,
-    input logic [          IDX_W-1:0] s4_tsb_idx,
-    input logic                       s4_tsb_retire,
-    input logic [          IDX_W-1:0] s4_tsb_retire_idx,
-    input logic [        ENTRIES-1:0] wake_sel,
-    input logic [            IDX_W:0] busy_count
+    input logic                        clk,
+    input logic                        rst,
+    input logic [       ENTRIES*3-1:0] state_reg,
+    input logic [         ENTRIES-1:0] offered_reg,
+    input logic [ ENTRIES*COUNT_W-1:0] count_reg,
+    input logic [         ENTRIES-1:0] wait_mem_reg,
+    input logic [       ENTRIES*2-1:0] fill_seen_reg,
+    input logic [  ENTRIES*LINE_W-1:0] line_reg,
+    input logic [   ENTRIES*SET_W-1:0] set_reg,
+    input logic [  ENTRIES*LINE_W-1:0] victim_reg,
+    input logic [         ENTRIES-1:0] has_victim_reg,
+    input logic [         ENTRIES-1:0] sink_dec,
+    input logic [         ENTRIES-1:0] count_zero,
+    input logic                        sink_wr_en,
+    input logic                        fill_wr_en,
+    input logic                        rsp_valid,
+    input logic [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    input logic                        sink_err_pulse,
+    input logic                        fill_valid,
+    input logic                        fill_ready,
+    input logic [           IDX_W-1:0] fill_tsb,
+    input logic                        fill_half,
+    input logic                        op_valid,
+    input logic                        op_ready,
+    input logic [          KIND_W-1:0] op_kind,
+    input logic [           IDX_W-1:0] op_tsb,
+    input logic                        s4_tsb_alloc,
+    input logic [           IDX_W-1:0] s4_tsb_idx,
+    input logic                        s4_tsb_retire,
+    input logic [           IDX_W-1:0] s4_tsb_retire_idx,
+    input logic [         ENTRIES-1:0] wake_sel,
+    input logic [             IDX_W:0] busy_count
 );
 
   localparam logic [2:0] ST_FREE = 3'd0;
@@ -63,11 +65,13 @@ module bbl_tsb_sva #(
   endfunction
 
   logic [ENTRIES-1:0] waiting;
+  logic [ENTRIES-1:0] ready;
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int entry = 0; entry < ENTRIES; entry++) begin
       waiting[entry] = state_of(entry) == ST_WAIT_LINE || state_of(entry) == ST_WAIT_SET;
+      ready[entry]   = state_of(entry) == ST_READY;
     end
   end
 
@@ -80,26 +84,24 @@ module bbl_tsb_sva #(
 
   // Addresses held by two owners
   logic owner_conflict;
+  logic both_victims;
 
   always_comb begin
     owner_conflict = 1'b0;
+    both_victims   = 1'b0;
     /*verilator unroll_disable*/
     for (int first = 0; first < ENTRIES; first++) begin
       if (state_of(first) == ST_OWNER) begin
         if (has_victim_reg[first] && victim_of(first) == line_of(first)) owner_conflict = 1'b1;
         /*verilator unroll_disable*/
         for (int second = first + 1; second < ENTRIES; second++) begin
+          both_victims = has_victim_reg[first] && has_victim_reg[second];
           if (state_of(second) == ST_OWNER) begin
             if (line_of(first) == line_of(second)) owner_conflict = 1'b1;
             if (has_victim_reg[second] && line_of(first) == victim_of(second))
               owner_conflict = 1'b1;
             if (has_victim_reg[first] && victim_of(first) == line_of(second)) owner_conflict = 1'b1;
-            if (has_victim_reg[first] && has_victim_reg[second] && victim_of(
-                    first
-                ) == victim_of(
-                    second
-                ))
-              owner_conflict = 1'b1;
+            if (both_victims && victim_of(first) == victim_of(second)) owner_conflict = 1'b1;
           end
         end
       end
@@ -111,16 +113,29 @@ module bbl_tsb_sva #(
 
   // Response sink
   logic [IDX_W-1:0] rsp_idx;
+  logic [      2:0] rsp_state;
+  logic [      2:0] fill_state;
 
-  assign rsp_idx = rsp_flit[74+:IDX_W];
+  assign rsp_idx = rsp_flit[`BBL_HDR_HTXN_LSB+:IDX_W];
+  assign rsp_state = state_of(int'(rsp_idx));
+  assign fill_state = state_of(int'(fill_tsb));
+
+  // States of the entries named at the ports
+  logic [        2:0] op_state;
+  logic [COUNT_W-1:0] op_count;
+  logic [        2:0] alloc_state;
+  logic [        2:0] retire_state;
+
+  assign op_state = state_of(int'(op_tsb));
+  assign op_count = count_of(int'(op_tsb));
+  assign alloc_state = state_of(int'(s4_tsb_idx));
+  assign retire_state = state_of(int'(s4_tsb_retire_idx));
 
   count_no_underflow :
   assert property (@(posedge clk) disable iff (rst) (sink_dec & count_zero) == '0);
 
   rsp_for_live_entry :
-  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> state_of(
-      int'(rsp_idx)
-  ) == ST_OWNER);
+  assert property (@(posedge clk) disable iff (rst) rsp_valid |-> rsp_state == ST_OWNER);
 
   no_sink_error :
   assert property (@(posedge clk) disable iff (rst) !sink_err_pulse);
@@ -133,23 +148,18 @@ module bbl_tsb_sva #(
   assert property (@(posedge clk) disable iff (rst) fill_valid && !fill_ready |=> fill_valid);
 
   fill_expected :
-  assert property (@(posedge clk) disable iff (rst) fill_wr_en |-> wait_mem_reg[fill_tsb] &&
-      !fill_seen_reg[int'(fill_tsb)*2+int'(fill_half)] && state_of(
-      int'(fill_tsb)
-  ) == ST_OWNER);
+  assert property (@(posedge clk) disable iff (rst) fill_wr_en |->
+      fill_state == ST_OWNER && wait_mem_reg[fill_tsb] &&
+      !fill_seen_reg[int'(fill_tsb)*2+int'(fill_half)]);
 
   // Offers to ingress
   done_count_zero :
-  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_DONE |-> count_of(
-      int'(op_tsb)
-  ) == '0 && !wait_mem_reg[op_tsb] && state_of(
-      int'(op_tsb)
-  ) == ST_OWNER);
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_DONE |->
+      op_count == '0 && !wait_mem_reg[op_tsb] && op_state == ST_OWNER);
 
   wake_is_ready :
-  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_WAKE |-> state_of(
-      int'(op_tsb)
-  ) == ST_READY && !offered_reg[op_tsb]);
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_WAKE |->
+      op_state == ST_READY && !offered_reg[op_tsb]);
 
   op_hold :
   assert property (@(posedge clk) disable iff (rst) op_valid && !op_ready |=> op_valid);
@@ -159,15 +169,12 @@ module bbl_tsb_sva #(
   assert property (@(posedge clk) disable iff (rst) !(s4_tsb_alloc && s4_tsb_retire));
 
   alloc_free_or_taken :
-  assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc |-> state_of(
-      int'(s4_tsb_idx)
-  ) == ST_FREE || offered_reg[s4_tsb_idx]);
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc |->
+      alloc_state == ST_FREE || offered_reg[s4_tsb_idx]);
 
   retire_taken :
-  assert property (@(posedge clk) disable iff (rst) s4_tsb_retire |-> offered_reg[s4_tsb_retire_idx]
-      && state_of(
-      int'(s4_tsb_retire_idx)
-  ) != ST_FREE);
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_retire |->
+      retire_state != ST_FREE && offered_reg[s4_tsb_retire_idx]);
 
   // Entries in use
   logic [IDX_W:0] used;
@@ -190,7 +197,7 @@ module bbl_tsb_sva #(
   always_ff @(posedge clk) begin
     if (rst) begin
       next_rank <= 0;
-    end else if (s4_tsb_alloc && state_of(int'(s4_tsb_idx)) == ST_FREE) begin
+    end else if (s4_tsb_alloc && alloc_state == ST_FREE) begin
       alloc_rank[s4_tsb_idx] <= next_rank;
       next_rank <= next_rank + 1;
     end
@@ -212,7 +219,7 @@ module bbl_tsb_sva #(
           if (wake_sel[entry] && !wake_sel[other] && waiting[other] &&
               alloc_rank[other] < alloc_rank[entry])
             order_fault = 1'b1;
-          if (state_of(entry) == ST_READY && state_of(other) == ST_READY) ready_twice = 1'b1;
+          if (ready[entry] && ready[other]) ready_twice = 1'b1;
         end
       end
     end
@@ -232,9 +239,7 @@ module bbl_tsb_sva #(
     if (op_valid && op_kind == OP_WAKE) begin
       /*verilator unroll_disable*/
       for (int other = 0; other < ENTRIES; other++) begin
-        if (state_of(
-                other
-            ) == ST_READY && !offered_reg[other] && alloc_rank[other] < alloc_rank[op_tsb])
+        if (ready[other] && !offered_reg[other] && alloc_rank[other] < alloc_rank[op_tsb])
           wake_order_fault = 1'b1;
       end
     end

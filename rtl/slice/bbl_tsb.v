@@ -368,20 +368,17 @@ module bbl_tsb #(
   assign tsb_free_idx = encode(lowest(is_free));
 
   // Wake the oldest waiter on the retired line, on its victim and in its set.
-  // A wakeup is dropped while that line (or set) already has a ready entry, so
-  // a younger waiter never replays ahead of an older one that had to wait
-  // again. Every retirement wakes a set waiter, because a woken set waiter
-  // that then hits must pass the wakeup on.
-  wire line_has_ready;
+  // The victim wakeup is dropped while the victim line has a ready entry,
+  // which can happen when the victim was chosen after a waiter on it had
+  // been woken, so that waiter replays first and keeps line order. Every
+  // retirement wakes a set waiter, because a woken set waiter that then hits
+  // must pass the wakeup on.
   wire victim_has_ready;
-  wire set_has_ready;
 
-  assign line_has_ready = |(is_ready & on_wake_line);
   assign victim_has_ready = |(is_ready & on_wake_victim);
-  assign set_has_ready = |(is_ready & on_wake_set);
-  assign wake_sel = (line_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_LINE*ENTRIES+:ENTRIES]) |
+  assign wake_sel = age_oldest[Q_LINE*ENTRIES+:ENTRIES] |
       (victim_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_VICTIM*ENTRIES+:ENTRIES]) |
-      (set_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_SET*ENTRIES+:ENTRIES]);
+      age_oldest[Q_SET*ENTRIES+:ENTRIES];
 
   // Offer DONE before WAKE, oldest first
   wire any_done;

@@ -464,16 +464,11 @@ module tb_tsb;
     return -1;
   endfunction
 
-  // A wakeup is dropped while the line or set already has a ready entry
+  // A victim wakeup is dropped while the victim line has a ready entry
   function automatic bit line_has_ready(longint addr);
-    for (int entry = 0; entry < ENTRIES; entry++)
-    if (m_state[entry] == M_READY && m_line[entry] == addr) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  function automatic bit set_has_ready(int set);
-    for (int entry = 0; entry < ENTRIES; entry++)
-    if (m_state[entry] == M_READY && m_set[entry] == set) return 1'b1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (m_state[entry] == M_READY && m_line[entry] == addr) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -989,10 +984,9 @@ module tb_tsb;
       if (wb_pick < 0 && m_wb_pend[index] && m_count[index] == 0) wb_pick = index;
     end
     if (mw_valid) begin
-      if (!line_has_ready(mw_line)) wake_line = oldest_waiter_on(mw_line);
+      wake_line = oldest_waiter_on(mw_line);
       if (mw_has_victim && !line_has_ready(mw_victim)) wake_victim = oldest_waiter_on(mw_victim);
-      if (!set_has_ready(mw_set))
-        wake_set = oldest_set_waiter(mw_set, mw_line, mw_has_victim, mw_victim);
+      wake_set = oldest_set_waiter(mw_set, mw_line, mw_has_victim, mw_victim);
     end
 
     // Payload snapshot for next cycle's compare
