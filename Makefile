@@ -11,7 +11,7 @@ export TMPDIR := /tmp
 TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
 VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
 	-Irtl/include --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-	-CFLAGS -O1
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 SYS_TESTS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF{print $$1":"$$2}')
 

@@ -9,7 +9,7 @@ log="$log_dir/${name//\//_}.log"
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}' | grep -Fx "$name" || true)
 
 echo "run: $name $*"
-timeout 1200 "$@" > "$log" 2>&1
+timeout 1200 "$@" +verilator+rand+reset+2 +verilator+seed+7 > "$log" 2>&1
 status=$?
 summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
 if [ $status -eq 0 ] && [ -n "$summary" ] && [[ "$summary" == *" 0 failed"* ]]; then
