@@ -1,0 +1,36 @@
+# One 64 KiB slice on ASAP7
+
+BBL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = bbl_slice
+export DESIGN_NICKNAME  = bbl_slice
+
+# Sources come from the slice file list
+export VERILOG_FILES         = $(addprefix $(BBL_ROOT)/,$(shell grep -v '^[+-]' $(BBL_ROOT)/rtl/bbl_slice.f))
+export VERILOG_INCLUDE_DIRS  = $(BBL_ROOT)/rtl/include
+export VERILOG_DEFINES       = -DBBL_ASAP7_MACROS
+export VERILOG_TOP_PARAMS    = SETS 64
+export SDC_FILE              = $(BBL_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros used by the RAM wrappers
+BBL_MACROS = fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach macro,$(BBL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(BBL_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
