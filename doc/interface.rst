@@ -404,8 +404,15 @@ offset          name           access  reset   fields
 ==============  =============  ======  ======  ===============================
 
 The error log keeps the first error after ``VALID`` was cleared and sets
-``OVERFLOW`` on every later one. Writing 1 to bit 0 of ``ERR_INFO`` clears
-``VALID`` and ``OVERFLOW``.
+``OVERFLOW`` on every later one. When several errors arrive in one cycle the
+worst is logged (fatal, then uncorrectable, then AXI, then corrected) and
+``OVERFLOW`` is set. Writing 1 to bit 0 of ``ERR_INFO`` clears ``VALID`` and
+``OVERFLOW``. ``CE_COUNT`` and ``UE_COUNT`` count words, plus one for each tag
+or directory error. An AXI error response is logged as array 3 with
+UNCORRECTABLE set, sets the slice's ``IRQ_STATUS`` bit and is not counted in
+``UE_COUNT``. A read burst that fails is reported once with its line address.
+A new error in the same cycle as a write that clears its ``IRQ_STATUS`` bit
+leaves the bit set. A misaligned APB offset is unmapped.
 
 Registers of ``bbl_acc_cache``
 ------------------------------
