@@ -276,12 +276,36 @@ Transient-state buffer (``bbl_tsb``)
 ------------------------------------
 
 An entry is free, an owner (of a line, with an optional victim) or a waiter
-(on a line, or on a set whose permitted ways are all held). Waiters keep age
-order. When an owner entry retires, the oldest waiter on its line is marked
-ready; if none, the oldest set waiter on its set is marked ready. Ready
-entries are offered to ingress as WAKE operations, oldest first. An owner
-entry whose ``count`` is zero and whose ``wait_mem`` is clear is offered as a
-DONE operation, and DONE wins over WAKE.
+(on a line, or on a set whose permitted ways are all held). Age order is kept
+in an age matrix, which gives the oldest member of any subset in one cycle.
+Every retirement, of an owner or of a replayed waiter, marks up to three
+entries ready: the oldest waiter of either kind on its line, the oldest on
+its victim line, and the oldest set waiter of its set that is on neither
+line. Waking only set waiters when no line waiter exists stalls them, because
+a woken set waiter that hits and retires would then wake nobody. The
+victim-line wakeup is skipped while the victim line already has a ready
+entry, so a younger waiter never replays ahead of an older one. Ready entries
+are offered to ingress as WAKE operations, oldest first. An owner entry whose
+``count`` is zero, whose ``wait_mem`` is clear and whose victim has been
+handed to the memory unit (``wb_ready`` sent) is offered as a DONE operation,
+and DONE wins over WAKE.
+
+=========================================  ======================
+event                                      cycles after its cause
+=========================================  ======================
+woken entry offered as ready               2 after the retirement
+``wb_ready``                               2 after the count
+                                           reaches zero
+``wbd_*``                                  1 after the flit
+``retire_valid``                           1 after S4
+``sink_err_pulse``                         1 after the flit
+=========================================  ======================
+
+The pipe reads an entry's fields through ``ent_idx`` (``ent_kind``,
+``ent_set``, ``ent_way``, ``ent_has_victim``, ``ent_victim_addr``,
+``ent_victim_way``, ``ent_wb_slot``, ``ent_write_mask``, ``ent_data_mask``,
+the words written into the payload since allocation). The S4 fields are
+separate ``s4_tsb_<field>`` ports.
 
 The response sink takes every flit from the response-plane ejection link in
 the cycle it arrives. ``htxn`` selects the entry. A flit whose line address is
@@ -294,7 +318,14 @@ zero the TSB tells the memory unit (``wb_ready``, ``wb_ready_slot``).
 The fill port writes one half-line beat into the payload, merged under the
 words not in ``write_mask``, and clears ``wait_mem`` on the second beat. The
 sink has the payload write port first, so ``fill_ready`` is low in a cycle when
-a response flit arrives.
+any response flit arrives. RspInvAck carries ``half`` 0, and a flit whose mask
+touches neither half is an error (``sink_err_pulse``).
+
+A write-back slot is complete when both the victim data (``victim_valid``,
+exactly once per allocation, even with an empty mask) and ``wb_ready`` have
+arrived. Recalled words mark the slot dirty. A line evicted again while its
+first write-back waits for its B response is written after it, and fetches are
+served from the newest slot.
 
 =======================  ===  ==================================================
 port                     dir  meaning
