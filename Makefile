@@ -15,7 +15,7 @@ VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-U
 UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 SYS_TESTS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF{print $$1":"$$2}')
 
-.PHONY: all lint elab test test-units test-sys model synth pnr mutants clean
+.PHONY: all lint elab test test-units test-sys model formal synth pnr mutants clean
 
 all: lint test elab
 
@@ -63,6 +63,15 @@ test-sys:
 	@set -e; for entry in $(SYS_TESTS); do \
 	  name=$${entry%%:*}; seed=$${entry##*:}; \
 	  scripts/run_test.sh sys/$$name $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed; \
+	done
+
+formal:
+	@set -e; for proof in formal/*/*.sby; do \
+	  echo "formal: $$proof"; \
+	  name=$$(basename $$proof .sby); mkdir -p $(BUILD)/formal; \
+	  (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > /dev/null) \
+	    || { echo "formal: $$proof did not pass"; exit 1; }; \
+	  grep -h "DONE (PASS" $(BUILD)/formal/$$name/logfile.txt; \
 	done
 
 model:
