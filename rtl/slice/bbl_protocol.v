@@ -264,6 +264,7 @@ module bbl_protocol #(
             fwd_valid   = 1'b1;
             fwd_kind    = FWD_MULTICAST;
             fwd_type    = `BBL_FWD_INV;
+            fwd_mask    = {`BBL_MASK_W{1'b1}};
             fwd_sharers = dir_sharers;
             count       = sharer_count;
           end else if (dir_state == `BBL_LSTATE_O) begin
@@ -305,6 +306,7 @@ module bbl_protocol #(
               fwd_valid   = 1'b1;
               fwd_kind    = FWD_MULTICAST;
               fwd_type    = `BBL_FWD_INV;
+              fwd_mask    = {`BBL_MASK_W{1'b1}};
               fwd_sharers = sharers_other;
               count       = sharer_count;
             end else if (revoke_words != {`BBL_MASK_W{1'b0}}) begin
@@ -321,6 +323,7 @@ module bbl_protocol #(
               fwd_valid   = 1'b1;
               fwd_kind    = FWD_MULTICAST;
               fwd_type    = `BBL_FWD_INV;
+              fwd_mask    = {`BBL_MASK_W{1'b1}};
               fwd_sharers = sharers_other;
               count       = sharer_count;
             end else if (others != {`BBL_MASK_W{1'b0}}) begin
