@@ -317,14 +317,16 @@ begin
   tsb.homeMask := NoMask();
 end;
 
-procedure InvalidateSharers(exempt: OwnerId);
+procedure InvalidateSharers(exempt: OwnerId; keep: boolean);
 begin
   for a: Agent do
     if sharer[a] & a != exempt then
       SendMask(P_FWD, HOME, a, FwdInv, FullMask());
       tsb.count := tsb.count + 1;
+      sharer[a] := false;
+    elsif !keep then
+      sharer[a] := false;
     endif;
-    sharer[a] := false;
   endfor;
 end;
 
@@ -441,7 +443,7 @@ begin
 
   case ReqWT, ReqWTdata, ReqWTfwd:
     OpenEntry(r);
-    InvalidateSharers(r.src);
+    InvalidateSharers(r.src, true);
     tsb.homeMask := r.mask;
     for o: Agent do
       words := OwnedBy(o, r.mask);
@@ -460,7 +462,7 @@ begin
 
   case ReqO, ReqOdata:
     OpenEntry(r);
-    InvalidateSharers(r.src);
+    InvalidateSharers(r.src, false);
     tsb.homeMask := OwnedBy(NONE, r.mask);
     if r.kind = ReqO then k := FwdReqO; else k := FwdReqOdata; endif;
     for o: Agent do
@@ -588,8 +590,10 @@ begin
       for w: Word do
         if !cpu.got[w] then undefine cpu.data[w]; endif;
       endfor;
+    case C_M:
+      error "invalidation of a line the cpu owns";
     else
-      -- An owner is never invalidated, so this one is older than the grant
+      -- A write-back window that answered FwdReqS leaves the cpu listed as a sharer
     endswitch;
 
   case FwdReqV:
@@ -797,9 +801,6 @@ var good: Mask;
     bad: Mask;
 begin
   switch msg.kind
-  case FwdInv:
-    SendMask(P_RSP, ACC, HOME, RspInvAck, msg.mask);
-
   case FwdReqV:
     for w: Word do good[w] := msg.mask[w] & AccServes(s, w); endfor;
     bad := Minus(msg.mask, good);
@@ -990,9 +991,9 @@ ruleset e: Agent do
     tsb.count := 0;
     tsb.got := NoMask();
     if OLD_VICTIM_EXEMPT then
-      InvalidateSharers(e);
+      InvalidateSharers(e, false);
     else
-      InvalidateSharers(NONE);
+      InvalidateSharers(NONE, false);
     endif;
     for o: Agent do
       words := OwnedBy(o, FullMask());

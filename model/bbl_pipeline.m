@@ -231,16 +231,21 @@ end;
 -- Retire an entry and wake whoever waits for what it held
 procedure Retire(e: EntryId);
 var l: Line;
-    heldWay: boolean;
+    v: Line;
+    hadVictim: boolean;
     woke: boolean;
 begin
   l := tsb[e].req.line;
-  heldWay := tsb[e].kind = E_OWNER;
+  hadVictim := tsb[e].kind = E_OWNER & tsb[e].victimValid;
+  if hadVictim then v := tsb[e].victim; endif;
   Free(e);
 
   WakeOldest(E_LINE_WAITER, l, false, woke);
-  if heldWay & !OLD_SET_WAITER_SLEEPS & (!woke | !OLD_SET_WAKEUP_IF_NO_LINE_WAITER) then
+  if !OLD_SET_WAITER_SLEEPS & (!woke | !OLD_SET_WAKEUP_IF_NO_LINE_WAITER) then
     WakeOldest(E_SET_WAITER, l, true, woke);
+  endif;
+  if hadVictim & !OLD_VICTIM_WAITER_SLEEPS then
+    WakeOldest(E_LINE_WAITER, v, false, woke);
   endif;
 end;
 
@@ -411,10 +416,12 @@ begin
       Write(r.line, dataArray[w]);
       SendAgent(toAgentRsp[r.src], RspWT, r.line, r.src, 0, DEPTH);
     else
+      if tsb[e].kind != E_OWNER then
+        tsb[e].victimValid := false;
+      endif;
       tsb[e].kind := E_OWNER;
       tsb[e].way := w;
       tsb[e].miss := false;
-      tsb[e].victimValid := false;
       tsb[e].count := 0;
       tsb[e].waitMem := false;
       tsb[e].revoked := false;
@@ -436,7 +443,6 @@ end;
 procedure ExecuteS4(op: Op);
 var e: EntryId;
     keep: boolean;
-    woke: boolean;
     r: Request;
 begin
   e := op.entry;
@@ -452,14 +458,6 @@ begin
         else
           mem[tsb[e].victim] := tsb[e].victimData;
         endif;
-
-        -- Release the victim now, because an atomic keeps the entry past this point
-        if !OLD_VICTIM_WAITER_SLEEPS then
-          WakeOldest(E_LINE_WAITER, tsb[e].victim, false, woke);
-        endif;
-        tsb[e].victimValid := false;
-        undefine tsb[e].victim;
-        undefine tsb[e].victimData;
       endif;
       tagValid[op.way] := true;
       tagLine[op.way] := r.line;
