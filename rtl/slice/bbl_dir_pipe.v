@@ -243,7 +243,8 @@ module bbl_dir_pipe #(
     s4_op_reg <= s3_op_reg;
   end
 
-  // Hold candidates whose set is in flight; S0 to S3 now are S1 to S4 next cycle
+  // Hold candidates whose set is in flight. Ops now in S0 to S3 are in S1 to S4
+  // when the candidate reaches S0.
   wire [4*SET_W-1:0] busy_set;
   wire [        3:0] busy_valid;
 
@@ -323,7 +324,7 @@ module bbl_dir_pipe #(
       .used_wr_data   (used_wr_data)
   );
 
-  // Pick the hit way; a way with an uncorrectable tag never hits
+  // Pick the hit way, skipping ways with an uncorrectable tag
   wire [ WAYS-1:0] hit_ways;
   reg  [WAY_W-1:0] hit_way;
   wire             s1_hit;
@@ -431,7 +432,7 @@ module bbl_dir_pipe #(
     s2_used_reg            <= way_used;
   end
 
-  // S2: directory check; an entry counts only when its way holds the line or victim
+  // S2: directory check, counted only for a way that holds the line or victim
   wire s2_dir_live;
 
   assign s2_dir_live = s2_valid_reg && !s2_fix_reg &&

@@ -398,7 +398,7 @@ module bbl_ingress #(
     end
   endgenerate
 
-  // Hold replays in arrival order; they already own their reservations
+  // Queue replays, which keep the reservations they took the first time
   bbl_fifo #(
       .WIDTH(OP_W),
       .DEPTH(8)

@@ -345,7 +345,7 @@ module bbl_protocol #(
       end
 
       if (need_wait) begin
-        // Wait for acks and revoke data; a ReqS still gets the home's words now
+        // Wait for acks and revoke data. A ReqS gets the home's words at once.
         alloc_owner = 1'b1;
         write_mask  = (op_type == `BBL_REQ_WT) ? op_mask : {`BBL_MASK_W{1'b0}};
         if ((op_type == `BBL_REQ_S) && ((op_mask & ~line_owned) != {`BBL_MASK_W{1'b0}})) begin

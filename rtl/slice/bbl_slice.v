@@ -522,7 +522,7 @@ module bbl_slice #(
       .dir_ue_pulse        (dir_ue_pulse)
   );
 
-  // Response plane ejection; the TSB sinks every flit on arrival
+  // Response plane ejection, sunk by the TSB on arrival
   wire rsp_link_up;
   wire rsp_arrive;
 
