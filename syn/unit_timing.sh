@@ -1,0 +1,136 @@
+#!/usr/bin/env bash
+# Unit timing on ASAP7
+
+set -euo pipefail
+
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts" >&2
+  exit 1
+fi
+if [ $# -lt 1 ]; then
+  echo "usage: $0 MODULE [PARAM=VALUE ...]" >&2
+  echo "  reads rtl/MODULE.f, or rtl/bbl_slice.f when there is none" >&2
+  echo "  TIMING_ONLY=1 times the netlist of an earlier run again" >&2
+  exit 1
+fi
+
+module=$1
+shift
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${TIMING_DIR:-$root/build/timing}/$module
+period=${CLOCK_PERIOD:-2604}
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+export TMPDIR=/tmp
+
+# Pick the file list and parameters
+filelist=rtl/$module.f
+[ -f "$root/$filelist" ] || filelist=rtl/bbl_slice.f
+params=""
+for pair in "$@"; do
+  params="$params -G $pair"
+done
+
+# Collect the slow-corner libraries
+cells="AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz
+  SEQ_RVT_SS_nldm_220123.lib"
+macros="fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
+libs=""
+for name in $cells; do
+  libs="$libs $lib_dir/asap7sc7p5t_$name"
+done
+for name in $macros; do
+  libs="$libs $lib_dir/$name.lib"
+done
+lib_args=""
+for lib in $libs; do
+  lib_args="$lib_args -liberty $lib"
+done
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+
+mkdir -p "$out"
+cd "$root"
+echo "unit_timing: $module from $filelist$params into $out"
+
+# Write the synthesis script
+echo "set_driving_cell BUFx2_ASAP7_75t_R" >"$out/abc.constr"
+echo "set_load 3.898" >>"$out/abc.constr"
+cat >"$out/synth.ys" <<EOF
+read_slang -D SYNTHESIS -D BBL_ASAP7_MACROS --ignore-assertions --keep-hierarchy --compat=vcs -Irtl/include -f $filelist syn/bbl_macros_bb.v --top $module $params
+setattr -unset init
+hierarchy -check -top $module
+synth -top $module -run :fine
+design -save coarse
+
+# Count cells and flops per module
+synth -top $module -run fine: -noabc
+tee -o $out/stat_modules.txt stat
+design -load coarse
+
+# Map to the standard cells
+synth -top $module -flatten -run coarse:fine -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
+synth -top $module -run fine: -noabc
+rename -wire
+opt -purge
+dfflibmap -liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $dont_use
+opt
+setundef -zero
+abc -script $FLOW_HOME/scripts/abc_speed.script $lib_args $dont_use -constr $out/abc.constr -D $period
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+tee -o $out/stat.txt stat $lib_args
+write_verilog -noattr -nohex -nodec $out/netlist.v
+EOF
+
+# Synthesize
+if [ "${TIMING_ONLY:-0}" = 1 ] && [ -f "$out/netlist.v" ]; then
+  echo "unit_timing: reusing $out/netlist.v"
+else
+  echo "unit_timing: synthesizing $module"
+  start=$(date +%s)
+  yosys -q -l "$out/synth.log" -s "$out/synth.ys" >/dev/null
+  echo "unit_timing: synthesis took $(($(date +%s) - start)) s"
+fi
+
+# Write the timing script
+cat >"$out/sta.tcl" <<EOF
+foreach lib {$libs} { read_liberty \$lib }
+read_verilog $out/netlist.v
+link_design $module
+read_sdc syn/constraint.sdc
+
+# Resets are not buffered before placement, so only data pins are timed
+if {[llength [get_ports -quiet rst]]} { set_false_path -from [get_ports rst] }
+
+# Report the worst paths, then the worst per path class
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 0
+puts "==== worst endpoints"
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -format end -digits 0
+puts "==== reg2reg"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
+puts "==== in2reg"
+report_checks -path_delay max -from [all_inputs] -to [all_registers -data_pins] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
+puts "==== reg2out"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_outputs] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
+puts "==== in2out"
+report_checks -path_delay max -from [all_inputs] -to [all_outputs] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
+report_tns -digits 0
+EOF
+
+# Time the netlist
+echo "unit_timing: timing $module at $period ps"
+sta -no_init -exit "$out/sta.tcl" >"$out/sta.rpt" 2>&1
+
+# Summarize
+flops=$(awk '$NF ~ /DFF/ {n += $1} END {print n + 0}' "$out/stat.txt")
+cells_total=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/stat.txt")
+slack=$(awk '$2 == "slack" {print $1; exit}' "$out/sta.rpt")
+tns=$(awk '/^tns/ {print $NF; exit}' "$out/sta.rpt")
+{
+  echo "module $module"
+  echo "cells  $cells_total"
+  echo "flops  $flops"
+  echo "slack  $slack"
+  echo "tns    $tns"
+} | tee "$out/summary.txt"
