@@ -224,14 +224,17 @@ Model runs
 ``make model`` generates, compiles (``cc -O2 -mcx16``) and runs both models.
 Deadlock detection is in stuck mode. Each model has a point after which no
 new request is issued, and from then on every outstanding request must
-drain, or the run reports a deadlock. Each old rule above is kept in the
-models as a constant that is false. You set it true to replay its
-counterexample.
+drain, or the run reports a deadlock. Cover statements in the message model
+check that every request class, owner prediction in both directions, both
+escalations, deferral at both kinds of owner, and FwdInv in Invalid-to-Shared
+and during an upgrade are all reached. A cover that is never reached fails the
+run. Each old rule above is kept in the models as a constant that is false.
+You set it true to replay its counterexample.
 
 =============  ===========================================  ==========  ========
 model          size                                         states      time
 =============  ===========================================  ==========  ========
-bbl_messages   one line of two words, CPU0 behind its       4,984,199   214 s
+bbl_messages   one line of two words, CPU0 behind its       4,984,199   189 s
                translation unit, one compute unit, one
                accelerator cache, one home, links two
                messages deep, four issued operations

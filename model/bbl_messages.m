@@ -86,6 +86,7 @@ type
 var
   ch: array [ChanId] of Channel;
 
+  -- Versions current when each agent's load was issued, which the load must reach
   latest: Data;
   floor: array [Agent] of Data;
   budget: 0..BUDGET;
@@ -164,11 +165,6 @@ var m: Mask;
 begin
   for w: Word do m[w] := a[w] & !b[w]; endfor;
   return m;
-end;
-
-function Covers(a: Mask; b: Mask): boolean;
-begin
-  return forall w: Word do b[w] -> a[w] endforall;
 end;
 
 function Overlaps(a: Mask; b: Mask): boolean;
@@ -411,6 +407,15 @@ var words: Mask;
     rest: Mask;
     k: MsgType;
 begin
+  cover "home serves ReqV" r.kind = ReqV;
+  cover "home serves ReqS" r.kind = ReqS;
+  cover "home serves ReqWT" r.kind = ReqWT;
+  cover "home serves ReqWTdata" r.kind = ReqWTdata;
+  cover "home serves ReqO" r.kind = ReqO;
+  cover "home serves ReqOdata" r.kind = ReqOdata;
+  cover "home serves ReqWB" r.kind = ReqWB;
+  cover "home serves ReqWTfwd" r.kind = ReqWTfwd;
+
   switch r.kind
   case ReqV:
     words := OwnedBy(NONE, r.mask);
@@ -450,6 +455,7 @@ begin
       if !IsEmpty(words) then
         assert o != r.src "write-through by an owner";
         if r.kind = ReqWTfwd & o = ACC then
+          cover "home forwards a write-through to the owner" true;
           SendFwd(HOME, o, FwdWTfwd, words, r.src);
           tsb.homeMask := Minus(tsb.homeMask, words);
         else
@@ -581,11 +587,13 @@ begin
     SendMask(P_RSP, CPU, HOME, RspInvAck, msg.mask);
     switch cpu.state
     case C_IS:
+      cover "FwdInv during Invalid-to-Shared" true;
       cpu.invalidated := true;
     case C_S:
       cpu.state := C_I;
       undefine cpu.data;
     case C_SM:
+      cover "FwdInv during an upgrade" true;
       cpu.state := C_IM;
       for w: Word do
         if !cpu.got[w] then undefine cpu.data[w]; endif;
@@ -598,6 +606,7 @@ begin
 
   case FwdReqV:
     if cpu.state = C_M | (cpu.state = C_MI & (s = HOME | OLD_WB_COPY_ANSWERS)) then
+      cover "predicted read answered by the cpu" s != HOME;
       SendData(P_RSP, CPU, msg.req, RspV, msg.mask, cpu.data);
     else
       SendMask(P_RSP, CPU, msg.req, RspNack, msg.mask);
@@ -613,9 +622,11 @@ begin
     case C_M:
       CpuAnswerOwner(msg.kind, msg.req, msg.mask);
     case C_MI:
+      cover "write-back copy answers an owner forward" true;
       assert !cpu.surrendered "second owner forward in the write-back window";
       CpuAnswerOwner(msg.kind, msg.req, msg.mask);
     case C_IM, C_SM:
+      cover "cpu defers an owner forward" true;
       assert !cpu.defer.valid "second deferred forward";
       cpu.defer.valid := true;
       cpu.defer.kind := msg.kind;
@@ -804,6 +815,7 @@ begin
   case FwdReqV:
     for w: Word do good[w] := msg.mask[w] & AccServes(s, w); endfor;
     bad := Minus(msg.mask, good);
+    cover "predicted read answered by the accelerator" !IsEmpty(good) & s != HOME;
     if !IsEmpty(good) then SendData(P_RSP, ACC, msg.req, RspV, good, acc.data); endif;
     if !IsEmpty(bad) then SendMask(P_RSP, ACC, msg.req, RspNack, bad); endif;
 
@@ -813,12 +825,17 @@ begin
       if good[w] then Write(w, acc.data[w]); endif;
     endfor;
     bad := Minus(msg.mask, good);
+    cover "owner applies a predicted write-through" !IsEmpty(good) & s != HOME;
+    cover "owner applies a forwarded write-through" !IsEmpty(good) & s = HOME;
+    cover "write-through nacked in the write-back window"
+      exists w: Word do bad[w] & acc.state[w] = A_WB endexists;
     if !IsEmpty(good) then SendMask(P_RSP, ACC, msg.req, RspWT, good); endif;
     if !IsEmpty(bad) then SendMask(P_RSP, ACC, msg.req, RspNack, bad); endif;
 
   case FwdReqS, FwdReqO, FwdReqOdata, FwdRvkO:
     assert s = HOME "owner forward from an agent";
     if AccPendingOwner(msg.mask) then
+      cover "accelerator defers an owner forward" true;
       assert !acc.defer.valid "second deferred forward";
       acc.defer.valid := true;
       acc.defer.kind := msg.kind;
@@ -990,6 +1007,7 @@ ruleset e: Agent do
     tsb.waitMem := false;
     tsb.count := 0;
     tsb.got := NoMask();
+    cover "victim with sharers" exists a: Agent do sharer[a] endexists;
     if OLD_VICTIM_EXEMPT then
       InvalidateSharers(e, false);
     else
@@ -998,6 +1016,7 @@ ruleset e: Agent do
     for o: Agent do
       words := OwnedBy(o, FullMask());
       if !IsEmpty(words) then
+        cover "victim recalled from an owner" true;
         SendFwd(HOME, o, FwdRvkO, words, o);
         tsb.count := tsb.count + 1;
       endif;
@@ -1167,6 +1186,8 @@ begin
         CuIssue(U_STORE_FWD, ReqWTfwd, m);
       endif;
     else
+      cover "compute unit escalates a read" cu.op = U_LOAD;
+      cover "compute unit escalates a write" cu.op = U_STORE_FWD;
       if cu.op = U_LOAD then
         CuIssue(U_LOAD_S, ReqS, FullMask());
       else
@@ -1256,6 +1277,7 @@ begin
         AccIssue(X_STORE_FWD, ReqWTfwd, m);
       endif;
     else
+      cover "accelerator escalates a read" acc.op = X_LOAD;
       if acc.op = X_LOAD then
         AccIssue(X_LOAD_O, ReqOdata, m);
       else

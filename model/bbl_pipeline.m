@@ -138,15 +138,6 @@ begin
   q.count := q.count - 1;
 end;
 
-procedure SendHome(var q: Queue; t: MsgType; l: Line; limit: 1..FWD_DEPTH);
-var m: Message;
-begin
-  undefine m;
-  m.kind := t;
-  m.line := l;
-  Push(q, m, limit);
-end;
-
 procedure Write(l: Line; var v: Version);
 begin
   if latest[l] < MAX_VERSION then
@@ -263,7 +254,7 @@ begin
   endexists;
 end;
 
--- Candidates for S0: completions, atomics, wakeups, then new requests
+-- S0 candidates, completions first, then atomics, wakeups and new requests
 
 function DoneReady(e: EntryId): boolean;
 begin
@@ -313,7 +304,7 @@ begin
   return ingress[a].valid & FreeEntries() > 0 & !Held(ingress[a].req);
 end;
 
--- S1: tag compare, TSB lookup, victim choice
+-- S1 tag compare, TSB lookup and victim choice
 
 procedure LookupS1(var op: Op; pick: Way);
 var hitWay: Way;
@@ -370,7 +361,7 @@ begin
   return permitted[pick] & !HeldWay(pick) & (!anyInvalid | !op.tagValid[pick]);
 end;
 
--- S4: array writes, TSB updates, forwards and responses
+-- S4 array writes, TSB updates and messages
 
 procedure SendAgent(var q: Queue; t: MsgType; l: Line; r: Agent; d: Version; limit: 1..FWD_DEPTH);
 var m: Message;
@@ -498,7 +489,7 @@ begin
       tsb[e].req := r;
       tsb[e].ready := false;
     else
-      -- Miss: recall the victim and fetch the line
+      -- Recall the victim and fetch the line
       tsb[e].kind := E_OWNER;
       tsb[e].req := r;
       tsb[e].ready := false;
