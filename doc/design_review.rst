@@ -130,7 +130,7 @@ architecture and the specification.
      - high
      - S0 holds a lookup while any older lookup to the same set is in S1 to
        S4.
-     - ``make model`` (bbl_pipeline, old rule fails in 13,276 states);
+     - ``make model`` (bbl_pipeline, old rule fails within seconds);
        directed test from ``model_victim_during_hit.txt`` not written yet
    * - C2
      - CPU0 shares line X, and its own miss on line Y evicts X. Because the
