@@ -501,7 +501,14 @@ owner. The victim's data, merged with the recalled words, is written to memory
 if the line was dirty or had owned words. When the fill and every victim
 answer are in, the request is carried out as a hit on a Valid line. A miss
 that finds no permitted way free of TSB entries waits in its entry and is
-replayed when an entry that holds a way in its set retires.
+replayed when an entry that holds a way in its set retires. Waiters hold no
+way, so the victim may be a line that has only waiters, and a woken waiter then
+misses. A miss keeps its victim until its entry retires, and waiters on the
+victim line are replayed then.
+
+Lookups to one set are spaced five cycles apart in the pipeline, because a
+lookup is held in S0 while an older lookup to the same set is in S1 to S4.
+Random traffic over 512 sets barely sees this, but a test on a few sets will.
 
 A write-back buffer of eight lines holds victims until memory accepts them. A
 miss on a line in that buffer takes its data from the buffer.
@@ -586,9 +593,18 @@ line once and does not keep it. A FwdInv that reaches it during an upgrade
 from Shared is acknowledged and passed to the L2, which drops its copy and
 takes the whole line from the RspOdata.
 
-A requester that receives RspNack retries the refused words. The accelerator
-cache escalates a ReqV to ReqOdata for the refused words after ``CTRL`` retry
-limit nacks. The compute unit escalates to ReqS after the same limit.
+A requester that receives RspNack retries the refused words. The retry count
+is kept per request and counts nacked rounds. After ``CTRL`` retry limit
+nacked rounds the accelerator cache sends one ReqOdata for the refused words,
+and the compute unit one ReqS for the whole line. Neither is ever nacked. A
+nacked ReqWTfwd or owner-predicted FwdWTfwd is re-sent to the home as ReqWTfwd
+and, after the same limit, as ReqWT.
+
+An owner forward that covers any word still pending at the agent is deferred
+whole and answered after the agent's own response and any store waiting on
+it. A FwdInv that reaches the translation unit in its write-back window, or
+during an upgrade whose ownership request has been ordered before it (a stale
+FwdInv), is acknowledged and changes nothing else.
 
 Ordering and races
 ------------------
