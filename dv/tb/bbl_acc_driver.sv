@@ -52,6 +52,7 @@ module bbl_acc_driver
   int              errors_seen;
   int              ops_done;
   longint          fence_cycles;
+  bit              point_entered;
 
   initial begin
     rng = rng_seed(400 + AGENT);
@@ -143,8 +144,9 @@ module bbl_acc_driver
       m_dp_pred  <= '0;
       m_dp_succ  <= '0;
       presenting = 0;
+      point_entered = 0;
       in_barrier = 0;
-      idle_left  = 0;
+      idle_left = 0;
       inflight.delete();
     end else begin
 
@@ -184,6 +186,17 @@ module bbl_acc_driver
           end
           OP_FLUSH: begin
             if (inflight.size() == 0) void'(prog[AGENT].pop_front());
+          end
+          OP_POINT: begin
+            if (inflight.size() == 0 && !at_point[AGENT]) begin
+              if (point_entered) begin
+                point_entered = 0;
+                void'(prog[AGENT].pop_front());
+              end else begin
+                point_entered   = 1;
+                at_point[AGENT] = 1;
+              end
+            end
           end
           OP_END: begin
             if (inflight.size() == 0) begin

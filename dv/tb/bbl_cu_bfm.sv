@@ -142,6 +142,7 @@ module bbl_cu_bfm
   load_t                  loads           [      $];
   logic            [31:0] cache_value     [waddr_t];
   longint                 cache_wseq      [waddr_t];
+  int                     own_epoch       [waddr_t];
   bit                     shared_line     [laddr_t];
   longint                 seq;
   int                     epoch;
@@ -251,6 +252,7 @@ module bbl_cu_bfm
     txns[t].retries = 0;
     send_request(t, (knob_wtfwd && rng_pct(rng, 30)) ? `BBL_REQ_WTFWD : `BBL_REQ_WT, wcb_line,
                  wcb_mask, wcb_data, '0);
+    for (int w = 0; w < 16; w++) if (wcb_mask[w]) cache_wseq[{wcb_line, 4'(w)}] = txns[t].seq;
     wcb_valid = 0;
   endtask
 
@@ -273,7 +275,21 @@ module bbl_cu_bfm
     load.addr = op.addr;
     load.expected = bbl_ref_pkg::expect_load(AGENT, op.addr);
     load.start = cycle;
-    if (op.variant != VAR_SHARED && cache_value.exists(waddr)) begin
+    if (verbose)
+      note($sformatf(
+           "cu%0d load %h expects %h, cached %0d",
+           AGENT,
+           op.addr,
+           load.expected,
+           cache_value.exists(
+               waddr
+           )
+           ));
+    if (cache_value.exists(
+            waddr
+        ) && (op.variant != VAR_SHARED || (own_epoch.exists(
+            waddr
+        ) && own_epoch[waddr] == epoch))) begin
       bbl_ref_pkg::check_load(AGENT, op.addr, load.expected, cache_value[waddr], 0,
                               "load (local hit)");
       return;
@@ -286,7 +302,7 @@ module bbl_cu_bfm
       send_request(t, `BBL_REQ_S, line, '1, '0, '0);
     end else begin
       mask_t mask = mask_t'(1) << word_of(op.addr);
-      if (rng_pct(rng, 30)) mask = '1;
+      if (op.variant == VAR_FULL || rng_pct(rng, 30)) mask = '1;
       else if (rng_pct(rng, 40)) mask |= mask_t'(rng_next(rng));
       send_request(t, `BBL_REQ_V, line, mask, '0, '0);
     end
@@ -308,8 +324,12 @@ module bbl_cu_bfm
     int w = word_of(op.addr);
     wait_older_loads(op.addr);
     bbl_ref_pkg::note_store(AGENT, op.addr, op.data);
+    if (verbose) note($sformatf("cu%0d store %h value %h", AGENT, op.addr, op.data));
     cache_value[waddr_of(op.addr)] = op.data;
-    cache_wseq[waddr_of(op.addr)]  = seq++;
+
+    // Fills skip this word until its write has been sent
+    cache_wseq[waddr_of(op.addr)]  = 64'h7FFF_FFFF_FFFF_FFFF;
+    own_epoch[waddr_of(op.addr)]   = epoch;
     if (wcb_valid && wcb_line != line) flush_wcb();
     if (!wcb_valid) begin
       wcb_valid = 1;
@@ -388,6 +408,11 @@ module bbl_cu_bfm
         OP_BARRIER: barrier_wait(AGENT);
         OP_IDLE: repeat (op.delay) @(posedge clk);
         OP_FLUSH: do_release();
+        OP_POINT: begin
+          do_release();
+          at_point[AGENT] = 1;
+          wait (!at_point[AGENT]);
+        end
         OP_END: agent_done[AGENT] = 1;
         default: fail($sformatf("cu%0d: operation %0d not supported", AGENT, op.kind));
       endcase
@@ -445,6 +470,8 @@ module bbl_cu_bfm
     txns[retry].retries = txns[t].retries + 1;
     send_request(retry, (txns[retry].retries >= knob_retry_limit) ? `BBL_REQ_WT : txns[t].mtype,
                  txns[t].line, txns[t].nacked, txns[t].wdata, '0);
+    for (int w = 0; w < 16; w++)
+    if (txns[t].nacked[w]) cache_wseq[{txns[t].line, 4'(w)}] = txns[retry].seq;
   endfunction
 
   // Responses to this unit
@@ -534,7 +561,11 @@ module bbl_cu_bfm
     hdr_t hdr = unpack_hdr(flit[`BBL_HDR_W-1:0]);
     case (hdr.mtype)
       `BBL_FWD_INV: begin
-        for (int w = 0; w < 16; w++) cache_value.delete({hdr.addr, 4'(w)});
+        // Words written here since the last acquire are the newest copy and stay
+        for (int w = 0; w < 16; w++) begin
+          waddr_t waddr = {hdr.addr, 4'(w)};
+          if (!own_epoch.exists(waddr) || own_epoch[waddr] != epoch) cache_value.delete(waddr);
+        end
         shared_line.delete(hdr.addr);
         for (int t = 0; t < TXNS; t++)
         if (txns[t].busy && txns[t].line == hdr.addr && txns[t].mtype == `BBL_REQ_S)
@@ -573,12 +604,30 @@ module bbl_cu_bfm
     end
   end
 
+  // Any request, legal or not, for the error tests; waits for its answer
+  task automatic send_raw(input logic [4:0] mtype, input laddr_t line, input mask_t mask,
+                          input int dst, input logic [3:0] amo, output logic [3:0] code);
+    int   t;
+    msg_t msg;
+    wait_txn_slot(t);
+    txns[t].kind = KIND_WRITE;
+    txns[t].retries = 0;
+    send_request(t, mtype, line, mask, '0, amo);
+    msg = parse_req_flit(u_req_tx.queue[u_req_tx.queue.size()-1]);
+    msg.hdr.dst = 5'(dst);
+    u_req_tx.queue[u_req_tx.queue.size()-1] = make_req_flit(msg);
+    errors_seen = 0;
+    while (txns[t].busy) @(posedge clk);
+    code = (errors_seen != 0) ? last_error : 4'h0;
+  endtask
+
   // State for a reset of this unit alone
   function automatic void clear();
     for (int t = 0; t < TXNS; t++) txns[t].busy = 0;
     loads.delete();
     cache_value.delete();
     cache_wseq.delete();
+    own_epoch.delete();
     shared_line.delete();
     wcb_valid = 0;
   endfunction

@@ -91,6 +91,8 @@ module bbl_l2_bfm
   int              core_phase;
   int              core_idle;
   int              fwd_quiet;
+  bit              point_entered;
+  int              use_once_fills;
   longint unsigned rng;
   int              evict_pct;
   bit              quiesce;
@@ -302,6 +304,16 @@ module bbl_l2_bfm
         void'(evict_one());
         return 0;
       end
+      OP_POINT: begin
+        if (count_waiting() != 0) return 0;
+        if (!point_entered) begin
+          point_entered   = 1;
+          at_point[AGENT] = 1;
+        end
+        if (at_point[AGENT]) return 0;
+        point_entered = 0;
+        return 1;
+      end
       OP_END: begin
         agent_done[AGENT] = 1;
         return 1;
@@ -392,6 +404,7 @@ module bbl_l2_bfm
     end
     if (poison != 0)
       fail($sformatf("cpu%0d: data for line %h carries poison %h", AGENT, line, poison));
+    if (inv) use_once_fills++;
     case (current)
       ST_IS: begin
         line_data[line] = data;
@@ -426,17 +439,18 @@ module bbl_l2_bfm
       fwd_taking = 0;
       core_in_barrier = 0;
       core_idle = 0;
+      point_entered = 0;
       req_queue.delete();
       ans_queue.delete();
+      state.delete();
+      waiting.delete();
     end else begin
 
-      // Forward decided on the last edge
-      fwd_quiet = s_l2fwd_valid ? 0 : fwd_quiet + 1;
-      if (s_l2fwd_valid && s_l2fwd_ready) take_forward(s_l2fwd_type, s_l2fwd_addr);
-
-      // Response
+      // Response first, then the forward taken in the same cycle
       if (s_l2rsp_valid && s_l2rsp_ready)
         take_response(s_l2rsp_type, s_l2rsp_addr, s_l2rsp_data, s_l2rsp_poison, s_l2rsp_inv);
+      fwd_quiet = s_l2fwd_valid ? 0 : fwd_quiet + 1;
+      if (s_l2fwd_valid && s_l2fwd_ready) take_forward(s_l2fwd_type, s_l2fwd_addr);
 
       // Requests and answers leave in order
       if (m_l2req_valid && m_l2req_ready) void'(req_queue.pop_front());

@@ -84,7 +84,7 @@ module bbl_noc_plane
     if (int'(hdr.src) != input_node(port))
       fail($sformatf(
            "plane %0d port %0d: src is not the sending node: %s", PLANE, port, hdr_text(hdr)));
-    if (!type_fits(hdr.mtype))
+    if (!type_fits(hdr.mtype) && !knob_allow_illegal)
       fail($sformatf(
            "plane %0d port %0d: type does not belong on this plane: %s", PLANE, port, hdr_text(hdr)
            ));

@@ -48,6 +48,17 @@ package bbl_ref_pkg;
   longint slice_rsp_flits[SLICES];
   longint class_req_count[SLICES][3];
 
+  // Coverage of message types and races
+  int sent_count[AGENTS][32];
+  int got_count[AGENTS][32];
+  int wb_race_count = 0;
+  int nack_count = 0;
+
+  // Nacks in a row for one agent's valid-reads of one word
+  int streak_agent = -1;
+  int streak[waddr_t];
+  int streak_max = 0;
+
   function automatic int track_key(int agent, logic [4:0] txn);
     return agent * 32 + int'(txn);
   endfunction
@@ -123,6 +134,7 @@ package bbl_ref_pkg;
            addr,
            phase
            ));
+    expect_poison.delete(waddr);
     words[waddr].written = 1;
     words[waddr].writer  = agent;
     words[waddr].pending = value;
@@ -154,10 +166,26 @@ package bbl_ref_pkg;
     counter_olds[waddr_of(addr)].push_back(old_value);
   endfunction
 
+  // Words that must read back poisoned
+  bit expect_poison[waddr_t];
+
   // Check that a load returned the predicted value
   function automatic void check_load(int agent, logic [39:0] addr, logic [31:0] expected,
                                      logic [31:0] seen, bit poisoned, string how);
-    if (poisoned) begin
+    if (expect_poison.exists(waddr_of(addr))) begin
+      if (poisoned) pass();
+      else
+        fail($sformatf(
+             "agent %0d %s %h returned %h without poison; %s",
+             agent,
+             how,
+             addr,
+             seen,
+             word_text(
+                 waddr_of(addr)
+             )
+             ));
+    end else if (poisoned) begin
       fail($sformatf(
            "agent %0d %s %h returned poison; expected %h; %s",
            agent,
@@ -220,6 +248,21 @@ package bbl_ref_pkg;
     phase++;
   endfunction
 
+  // After a reset of the LLC the model restarts from the memory contents
+  function automatic void rebase_from_memory();
+    foreach (words[waddr]) begin
+      line_t data = ddr_read(waddr[37:4]);
+      words[waddr].committed = data[waddr[3:0]*32+:32];
+      words[waddr].written = 0;
+      words[waddr].counter_adds = 0;
+      add_history(waddr, $sformatf("reset, memory %h", words[waddr].committed));
+    end
+    counter_olds.delete();
+    tracks.delete();
+    owner.delete();
+    lat_start.delete();
+  endfunction
+
   function automatic logic [31:0] committed_value(waddr_t waddr);
     touch(waddr);
     return words[waddr].committed;
@@ -255,8 +298,12 @@ package bbl_ref_pkg;
     tracks[key] = entry;
   endfunction
 
+  int cpu_latency[$];
+
   function automatic void track_retire(int key);
     longint latency = cycle - tracks[key].start;
+    if (tracks[key].agent < FIRST_CU && tracks[key].mtype != `BBL_REQ_WB)
+      cpu_latency.push_back(int'(latency));
     if (latency > retire_max_latency) retire_max_latency = latency;
     retired_count++;
     tracks.delete(key);
@@ -378,6 +425,8 @@ package bbl_ref_pkg;
     if (plane == PLANE_RSP && port >= 2 * SLICES) agent = port - 2 * SLICES;
     if (verbose) note($sformatf("inject p%0d port %0d %s", plane, port, hdr_text(hdr)));
 
+    if (agent >= 0 && (hdr.half == 0 || hdr.mask[7:0] == 0)) sent_count[agent][hdr.mtype]++;
+
     // Requests and predicted forwards open a track
     if (plane == PLANE_REQ) begin
       track_open(agent, flit[`BBL_HDR_W-1:0]);
@@ -414,6 +463,30 @@ package bbl_ref_pkg;
       slice_req_count[port]++;
       class_req_count[port][class_of(int'(hdr.src))]++;
       if (lat_enable) lat_start[track_key(int'(hdr.src), hdr.txn)] = cycle;
+    end
+    if (plane != PLANE_REQ && port < AGENTS && (hdr.half == 0 || hdr.mask[7:0] == 0))
+      got_count[port][hdr.mtype]++;
+    if (hdr.mtype == `BBL_RSP_NACK) nack_count++;
+    if (plane == PLANE_RSP && port == streak_agent) begin
+      mask_t words = flit_words(hdr);
+      for (int w = 0; w < 16; w++) begin
+        waddr_t waddr = {hdr.addr, 4'(w)};
+        if (!words[w]) continue;
+        if (hdr.mtype == `BBL_RSP_NACK) begin
+          streak[waddr] = (streak.exists(waddr) ? streak[waddr] : 0) + 1;
+          if (streak[waddr] > streak_max) streak_max = streak[waddr];
+        end else if (hdr.mtype == `BBL_RSP_V || hdr.mtype == `BBL_RSP_ODATA) begin
+          streak[waddr] = 0;
+        end
+      end
+    end
+
+    // A forward that meets a write-back of the same line
+    if (plane == PLANE_FWD && hdr.mtype != `BBL_FWD_WB_ACK && hdr.mtype != `BBL_FWD_INV) begin
+      foreach (tracks[key])
+      if (tracks[key].agent == port && tracks[key].mtype == `BBL_REQ_WB &&
+            tracks[key].addr == hdr.addr && (tracks[key].mask & hdr.mask) != 0)
+        wb_race_count++;
     end
     if (plane == PLANE_FWD && hdr.mtype == `BBL_FWD_WB_ACK) track_answer(port, hdr, hdr.mask);
     if (plane == PLANE_RSP && port < AGENTS) begin

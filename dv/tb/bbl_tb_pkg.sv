@@ -52,6 +52,7 @@ package bbl_tb_pkg;
     OP_BARRIER,
     OP_IDLE,
     OP_FLUSH,
+    OP_POINT,
     OP_END
   } op_kind_e;
 
@@ -73,6 +74,7 @@ package bbl_tb_pkg;
   localparam int VAR_SHARED = 1;
   localparam int VAR_WTFWD = 2;
   localparam int VAR_COALESCE = 3;
+  localparam int VAR_FULL = 4;
   localparam int VAR_FENCE = 0;
   localparam int VAR_AMO_FLAG = 1;
   localparam int VAR_FENCE_BOTH = 2;
@@ -100,6 +102,7 @@ package bbl_tb_pkg;
   bit knob_home_atomics = 0;
   bit knob_wtfwd = 0;
   int knob_agent_ready_pct = 80;
+  bit knob_allow_illegal = 0;
 
   // Class of each agent as the NoC sets the request pool
   logic [31:0] class_map = `BBL_CLASS_MAP_RESET;
@@ -110,6 +113,7 @@ package bbl_tb_pkg;
   int barrier_arrived = 0;
   int barrier_phase = 0;
   bit agent_done[AGENTS];
+  bit at_point[AGENTS];
 
   // Memory behind the four AXI ports
   line_t ddr_data[laddr_t];

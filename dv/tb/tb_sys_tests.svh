@@ -22,7 +22,7 @@ int pool_sets[4];
 function automatic laddr_t make_line(int slice, int set_index, int tag);
   laddr_t line;
   line = laddr_t'(tag + 64) << (2 + SET_BITS);
-  line |= laddr_t'(set_index) << 2;
+  line |= laddr_t'(set_index % SETS) << 2;
   line |= laddr_t'(slice);
   return line;
 endfunction
@@ -354,6 +354,105 @@ initial begin
   finish_test();
 end
 
+// Test helpers
+task automatic acc_write(int index, logic [3:0] addr, logic [31:0] data);
+  case (index)
+    0: g_acc[12].u_apb.write(addr, data);
+    1: g_acc[13].u_apb.write(addr, data);
+    2: g_acc[14].u_apb.write(addr, data);
+    default: g_acc[15].u_apb.write(addr, data);
+  endcase
+endtask
+
+task automatic acc_read(int index, logic [3:0] addr, output logic [31:0] data);
+  case (index)
+    0: g_acc[12].u_apb.read(addr, data);
+    1: g_acc[13].u_apb.read(addr, data);
+    2: g_acc[14].u_apb.read(addr, data);
+    default: g_acc[15].u_apb.read(addr, data);
+  endcase
+endtask
+
+function automatic logic [31:0] acc_cfg(bit r_en, logic [1:0] r_type, bit w_en, logic [1:0] w_type);
+  logic [31:0] value = '0;
+  value[`BBL_ACFG_R_EN_BIT] = r_en;
+  value[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] = r_type;
+  value[`BBL_ACFG_W_EN_BIT] = w_en;
+  value[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] = w_type;
+  return value;
+endfunction
+
+function automatic void set_plane(int plane, int delay, int credit_delay, int stall);
+  knob_noc_delay_max[plane] = delay;
+  knob_credit_delay_max[plane] = credit_delay;
+  knob_out_stall_pct[plane] = stall;
+endfunction
+
+function automatic void quiet_noc();
+  for (int plane = 0; plane < 3; plane++) set_plane(plane, 0, 0, 0);
+  knob_agent_ready_pct = 100;
+  knob_axi_ready_pct = 100;
+  knob_axi_lat_min = 20;
+  knob_axi_lat_max = 20;
+endfunction
+
+function automatic void store_words(int agent, laddr_t line, mask_t mask, int variant = VAR_PLAIN);
+  note_used(line);
+  for (int w = 0; w < 16; w++)
+  if (mask[w]) add_store(agent, byte_addr(line, w), 32'(rng_next(prog_rng)), variant);
+endfunction
+
+function automatic void load_words(int agent, laddr_t line, mask_t mask, int variant = VAR_PLAIN);
+  note_used(line);
+  for (int w = 0; w < 16; w++) if (mask[w]) add_load(agent, byte_addr(line, w), variant);
+endfunction
+
+function automatic int sent_by(int first, int last, logic [4:0] mtype);
+  int count = 0;
+  for (int a = first; a <= last; a++) count += bbl_ref_pkg::sent_count[a][mtype];
+  return count;
+endfunction
+
+function automatic void require_sent(int first, int last, logic [4:0] mtype);
+  int count = sent_by(first, last, mtype);
+  note($sformatf("agents %0d to %0d sent %0d %s", first, last, count, type_name(mtype)));
+  check(count > 0, $sformatf("agents %0d to %0d never sent %s", first, last, type_name(mtype)));
+endfunction
+
+function automatic void require_event(string what, int count);
+  note($sformatf("%s: %0d", what, count));
+  check(count > 0, $sformatf("the test never produced %s", what));
+endfunction
+
+function automatic void all_end_phase();
+  add_phase_end(0);
+endfunction
+
+// Put a stop point into an agent's program after its n-th acquire
+function automatic void insert_point(int agent, int acquires, bit flush);
+  int seen = 0;
+  for (int i = 0; i < prog[agent].size(); i++) begin
+    if (prog[agent][i].kind != OP_ACQUIRE) continue;
+    seen++;
+    if (seen == acquires) begin
+      prog[agent].insert(i + 1, make_op(OP_POINT));
+      if (flush) prog[agent].insert(i + 1, make_op(OP_FLUSH));
+      return;
+    end
+  end
+endfunction
+
+// Percentile of a list of latencies
+function automatic int percentile(int values[$], int per_mille);
+  int sorted[$] = values;
+  int index;
+  if (sorted.size() == 0) return 0;
+  sorted.sort();
+  index = (sorted.size() * per_mille + 999) / 1000 - 1;
+  if (index < 0) index = 0;
+  return sorted[index];
+endfunction
+
 // Tests
 task automatic test_drf_random();
   note($sformatf(
@@ -371,6 +470,830 @@ task automatic test_drf_random();
   run_programs();
 endtask
 
+// Every request type from each class that uses it, on a miss and on a hit
+task automatic test_req_classes();
+  laddr_t read_line [AGENTS];
+  laddr_t write_line[AGENTS];
+  acc_config = '{
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(1, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 1, `BBL_ACFG_WTYPE_O)
+  };
+  configure_accs();
+  for (int a = 0; a < AGENTS; a++) begin
+    read_line[a]  = make_line(a % 4, 9, 100 + a);
+    write_line[a] = make_line(a % 4, 10, 100 + a);
+  end
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int a = 0; a < AGENTS; a++) begin
+      load_words(a, read_line[a], 16'h000F);
+      if (class_agent(a) == 1) load_words(a, read_line[a], 16'h0010, VAR_SHARED);
+      store_words(a, write_line[a], 16'h00F0);
+    end
+    all_end_phase();
+  end
+
+  // Write-backs: the L2s flush, accelerator 12 overflows one set of its cache
+  for (int a = 0; a < 4; a++) add(a, make_op(OP_FLUSH));
+  for (int k = 0; k < 12; k++) store_words(12, make_line(0, 20, 200 + k), 16'h0003);
+  all_end_phase();
+  add_final_reads();
+  run_programs();
+  require_sent(0, 3, `BBL_REQ_S);
+  require_sent(0, 3, `BBL_REQ_ODATA);
+  require_sent(0, 3, `BBL_REQ_WB);
+  require_sent(4, 11, `BBL_REQ_V);
+  require_sent(4, 11, `BBL_REQ_S);
+  require_sent(4, 11, `BBL_REQ_WT);
+  require_sent(12, 15, `BBL_REQ_V);
+  require_sent(12, 15, `BBL_REQ_WT);
+  require_sent(12, 15, `BBL_REQ_O);
+  require_sent(12, 15, `BBL_REQ_ODATA);
+  require_sent(12, 15, `BBL_REQ_WB);
+endtask
+
+// Shared lines invalidated by a write from each class
+task automatic test_shared_invalidate();
+  laddr_t line[4];
+  int writer[4] = '{0, 4, 12, 13};
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  for (int round = 0; round < 3; round++) begin
+    for (int k = 0; k < 4; k++) line[k] = make_line(k, 11 + round, 300 + k);
+    for (int k = 0; k < 4; k++) begin
+      for (int a = 1; a < 4; a++) load_words(a, line[k], 16'h0101);
+      load_words(5 + k, line[k], 16'h0001, VAR_SHARED);
+      load_words(14, line[k], 16'h0002);
+    end
+    all_end_phase();
+    for (int k = 0; k < 4; k++) store_words(writer[k], line[k], 16'h000F);
+    all_end_phase();
+    for (int k = 0; k < 4; k++) begin
+      for (int a = 1; a < 4; a++) load_words(a, line[k], 16'h000F);
+      load_words(5 + k, line[k], 16'h000F);
+      load_words(14, line[k], 16'h000F);
+    end
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  for (int a = 1; a < 4; a++)
+    require_event($sformatf("FwdInv to cpu%0d", a), bbl_ref_pkg::got_count[a][`BBL_FWD_INV]);
+  require_event("FwdInv to the compute units", sent_by(5, 8, `BBL_RSP_INV_ACK));
+endtask
+
+// Ownership moved by ReqO and ReqOdata, with data from the former owner
+task automatic test_ownership_move();
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  for (int round = 0; round < 4; round++) begin
+    laddr_t line = make_line(round, 30, 400 + round);
+    store_words(12, line, 16'h00FF);
+    all_end_phase();
+    store_words(13, line, 16'h000F);
+    all_end_phase();
+    store_words(round % 4, line, 16'h0100);
+    all_end_phase();
+    load_words(14, line, 16'h00FF);
+    all_end_phase();
+    load_words(4, line, 16'hFFFF);
+    load_words(15, line, 16'hFFFF);
+    load_words((round + 1) % 4, line, 16'hF0F0);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  require_event("RspO from a former owner", sent_by(12, 15, `BBL_RSP_O));
+  require_event("RspOdata from an accelerator", sent_by(12, 15, `BBL_RSP_ODATA));
+  require_event("RspOdata from a CPU", sent_by(0, 3, `BBL_RSP_ODATA));
+endtask
+
+// Write-backs racing forwards to the same words
+task automatic test_wb_race();
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  for (int round = 0; round < 12; round++) begin
+    laddr_t acc_line = make_line(round % 4, 40, 500 + round);
+    laddr_t cpu_line = make_line(round % 4, 41, 500 + round);
+    store_words(12, acc_line, 16'hFFFF);
+    store_words(round % 4, cpu_line, 16'hFFFF);
+    all_end_phase();
+
+    // Evict while others reach for the same words
+    for (int k = 0; k < 6; k++) load_words(12, make_line(round % 4, 40, 600 + k), 16'h0001);
+    add_idle(13, rng_below(prog_rng, 40));
+    store_words(13, acc_line, 16'h000F);
+    add_idle(4, rng_below(prog_rng, 40));
+    load_words(4, acc_line, 16'hFF00);
+    store_words(5, acc_line, 16'h00F0);
+    add(round % 4, make_op(OP_FLUSH));
+    add_idle(6, rng_below(prog_rng, 40));
+    store_words(6, cpu_line, 16'h0003);
+    load_words((round + 1) % 4, cpu_line, 16'hFF00);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  require_event("forwards that met a write-back", bbl_ref_pkg::wb_race_count);
+endtask
+
+// Eviction of clean, dirty, shared and owned lines, one owned by three agents
+task automatic test_eviction();
+  laddr_t line[24];
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  for (int round = 0; round < 2; round++) begin
+    for (int k = 0; k < 24; k++) line[k] = make_line(round, 50, 700 + 32 * round + k);
+    load_words(4, line[0], 16'hFFFF);
+    store_words(4, line[1], 16'h0F0F);
+    load_words(0, line[2], 16'h0001);
+    load_words(1, line[2], 16'h0001);
+    load_words(6, line[2], 16'h0001, VAR_SHARED);
+    store_words(12, line[3], 16'hFFFF);
+    store_words(12, line[4], 16'h001F);
+    store_words(13, line[4], 16'h03E0);
+    store_words(14, line[4], 16'hFC00);
+    store_words(2, line[5], 16'h0003);
+    for (int k = 6; k < 16; k++) store_words(4 + k % 8, line[k], 16'h0001 << k);
+    all_end_phase();
+    for (int k = 16; k < 24; k++) load_words(4 + k % 8, line[k], 16'hFFFF);
+    all_end_phase();
+    for (int k = 0; k < 16; k++) load_words(k % 16, line[k], 16'hFFFF);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  require_event("line writes to memory", g_mem[0].u_mem.writes_done + g_mem[1].u_mem.writes_done);
+  require_event("revocations of owned words", sent_by(12, 15, `BBL_RSP_RVK_O));
+endtask
+
+// Back-to-back lookups to one line from every agent
+task automatic test_same_line();
+  quiet_noc();
+  for (int round = 0; round < 24; round++) begin
+    laddr_t line = make_line(round % 4, 60, 800 + round);
+    for (int a = 4; a < 12; a++) store_words(a, line, 16'h0001 << (a - 4));
+    for (int a = 0; a < 4; a++) load_words(a, line, 16'h0100 << a);
+    for (int a = 12; a < 16; a++) load_words(a, line, 16'h1000 << (a - 12));
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+endtask
+
+// Releases that drain partly coalesced lines
+task automatic test_release_partial();
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 1, `BBL_ACFG_WTYPE_O),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  for (int round = 0; round < 16; round++) begin
+    for (int a = 12; a < 16; a++)
+    store_words(a, make_line(round % 4, 70, 900 + 4 * round + a - 12), mask_t'(rng_next(prog_rng
+                )) | 16'h0001);
+    for (int a = 4; a < 8; a++)
+    store_words(a, make_line(round % 4, 71, 900 + 4 * round + a - 4), mask_t'(rng_next(prog_rng
+                )) | 16'h0001, VAR_COALESCE);
+    all_end_phase();
+    for (int a = 12; a < 16; a++)
+    load_words((a + 1) % 16 == 0 ? 4 : a - 12, make_line(round % 4, 70, 900 + 4 * round + a - 12),
+               16'hFFFF);
+    for (int a = 4; a < 8; a++)
+    load_words(a + 8, make_line(round % 4, 71, 900 + 4 * round + a - 4), 16'hFFFF);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+endtask
+
+// An invalidation that reaches a translation unit in Invalid-to-Shared
+task automatic test_inv_in_is();
+  set_plane(PLANE_RSP, 40, 0, 0);
+  set_plane(PLANE_FWD, 0, 0, 0);
+  set_plane(PLANE_REQ, 0, 0, 0);
+  for (int round = 0; round < 48; round++) begin
+    laddr_t line = make_line(round % 4, 80, 1000 + round);
+    load_words(round % 4, line, 16'h0001);
+    add_idle(4 + round % 8, 2 + rng_below(prog_rng, 6));
+    store_words(4 + round % 8, line, 16'h0002);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  require_event("use-once fills at the L2s",
+                g_cpu[0].u_l2.use_once_fills +
+                g_cpu[1].u_l2.use_once_fills + g_cpu[2].u_l2.use_once_fills +
+                g_cpu[3].u_l2.use_once_fills);
+endtask
+
+// A valid-read forwarded to an owner whose data has not arrived
+task automatic test_reqv_pending_owner();
+  acc_config = '{
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(1, `BBL_ACFG_RTYPE_ODATA, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  configure_accs();
+  set_plane(PLANE_RSP, 30, 0, 0);
+  set_plane(PLANE_FWD, 0, 0, 0);
+  set_plane(PLANE_REQ, 0, 0, 0);
+  for (int round = 0; round < 32; round++) begin
+    laddr_t acc_line = make_line(round % 4, 90, 1100 + round);
+    laddr_t cpu_line = make_line(round % 4, 91, 1100 + round);
+    load_words(12 + round % 2, acc_line, 16'h000F);
+    add_idle(4, 1 + rng_below(prog_rng, 4));
+    load_words(4, acc_line, 16'h000F);
+    store_words(round % 4, cpu_line, 16'h0100);
+    add_idle(5, 1 + rng_below(prog_rng, 4));
+    load_words(5, cpu_line, 16'h0200);
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+  require_event("RspNack", bbl_ref_pkg::nack_count);
+endtask
+
+// Forward credits run out on widely shared lines
+task automatic test_fwd_starvation();
+  laddr_t line[32];
+  knob_agent_ready_pct = 15;
+  set_plane(PLANE_FWD, 8, 8, 30);
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O)
+  };
+  configure_accs();
+  for (int round = 0; round < 3; round++) begin
+    for (int k = 0; k < 32; k++) line[k] = make_line(k % 4, 100 + k / 4, 1200 + 32 * round + k);
+    for (int k = 0; k < 32; k++) begin
+      for (int a = 0; a < 4; a++) load_words(a, line[k], 16'h8000);
+      for (int a = 4; a < 12; a++) load_words(a, line[k], 16'h4000, VAR_SHARED);
+    end
+    all_end_phase();
+    for (int k = 0; k < 32; k++) store_words(12 + k % 4, line[k], 16'h0001 << (k % 8));
+    for (int k = 0; k < 32; k++) store_words(4 + k % 8, line[k], 16'h0100 << (k % 4));
+    all_end_phase();
+  end
+  add_final_reads();
+  run_programs();
+endtask
+
+// Quota exhaustion under a compute-unit flood, with CPU misses still admitted
+task automatic test_quota_flood();
+  int unloaded[$];
+  int loaded[$];
+  int base_p999;
+  int flood_p999;
+  logic [31:0] quotas = `BBL_QUOTAS_RESET;
+  quotas[13:8] = 6'd2;
+  u_llc_apb.write(`BBL_REG_QUOTAS, quotas);
+  quiet_noc();
+
+  // CPU misses alone, one outstanding per cluster
+  set_active(16'h000F);
+  for (int a = 0; a < 4; a++) begin
+    for (int k = 0; k < 24; k++) begin
+      load_words(a, make_line(0, k, 1400 + a), 16'h0001);
+      add(a, make_op(OP_RELEASE));
+    end
+    add(a, make_op(OP_END));
+  end
+  bbl_ref_pkg::cpu_latency.delete();
+  run_programs();
+  unloaded = bbl_ref_pkg::cpu_latency;
+
+  // The same with eight compute units flooding slice 0
+  set_active(16'h0FFF);
+  bbl_ref_pkg::cpu_latency.delete();
+  for (int a = 0; a < 4; a++) begin
+    for (int k = 0; k < 24; k++) begin
+      load_words(a, make_line(0, k, 1500 + a), 16'h0001);
+      add(a, make_op(OP_RELEASE));
+    end
+  end
+  for (int a = 4; a < 12; a++)
+    for (int k = 0; k < 64; k++)
+      store_words(a, make_line(0, (k + 8 * a) % SETS, 1600 + a), 16'h0001);
+  add_phase_end(1);
+  for (int a = 0; a < 12; a++) add(a, make_op(OP_END));
+  run_programs();
+  loaded = bbl_ref_pkg::cpu_latency;
+  base_p999 = percentile(unloaded, 999);
+  flood_p999 = percentile(loaded, 999);
+  note($sformatf(
+       "CPU miss latency 99.9th percentile: unloaded %0d, under CU flood %0d cycles (%0d samples)",
+       base_p999,
+       flood_p999,
+       loaded.size()
+       ));
+  note($sformatf(
+       "CPU latency ratio under flood: measured %0.2f, target 4.00",
+       real'(flood_p999) / real'(base_p999 == 0 ? 1 : base_p999)
+       ));
+  check(flood_p999 <= 4 * base_p999,
+        "CPU latency under the CU flood is above 4x its unloaded value");
+endtask
+
+// Unloaded shared-read hit latency at the slice ports
+task automatic test_perf_latency();
+  int samples;
+  quiet_noc();
+  set_active(16'h0010);
+  for (int k = 0; k < 16; k++) load_words(4, make_line(0, k, 1700), 16'h0001, VAR_FULL);
+  add(4, make_op(OP_RELEASE));
+  add(4, make_op(OP_END));
+  run_programs();
+  bbl_ref_pkg::lat_samples.delete();
+  bbl_ref_pkg::lat_enable = 1;
+  set_active(16'h0001);
+  for (int k = 0; k < 16; k++) begin
+    load_words(0, make_line(0, k, 1700), 16'h0001);
+    add(0, make_op(OP_RELEASE));
+    add_idle(0, 30);
+  end
+  add(0, make_op(OP_END));
+  run_programs();
+  bbl_ref_pkg::lat_enable = 0;
+  samples = bbl_ref_pkg::lat_samples.size();
+  note($sformatf(
+       "shared-read hit latency: measured %0d cycles (max of %0d), target 10",
+       percentile(
+           bbl_ref_pkg::lat_samples, 1000
+       ),
+       samples
+       ));
+  check(samples == 16, $sformatf("%0d latency samples, expected 16", samples));
+  check(percentile(bbl_ref_pkg::lat_samples, 1000) <= 10,
+        "shared-read hit latency is above its target of 10 cycles");
+endtask
+
+// Warm lines of slice 0 so that the measured requests all hit
+task automatic warm_slice0();
+  quiet_noc();
+  knob_axi_lat_min = 8;
+  knob_axi_lat_max = 8;
+  set_active(16'h0FF0);
+  for (int k = 0; k < 10 * SETS; k++)
+    load_words(4 + k % 8, make_line(0, k % SETS, 1800 + k / SETS), 16'h0001, VAR_FULL);
+  for (int a = 4; a < 12; a++) begin
+    add(a, make_op(OP_RELEASE));
+    add(a, make_op(OP_ACQUIRE));
+    add(a, make_op(OP_END));
+  end
+  run_programs();
+endtask
+
+// Reads that hit: CPUs through L2 misses, the others self-invalidating after each read
+function automatic void hit_reads(int count, bit cu_reads);
+  for (int a = 0; a < 4; a++)
+  for (int k = 0; k < count; k++) add_load(a, byte_addr(make_line(0, k % SETS, 1800 + a), 0));
+  for (int a = 12; a < 16; a++)
+  for (int k = 0; k < count; k++) begin
+    add_load(a, byte_addr(make_line(0, (k + 7 * a) % SETS, 1804 + (a - 12)), 1));
+    add(a, make_op(OP_ACQUIRE));
+  end
+  if (cu_reads)
+    for (int a = 4; a < 12; a++)
+    for (int k = 0; k < count; k++) begin
+      add_load(a, byte_addr(make_line(0, (k + 5 * a) % SETS, 1808), 2), VAR_FULL);
+      add(a, make_op(OP_ACQUIRE));
+    end
+endfunction
+
+// Lookups per cycle of one slice on a 70/30 read/write hit mix from sixteen agents
+task automatic test_perf_throughput();
+  longint start_cycle;
+  longint start_count;
+  longint start_reads;
+  longint start_writes;
+  longint window;
+  real rate;
+  real read_share;
+  warm_slice0();
+
+  // CUs issue 24 full-line reads and 36 one-word writes each, for 70% reads overall
+  set_active(16'hFFFF);
+  hit_reads(60, 0);
+  for (int a = 4; a < 12; a++)
+    for (int k = 0; k < 60; k++) begin
+      if (k % 5 < 2) begin
+        add_load(a, byte_addr(make_line(0, (k + 5 * a) % SETS, 1808), 2), VAR_FULL);
+        add(a, make_op(OP_ACQUIRE));
+      end else begin
+        add_store(a, byte_addr(make_line(0, (k + 3 * a) % SETS, 1809), a), 32'(rng_next(prog_rng)));
+      end
+    end
+  add_phase_end(1);
+  for (int a = 0; a < 16; a++) add(a, make_op(OP_END));
+  fork
+    run_programs();
+    begin
+      repeat (60) @(posedge clk);
+      start_cycle  = cycle;
+      start_count  = bbl_ref_pkg::slice_req_count[0];
+      start_reads  = sent_by(0, 15, `BBL_REQ_V) + sent_by(0, 15, `BBL_REQ_S);
+      start_writes = sent_by(0, 15, `BBL_REQ_WT);
+      repeat (400) @(posedge clk);
+      window = cycle - start_cycle;
+      rate = real'(bbl_ref_pkg::slice_req_count[0] - start_count) / real'(window);
+      read_share = real'(sent_by(0, 15, `BBL_REQ_V) + sent_by(0, 15, `BBL_REQ_S) - start_reads) /
+          real'(sent_by(0, 15, `BBL_REQ_V) + sent_by(0, 15, `BBL_REQ_S) - start_reads +
+                sent_by(0, 15, `BBL_REQ_WT) - start_writes);
+      note($sformatf(
+           "mix in the window: %0.0f%% reads (ReqS from CPUs, ReqV from CUs and accelerators), %0.0f%% one-word ReqWT from CUs",
+           100.0 * read_share,
+           100.0 * (1.0 - read_share)
+           ));
+      note($sformatf(
+           "slice 0 lookups per cycle: measured %0.3f over %0d cycles, target 0.85", rate, window));
+      check(rate >= 0.85, "slice 0 lookups per cycle are below the target of 0.85");
+    end
+  join
+endtask
+
+// Delivered lookups per class against the programmed weights, every class backlogged
+task automatic test_class_share();
+  longint start[3];
+  longint total;
+  real share[3];
+  real target[3] = '{0.25, 0.50, 0.25};
+  string names[3] = '{"CPU", "CU", "ACC"};
+  warm_slice0();
+  set_active(16'hFFFF);
+  hit_reads(80, 1);
+  add_phase_end(1);
+  for (int a = 0; a < 16; a++) add(a, make_op(OP_END));
+  fork
+    run_programs();
+    begin
+      repeat (80) @(posedge clk);
+      for (int c = 0; c < 3; c++) start[c] = bbl_ref_pkg::class_req_count[0][c];
+      repeat (400) @(posedge clk);
+      total = 0;
+      for (int c = 0; c < 3; c++) total += bbl_ref_pkg::class_req_count[0][c] - start[c];
+      for (int c = 0; c < 3; c++) begin
+        share[c] = real'(bbl_ref_pkg::class_req_count[0][c] - start[c]) / real'(total);
+        note($sformatf(
+             "%s share of slice 0 lookups: measured %0.1f%%, target %0.1f%% (weights 4, 8, 4)",
+             names[c],
+             100.0 * share[c],
+             100.0 * target[c]
+             ));
+        check(share[c] >= target[c] - 0.05 && share[c] <= target[c] + 0.05, $sformatf(
+              "%s share is more than 5 points from its weight", names[c]));
+      end
+    end
+  join
+endtask
+
+// A reader keeps its progress bound while two CPUs fight over other words of its line
+task automatic test_reader_progress();
+  laddr_t line = make_line(3, 33, 2100);
+  acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
+  configure_accs();
+  g_acc[12].u_drv.max_inflight = 1;
+  set_active(16'h1003);
+  bbl_ref_pkg::streak_agent = 12;
+  for (int k = 0; k < 60; k++) begin
+    add_store(0, byte_addr(line, 0), 32'(rng_next(prog_rng)));
+    add_store(1, byte_addr(line, 1), 32'(rng_next(prog_rng)));
+    add_load(12, byte_addr(line, 2 + k % 14));
+    add(12, make_op(OP_ACQUIRE));
+  end
+  note_used(line);
+  add_phase_end(0);
+  add_final_reads();
+  run_programs();
+  note($sformatf(
+       "accelerator 12: longest run of nacks on one line %0d, retry limit %0d",
+       bbl_ref_pkg::streak_max,
+       knob_retry_limit
+       ));
+  check(bbl_ref_pkg::streak_max <= knob_retry_limit,
+        "a valid-read was nacked more often than the retry limit before it escalated");
+  require_event("RspNack to accelerator 12", bbl_ref_pkg::got_count[12][`BBL_RSP_NACK]);
+endtask
+
+// Reset of one agent module in mid-traffic, then an access in its first cycle
+task automatic reset_one(int agent);
+  int waited = 0;
+  wait (at_point[agent]);
+  note($sformatf("agent %0d quiesced at its stop point", agent));
+  if (agent < 4) begin
+    case (agent)
+      0: g_cpu[0].u_l2.quiesce = 1;
+      1: g_cpu[1].u_l2.quiesce = 1;
+      2: g_cpu[2].u_l2.quiesce = 1;
+      default: g_cpu[3].u_l2.quiesce = 1;
+    endcase
+  end else if (agent >= 12) begin
+    case (agent)
+      12: g_acc[12].u_drv.quiesce = 1;
+      13: g_acc[13].u_drv.quiesce = 1;
+      14: g_acc[14].u_drv.quiesce = 1;
+      default: g_acc[15].u_drv.quiesce = 1;
+    endcase
+  end
+  if (agent < 4 || agent >= 12) begin
+    while (!quiesce_ack_of(
+        agent
+    ) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quiesce_ack_of(agent), $sformatf("agent %0d never raises quiesce_ack", agent));
+    repeat (4) @(posedge clk);
+    check(!agent_fwd_rx_ready[agent], $sformatf(
+          "agent %0d keeps forward rx_ready high while quiesced", agent));
+  end
+  set_agent_reset(agent, 1);
+  repeat (10) @(posedge clk);
+  at_point[agent] = 0;
+  repeat (2) @(posedge clk);
+  set_agent_reset(agent, 0);
+  if (agent < 4) begin
+    case (agent)
+      0: g_cpu[0].u_l2.quiesce = 0;
+      1: g_cpu[1].u_l2.quiesce = 0;
+      2: g_cpu[2].u_l2.quiesce = 0;
+      default: g_cpu[3].u_l2.quiesce = 0;
+    endcase
+  end else if (agent >= 12) begin
+    case (agent)
+      12: g_acc[12].u_drv.quiesce = 0;
+      13: g_acc[13].u_drv.quiesce = 0;
+      14: g_acc[14].u_drv.quiesce = 0;
+      default: g_acc[15].u_drv.quiesce = 0;
+    endcase
+  end
+  note($sformatf("agent %0d out of reset", agent));
+endtask
+
+function automatic bit quiesce_ack_of(int agent);
+  case (agent)
+    0: return g_cpu[0].quiesce_ack;
+    1: return g_cpu[1].quiesce_ack;
+    2: return g_cpu[2].quiesce_ack;
+    3: return g_cpu[3].quiesce_ack;
+    12: return g_acc[12].quiesce_ack;
+    13: return g_acc[13].quiesce_ack;
+    14: return g_acc[14].quiesce_ack;
+    default: return g_acc[15].quiesce_ack;
+  endcase
+endfunction
+
+task automatic set_agent_reset(int agent, bit value);
+  if (agent < 4) tu_rst[agent] <= value;
+  else if (agent < 12) cu_rst[agent-4] <= value;
+  else acc_rst[agent-12] <= value;
+endtask
+
+task automatic test_reset_agents();
+  int order[] = '{0, 12, 4, 1, 13, 5, 2, 14, 3, 15};
+
+  // Accelerators own nothing when they are reset: no atomics, write-through stores
+  use_amo = 0;
+  for (int i = 0; i < 4; i++) acc_config[i] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
+  configure_accs();
+  phases = 12;
+  gen_drf();
+  foreach (order[i]) insert_point(order[i], 1 + i, order[i] < 4);
+  fork
+    run_programs();
+    foreach (order[i]) reset_one(order[i]);
+  join
+endtask
+
+// Reset of the LLC with every agent, then a new program from memory contents
+task automatic test_reset_llc();
+  phases = 4;
+  configure_accs();
+  gen_drf();
+  for (int a = 0; a < AGENTS; a++) insert_point(a, 2, 0);
+  fork
+    run_programs();
+    begin
+      for (int a = 0; a < AGENTS; a++) wait (at_point[a]);
+      note("every agent at its stop point, resetting the LLC with every agent");
+      noc_rst <= 1'b1;
+      llc_rst <= 1'b1;
+      tu_rst  <= '1;
+      acc_rst <= '1;
+      cu_rst  <= '1;
+      repeat (20) @(posedge clk);
+      for (int a = 4; a < 12; a++) prog[a].delete();
+      for (int a = 0; a < AGENTS; a++) begin
+        prog[a].delete();
+        agent_done[a] = 1;
+        at_point[a]   = 0;
+      end
+      barrier_arrived = 0;
+      bbl_ref_pkg::rebase_from_memory();
+      noc_rst <= 1'b0;
+      llc_rst <= 1'b0;
+      tu_rst  <= '0;
+      acc_rst <= '0;
+      cu_rst  <= '0;
+    end
+  join
+  repeat (8) @(posedge clk);
+  configure_accs();
+  used_lines.delete();
+  used_line_set.delete();
+  phases = 3;
+  gen_drf();
+  run_programs();
+endtask
+
+// Illegal requests are answered with RspErr, counted and dropped
+task automatic illegal_count_sum(output int total);
+  logic [31:0] count;
+  total = 0;
+  for (int s = 0; s < SLICES; s++) begin
+    u_llc_apb.read(12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * s + `BBL_SREG_ILLEGAL_COUNT),
+                   count);
+    total += int'(count);
+  end
+endtask
+
+task automatic send_illegal(string name, logic [4:0] mtype, laddr_t line, mask_t mask, int dst,
+                            logic [3:0] amo, logic [3:0] expected, logic [3:0] also_ok = 4'hF);
+  logic [3:0] code;
+  int count_before;
+  int count_after;
+  illegal_count_sum(count_before);
+  g_cu[4].u_cu.send_raw(mtype, line, mask, dst, amo, code);
+  illegal_count_sum(count_after);
+  note($sformatf(
+       "%s: RspErr code %0d, ILLEGAL_COUNT %0d to %0d", name, code, count_before, count_after));
+  check(code == expected || code == also_ok, $sformatf(
+        "%s answered with code %0d, expected %0d", name, code, expected));
+  check(count_after == count_before + 1, $sformatf(
+        "%s moved ILLEGAL_COUNT from %0d to %0d", name, count_before, count_after));
+endtask
+
+task automatic test_illegal();
+  laddr_t line = make_line(1, 3, 1900);
+  int home = AGENTS + home_of(line);
+  logic [31:0] map = `BBL_CLASS_MAP_RESET;
+  logic [3:0] atomic_code = knob_home_atomics ? `BBL_ERR_AMO : `BBL_ERR_TYPE;
+  knob_allow_illegal = 1;
+  g_cu[4].u_cu.expect_errors = 1;
+  set_active(16'h0000);
+  send_illegal("type 0", 5'h00, line, 16'h0001, home, 0, `BBL_ERR_TYPE);
+  send_illegal("empty ReqV mask", `BBL_REQ_V, line, 16'h0000, home, 0, `BBL_ERR_MASK);
+  send_illegal("partial ReqS", `BBL_REQ_S, line, 16'h00FF, home, 0, `BBL_ERR_MASK);
+  send_illegal("ReqO from a CU", `BBL_REQ_O, line, 16'h0001, home, 0, `BBL_ERR_CLASS);
+  send_illegal("ReqWB from a CU", `BBL_REQ_WB, line, 16'hFFFF, home, 0, `BBL_ERR_CLASS);
+  send_illegal("ReqV to the wrong slice", `BBL_REQ_V, line, 16'h0001, AGENTS + (home_of(line
+               ) + 1) % SLICES, 0, `BBL_ERR_HOME);
+
+  // Which of ERR_TYPE and ERR_AMO wins for a malformed atomic that is not built is not specified
+  send_illegal("ReqWTdata on three words", `BBL_REQ_WTDATA, line, 16'h0007, home, 1, atomic_code,
+               `BBL_ERR_AMO);
+  send_illegal("ReqWTdata with code 9", `BBL_REQ_WTDATA, line, 16'h0001, home, 9, atomic_code,
+               `BBL_ERR_AMO);
+  if (!knob_home_atomics)
+    send_illegal("ReqWTdata before home atomics", `BBL_REQ_WTDATA, line, 16'h0001, home, 1,
+                 `BBL_ERR_TYPE);
+  if (!knob_wtfwd)
+    send_illegal("ReqWTfwd before it is built", `BBL_REQ_WTFWD, line, 16'h0001, home, 0,
+                 `BBL_ERR_TYPE);
+
+  // Agent 4 moved to the CPU class while it is idle
+  map[9:8] = 2'd0;
+  u_llc_apb.write(`BBL_REG_CLASS_MAP, map);
+  class_map = map;
+  send_illegal("partial ReqOdata from a CPU", `BBL_REQ_ODATA, line, 16'h000F, home, 0,
+               `BBL_ERR_MASK);
+  send_illegal("partial ReqWB from a CPU", `BBL_REQ_WB, line, 16'h000F, home, 0, `BBL_ERR_MASK);
+  send_illegal("ReqV from a CPU", `BBL_REQ_V, line, 16'h0001, home, 0, `BBL_ERR_CLASS);
+  u_llc_apb.write(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET);
+  class_map = `BBL_CLASS_MAP_RESET;
+  g_cu[4].u_cu.expect_errors = 0;
+  knob_allow_illegal = 0;
+endtask
+
+// Register reset values, writes, byte strobes and unmapped offsets
+task automatic check_reg(logic [11:0] addr, logic [31:0] expected, string name);
+  logic [31:0] value;
+  u_llc_apb.read(addr, value);
+  check(value == expected, $sformatf("%s reads %h, expected %h", name, value, expected));
+endtask
+
+task automatic test_registers();
+  logic [31:0] value;
+  logic [31:0] unused_value;
+  bit slverr;
+  check_reg(`BBL_REG_ID, `BBL_ID_VALUE, "ID");
+  check_reg(`BBL_REG_CTRL, 32'h1, "CTRL");
+  check_reg(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET, "CLASS_MAP");
+  check_reg(`BBL_REG_WEIGHTS, `BBL_WEIGHTS_RESET, "WEIGHTS");
+  check_reg(`BBL_REG_QUOTAS, `BBL_QUOTAS_RESET, "QUOTAS");
+  check_reg(`BBL_REG_WAYS_CPU, `BBL_WAYS_RESET, "WAYS_CPU");
+  check_reg(`BBL_REG_WAYS_CU, `BBL_WAYS_RESET, "WAYS_CU");
+  check_reg(`BBL_REG_WAYS_ACC, `BBL_WAYS_RESET, "WAYS_ACC");
+  check_reg(`BBL_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+  for (int s = 0; s < SLICES; s++) begin
+    logic [11:0] base = 12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * s);
+    check_reg(base + `BBL_SREG_STATUS, 32'h0, $sformatf("slice %0d STATUS", s));
+    check_reg(base + `BBL_SREG_ERR_INFO, 32'h0, $sformatf("slice %0d ERR_INFO", s));
+    check_reg(base + `BBL_SREG_CE_COUNT, 32'h0, $sformatf("slice %0d CE_COUNT", s));
+    check_reg(base + `BBL_SREG_UE_COUNT, 32'h0, $sformatf("slice %0d UE_COUNT", s));
+    check_reg(base + `BBL_SREG_ILLEGAL_COUNT, 32'h0, $sformatf("slice %0d ILLEGAL_COUNT", s));
+  end
+  u_llc_apb.write(`BBL_REG_WEIGHTS, 32'h0003_0502);
+  check_reg(`BBL_REG_WEIGHTS, 32'h0003_0502, "WEIGHTS after a write");
+  u_llc_apb.transfer(1, `BBL_REG_WEIGHTS, 32'h0011_2233, 4'b0010, unused_value, slverr);
+  check_reg(`BBL_REG_WEIGHTS, 32'h0003_2202, "WEIGHTS after a write of byte 1");
+  u_llc_apb.write(`BBL_REG_WEIGHTS, `BBL_WEIGHTS_RESET);
+  u_llc_apb.write(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET | 32'hC000_0000);
+  check_reg(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET, "CLASS_MAP with code 3 for agent 15");
+  u_llc_apb.write(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET);
+  u_llc_apb.transfer(0, 12'h0FC, '0, 4'b0, value, slverr);
+  check(slverr && value == 0, $sformatf("unmapped offset 0x0FC: pslverr %0d, data %h", slverr, value
+        ));
+  u_llc_apb.transfer(1, 12'h0F8, 32'hFFFF_FFFF, 4'hF, value, slverr);
+  check(slverr, "a write to unmapped offset 0x0F8 completes without pslverr");
+  for (int i = 0; i < 4; i++) begin
+    acc_read(i, `BBL_ACC_REG_CONFIG, value);
+    check(value == 0, $sformatf("acc%0d CONFIG reads %h after reset", 12 + i, value));
+    acc_read(i, `BBL_ACC_REG_CTRL, value);
+    check(value == 32'(`BBL_ACC_RETRY_RESET), $sformatf(
+          "acc%0d CTRL reads %h after reset", 12 + i, value));
+    acc_write(i, `BBL_ACC_REG_CONFIG, 32'hFFFF_FFFF);
+    acc_read(i, `BBL_ACC_REG_CONFIG, value);
+    check(value == 32'h0000_FFFF, $sformatf(
+          "acc%0d CONFIG reads %h after writing ones", 12 + i, value));
+    acc_write(i, `BBL_ACC_REG_CONFIG, 32'h0);
+  end
+endtask
+
+// AXI read errors poison the words of their beat and are logged
+task automatic test_axi_error();
+  laddr_t line_a = make_line(2, 7, 2000);
+  laddr_t line_b = make_line(2, 8, 2000);
+  logic [31:0] info;
+  logic [31:0] addr_lo;
+  logic [31:0] irq_status;
+  axi_read_error[line_a] = 1;
+  axi_read_error[line_b] = 2;
+  for (int w = 0; w < 8; w++) begin
+    bbl_ref_pkg::expect_poison[{line_a, 4'(w)}]   = 1;
+    bbl_ref_pkg::expect_poison[{line_b, 4'(w+8)}] = 1;
+  end
+  set_active(16'h0010);
+  load_words(4, line_a, 16'hFFFF);
+  load_words(4, line_b, 16'hFFFF);
+  all_end_phase();
+  store_words(4, line_a, 16'h00FF);
+  store_words(4, line_b, 16'hFF00);
+  all_end_phase();
+  load_words(4, line_a, 16'hFFFF);
+  load_words(4, line_b, 16'hFFFF);
+  add_phase_end(1);
+  add(4, make_op(OP_END));
+  run_programs();
+  u_llc_apb.read(12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * 2 + `BBL_SREG_ERR_INFO), info);
+  u_llc_apb.read(12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * 2 + `BBL_SREG_ERR_ADDR_LO),
+                 addr_lo);
+  check(info[0] && info[3:2] == 2'd3 && info[4], $sformatf(
+        "slice 2 ERR_INFO %h after AXI read errors", info));
+  u_llc_apb.read(`BBL_REG_IRQ_STATUS, irq_status);
+  check(irq_status[3:0] == 4'b0100, $sformatf("IRQ_STATUS %h after AXI read errors", irq_status));
+  check(llc_irq, "irq is low after AXI read errors with IRQ_EN set");
+  check(addr_lo[31:6] == {line_a, 6'b0} >> 6 || addr_lo[31:6] == {line_b, 6'b0} >> 6, $sformatf(
+        "slice 2 ERR_ADDR_LO %h names neither failing line", addr_lo));
+  axi_read_error.delete();
+endtask
+
 initial begin
   read_knobs();
   prog_rng = rng_seed(7777);
@@ -381,9 +1304,52 @@ initial begin
   check_llc_id();
   case (test_name)
     "drf_random": test_drf_random();
+    "req_classes": test_req_classes();
+    "shared_invalidate": test_shared_invalidate();
+    "ownership_move": test_ownership_move();
+    "wb_race": test_wb_race();
+    "eviction": test_eviction();
+    "same_line": test_same_line();
+    "release_partial": test_release_partial();
+    "inv_in_is": test_inv_in_is();
+    "reqv_pending_owner": test_reqv_pending_owner();
+    "fwd_starvation": test_fwd_starvation();
+    "quota_flood": test_quota_flood();
+    "perf_latency": test_perf_latency();
+    "perf_throughput": test_perf_throughput();
+    "class_share": test_class_share();
+    "reader_progress": test_reader_progress();
+    "reset_agents": test_reset_agents();
+    "reset_llc": test_reset_llc();
+    "illegal_requests": test_illegal();
+    "registers": test_registers();
+    "axi_error": test_axi_error();
     default: fail($sformatf("no test named %s", test_name));
   endcase
   drain_and_check();
   report_stats();
   finish_test();
+end
+
+// Nothing starts a transfer and no port accepts one while its block is in reset
+always @(posedge clk) begin
+  if (llc_rst && !noc_rst) begin
+    if (slice_fwd_valid != 0 || slice_rspi_valid != 0 || axi_arvalid != 0 || axi_awvalid != 0 ||
+        axi_wvalid != 0 || apb_pready || slice_req_rx_ready != 0 || slice_rsp_rx_ready != 0)
+      fail("bbl_llc drives a transfer or a ready level during reset");
+  end
+  for (int a = 0; a < 4; a++) begin
+    if (tu_rst[a] && (agent_req_valid[a] || agent_rspi_valid[a] || agent_fwd_rx_ready[a] ||
+                      agent_rsp_rx_ready[a] || agent_req_tx_ready[a] || agent_rspi_tx_ready[a]))
+      fail($sformatf("bbl_mesi_tu %0d drives a link during reset", a));
+    if (acc_rst[a] && (agent_req_valid[12+a] || agent_rspi_valid[12+a] ||
+                       agent_fwdi_valid[12+a] || agent_fwd_rx_ready[12+a] ||
+                       agent_rsp_rx_ready[12+a]))
+      fail($sformatf("bbl_acc_cache %0d drives a link during reset", 12 + a));
+  end
+  if (tu_rst[0] && (g_cpu[0].l2req_ready || g_cpu[0].l2rsp_valid || g_cpu[0].l2fwd_valid ||
+                    g_cpu[0].l2ans_ready))
+    fail("bbl_mesi_tu 0 drives its L2 side during reset");
+  if (acc_rst[0] && (g_acc[12].dp_ready || g_acc[12].done_valid || g_acc[12].pready))
+    fail("bbl_acc_cache 12 drives its datapath or APB side during reset");
 end
