@@ -35,8 +35,12 @@ module bbl_acc_wcb_sva #(
   flush_answered :
   assert property (@(posedge clk) disable iff (rst) flush_done |-> inflight_reg);
 
+  // An entry is released after its install, or by its own flush when every
+  // word was already owned
   release_flight :
-  assert property (@(posedge clk) disable iff (rst) release_en |-> state_reg[release_idx] == ST_FLIGHT);
+  assert property (@(posedge clk) disable iff (rst) release_en |->
+                   state_reg[release_idx] == ST_FLIGHT ||
+                   (flush_done && state_reg[release_idx] == ST_OPEN));
 
   genvar entry;
   genvar other;

@@ -172,6 +172,7 @@ module bbl_acc_cache #(
   wire                        flush_done;
   wire                        flush_accept;
   wire                        wcb_release;
+  wire [           IDX_W-1:0] wcb_release_idx;
   wire                        wb_clear_en;
   wire [     `BBL_MASK_W-1:0] wb_clear_mask;
   wire                        wb_ack_en;
@@ -632,6 +633,7 @@ module bbl_acc_cache #(
       .flush_done        (flush_done),
       .flush_accept      (flush_accept),
       .wcb_release       (wcb_release),
+      .wcb_release_idx   (wcb_release_idx),
       .wb_clear_en       (wb_clear_en),
       .wb_clear_mask     (wb_clear_mask),
       .wb_ack_en         (wb_ack_en),
@@ -847,7 +849,7 @@ module bbl_acc_cache #(
       .flush_done    (flush_done),
       .flush_accept  (flush_accept),
       .release_en    (wcb_release),
-      .release_idx   (entry_wcb),
+      .release_idx   (wcb_release_idx),
       .empty         (wcb_empty),
       .open_any      (wcb_open_any)
   );

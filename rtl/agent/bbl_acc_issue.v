@@ -68,9 +68,10 @@ module bbl_acc_issue #(
   reg [           IDX_W-1:0] index;
   reg                        walk_turn_reg;
 
-  // An install or atomic writes data in P2, so nothing follows it directly
+  // An install, flush or atomic writes data in P2, so nothing follows it directly
   always @* begin
-    bubble = p1_valid && (p1_kind == KIND_INSTALL || (p1_kind == KIND_DP && p1_op == DP_AMO));
+    bubble = p1_valid && (p1_kind == KIND_INSTALL || p1_kind == KIND_FLUSH ||
+                          (p1_kind == KIND_DP && p1_op == DP_AMO));
   end
 
   // Pick one operation

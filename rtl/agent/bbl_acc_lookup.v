@@ -127,6 +127,7 @@ module bbl_acc_lookup #(
     output reg                         flush_done,
     output reg                         flush_accept,
     output reg                         wcb_release,
+    output reg  [           IDX_W-1:0] wcb_release_idx,
     output reg                         wb_clear_en,
     output reg  [     `BBL_MASK_W-1:0] wb_clear_mask,
     output reg                         wb_ack_en,
@@ -424,6 +425,7 @@ module bbl_acc_lookup #(
     flush_done           = 1'b0;
     flush_accept         = 1'b0;
     wcb_release          = 1'b0;
+    wcb_release_idx      = entry_wcb;
     wb_clear_en          = 1'b0;
     wb_clear_mask        = {`BBL_MASK_W{1'b0}};
     wb_ack_en            = 1'b0;
@@ -470,9 +472,11 @@ module bbl_acc_lookup #(
     word_bit             = {`BBL_MASK_W{1'b0}};
     word_bit[p1_word]    = 1'b1;
     miss_mask            = {`BBL_MASK_W{1'b0}};
-    pending              = mshr_hit ? mshr_own_mask : {`BBL_MASK_W{1'b0}};
-    own_words            = owned & ~pending;
-    copy_words           = copy_mask & ~own_words & ~pending;
+    // A word still in a write-back copy can only be asked about its old owner,
+    // because FwdWBAck follows every earlier forward for it
+    copy_words           = copy_mask;
+    pending              = (mshr_hit ? mshr_own_mask : {`BBL_MASK_W{1'b0}}) & ~copy_words;
+    own_words            = owned & ~pending & ~copy_words;
     give                 = {`BBL_MASK_W{1'b0}};
     refuse               = {`BBL_MASK_W{1'b0}};
     install_own          = {`BBL_MASK_W{1'b0}};
@@ -493,6 +497,9 @@ module bbl_acc_lookup #(
         wcb_read_en       = 1'b1;
         complete_next     = 1'b1;
         complete_src_next = FROM_WCB;
+      end else if (mshr_hit && mshr_kind == MISS_AMO && mshr_req_mask[p1_word]) begin
+        // An older atomic on this word has not run yet, so its result must be read
+        dp_reject = 1'b1;
       end else if (owned[p1_word] || valid_now[p1_word]) begin
         data_rd_en        = 1'b1;
         touch_en          = 1'b1;
@@ -591,11 +598,10 @@ module bbl_acc_lookup #(
           install_own = data_ok & entry_own_mask;
         end
         MISS_FLUSH_O: begin
-          install_own = entry_own_mask & ~entry_err_mask;
+          install_own = entry_req_mask & data_ok;
           wcb_read_en = 1'b1;
         end
         default: begin
-          install_own   = entry_own_mask;
           install_valid = hit ? entry_req_mask & data_ok : {`BBL_MASK_W{1'b0}};
           wcb_read_en   = 1'b1;
         end
@@ -676,24 +682,32 @@ module bbl_acc_lookup #(
       end
     end
 
-    // Buffer flushes
+    // Buffer flushes: words already owned are written in place in P2, and only
+    // the others are requested, so no forward ever waits on a word it owns
     if (is_flush) begin
-      flush_done = 1'b1;
-      miss_mask  = wcb_mask & ~owned;
-      if (!mshr_hit && mshr_free_any && req_space && (write_through || wb_spare)) begin
-        flush_accept   = 1'b1;
-        alloc_en       = 1'b1;
-        alloc_kind     = write_through ? MISS_FLUSH_WT : MISS_FLUSH_O;
-        alloc_req_mask = miss_mask;
-        alloc_own_mask = write_through ? wcb_mask & owned : wcb_mask;
-        alloc_reserve  = !write_through;
-        wcb_read_en    = write_through;
-        wcb_read_idx   = p1_idx;
-        if (miss_mask != {`BBL_MASK_W{1'b0}}) begin
-          req_next      = 1'b1;
-          req_type_next = write_through ? `BBL_REQ_WT : `BBL_REQ_O;
-          req_mask_next = miss_mask;
-          req_src_next  = write_through ? REQ_FROM_WCB : FROM_NONE;
+      flush_done      = 1'b1;
+      miss_mask       = wcb_mask & ~owned;
+      wcb_read_idx    = p1_idx;
+      wcb_release_idx = p1_idx;
+      if (!mshr_hit && (miss_mask == {`BBL_MASK_W{1'b0}} ||
+                        (mshr_free_any && req_space && (write_through || wb_spare)))) begin
+        flush_accept        = 1'b1;
+        wcb_read_en         = 1'b1;
+        write_next          = ((wcb_mask & owned) != {`BBL_MASK_W{1'b0}});
+        write_mask_next     = wcb_mask & owned;
+        write_from_wcb_next = 1'b1;
+        if (miss_mask == {`BBL_MASK_W{1'b0}}) begin
+          wcb_release = 1'b1;
+        end else begin
+          alloc_en       = 1'b1;
+          alloc_kind     = write_through ? MISS_FLUSH_WT : MISS_FLUSH_O;
+          alloc_req_mask = miss_mask;
+          alloc_own_mask = write_through ? {`BBL_MASK_W{1'b0}} : miss_mask;
+          alloc_reserve  = !write_through;
+          req_next       = 1'b1;
+          req_type_next  = write_through ? `BBL_REQ_WT : `BBL_REQ_O;
+          req_mask_next  = miss_mask;
+          req_src_next   = write_through ? REQ_FROM_WCB : FROM_NONE;
         end
       end
     end

@@ -115,6 +115,7 @@ module bbl_acc_mshr #(
   reg     [         ENTRIES-1:0] reserve_reg;
   reg     [         ENTRIES-1:0] send_reg;
   reg     [         ENTRIES-1:0] installing_reg;
+  reg     [         ENTRIES-1:0] blocked_reg;
   reg     [         ENTRIES-1:0] pin_reg;
   reg     [      `BBL_MSG_W-1:0] send_type_reg     [0:ENTRIES-1];
   reg     [         EPOCH_W-1:0] epoch_reg         [0:ENTRIES-1];
@@ -283,8 +284,9 @@ module bbl_acc_mshr #(
         retry_idx   = entry[IDX_W-1:0];
       end
       if (valid_reg[entry] && !send_reg[entry] && !installing_reg[entry] &&
-          out_reg[entry] == {`BBL_MASK_W{1'b0}} && refused_reg[entry] == {`BBL_MASK_W{1'b0}}) begin
-        install_valid = (backoff_reg == {BACKOFF_W{1'b0}});
+          !blocked_reg[entry] && out_reg[entry] == {`BBL_MASK_W{1'b0}} &&
+          refused_reg[entry] == {`BBL_MASK_W{1'b0}}) begin
+        install_valid = 1'b1;
         install_idx   = entry[IDX_W-1:0];
       end
     end
@@ -319,11 +321,16 @@ module bbl_acc_mshr #(
       reserve_reg    <= {ENTRIES{1'b0}};
       send_reg       <= {ENTRIES{1'b0}};
       installing_reg <= {ENTRIES{1'b0}};
+      blocked_reg    <= {ENTRIES{1'b0}};
       pin_reg        <= {ENTRIES{1'b0}};
       backoff_reg    <= {BACKOFF_W{1'b0}};
     end else begin
+      // A rejected install waits for a retire or the timer, so the others go first
       if (backoff_reg != {BACKOFF_W{1'b0}}) begin
         backoff_reg <= backoff_reg - 1'b1;
+        if (backoff_reg == {{(BACKOFF_W - 1) {1'b0}}, 1'b1}) begin
+          blocked_reg <= {ENTRIES{1'b0}};
+        end
       end
 
       // Take responses
@@ -364,9 +371,11 @@ module bbl_acc_mshr #(
       end
       if (install_reject) begin
         installing_reg[install_result_idx] <= 1'b0;
+        blocked_reg[install_result_idx]    <= 1'b1;
         backoff_reg                        <= BACKOFF_COUNT;
       end
       if (install_done) begin
+        blocked_reg                        <= {ENTRIES{1'b0}};
         valid_reg[install_result_idx]      <= 1'b0;
         installing_reg[install_result_idx] <= 1'b0;
         reserve_reg[install_result_idx]    <= 1'b0;

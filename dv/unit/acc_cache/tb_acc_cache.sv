@@ -46,6 +46,7 @@ module tb_acc_cache;
     logic [15:0] x_left;
     logic [15:0] h_left;
     bit          busy;
+    word_t       sent[16];
   } record_t;
 
   typedef struct {
@@ -410,6 +411,10 @@ module tb_acc_cache;
   endfunction
 
   function automatic void set_home(longint key, word_t value);
+    if (key / 16 == trace_line && key % 16 == 1) begin
+      $display("  trace [%0d] home word1 %08h -> %08h owner %0d", cycle, home_val[key], value,
+               owner[key]);
+    end
     home_val[key] = value;
     if (acc_word(int'(key % 16)) && acc_index.exists(value_key(key, value))) begin
       home_idx[key] = acc_index[value_key(key, value)];
@@ -417,7 +422,8 @@ module tb_acc_cache;
   endfunction
 
   // Check a word that the cache gave away as an owner
-  function automatic void check_owner_data(longint key, word_t value, string what);
+  function automatic void check_owner_data(longint key, word_t value, string what,
+                                           word_t odd_expected);
     touch(key);
     if (acc_word(int'(key % 16))) begin
       if (!acc_index.exists(value_key(key, value))) begin
@@ -425,8 +431,8 @@ module tb_acc_cache;
       end else if (acc_index[value_key(key, value)] < home_idx[key]) begin
         error($sformatf("%s: word %0h value %08h older than the home copy", what, key, value));
       end
-    end else if (value != home_val[key]) begin
-      error($sformatf("%s: word %0h value %08h, expected %08h", what, key, value, home_val[key]));
+    end else if (value != odd_expected) begin
+      error($sformatf("%s: word %0h value %08h, expected %08h", what, key, value, odd_expected));
     end
   endfunction
 
@@ -476,6 +482,7 @@ module tb_acc_cache;
   queued_t rsp_q            [32] [$];
   bit      hold_fwd         [32];
   bit      hold_rsp         [32];
+  longint  trace_line = -1;
   int      fwd_current = -1;
   int      rsp_current = -1;
   int      latency_max = 6;
@@ -498,6 +505,10 @@ module tb_acc_cache;
       ready = rsp_q[src][$].ready_at;
     end
     entry.ready_at = ready;
+    if (line == trace_line) begin
+      $display("  trace [%0d] %s %0h from %0d mask %h txn %0d htxn %0d word1 %08h", cycle,
+               forward ? "fwd" : "rsp", type_code, src, mask, txn, htxn, values[1]);
+    end
     for (int half = 0; half < 2; half++) begin
       logic [15:0] part = half ? (mask & ~LOW_HALF) : (mask & LOW_HALF);
       if (data_type(type_code) ? (part != 0) : (half == 0)) begin
@@ -552,7 +563,16 @@ module tb_acc_cache;
   // ---------------------------------------------------------------------
   // Forward records
 
+  typedef struct {
+    int          x;
+    int          type_code;
+    longint      line;
+    logic [15:0] mask;
+    int          txn;
+  } owed_t;
+
   record_t records    [RECORDS];
+  owed_t   owed       [      $];
   int      busy_lines [longint];
   hold_t   holds      [      $];
   logged_t request_log[      $];
@@ -595,6 +615,10 @@ module tb_acc_cache;
     records[id].x_left = '0;
     records[id].h_left = '0;
     records[id].busy = 1'b0;
+    for (int word = 0; word < 16; word++) begin
+      touch(word_key(line, word));
+      records[id].sent[word] = home_val[word_key(line, word)];
+    end
     src = home_node(line);
     case (kind)
       `BBL_FWD_INV: records[id].h_left = mask;
@@ -633,6 +657,18 @@ module tb_acc_cache;
     end
   endfunction
 
+  // Words that agent x has been granted but not yet received
+  function automatic bit in_transfer_mask(longint line, logic [15:0] mask, int x);
+    for (int id = 0; id < RECORDS; id++) begin
+      if (records[id].active && records[id].line == line && (records[id].mask & mask) != 0 &&
+          records[id].x == x &&
+          (records[id].kind == `BBL_FWD_REQ_O || records[id].kind == `BBL_FWD_REQ_ODATA)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void close_if_done(int id);
     if (records[id].x_left != 0 || records[id].h_left != 0) return;
     if (records[id].busy) busy_lines[records[id].line]--;
@@ -648,6 +684,31 @@ module tb_acc_cache;
       hold_words(records[id].line, records[id].mask, records[id].x);
     end
     records[id].active = 1'b0;
+
+    // The new owner now answers what it was asked while it waited
+    for (int index = owed.size() - 1; index >= 0; index--) begin
+      if (owed[index].x == records[id].x && owed[index].line == records[id].line &&
+          !in_transfer_mask(
+              owed[index].line, owed[index].mask, owed[index].x
+          )) begin
+        word_t values[16];
+        for (int word = 0; word < 16; word++) begin
+          longint key = word_key(owed[index].line, word);
+          values[word] = xval.exists(key) ? xval[key] : 0;
+          if (owed[index].mask[word]) begin
+            set_home(key, values[word]);
+            for (int other = 0; other < RECORDS; other++) begin
+              if (records[other].active && records[other].line == owed[index].line) begin
+                records[other].sent[word] = values[word];
+              end
+            end
+          end
+        end
+        send(1'b0, owed[index].x, owed[index].type_code, owed[index].line, owed[index].mask, AGENT,
+             owed[index].txn, 0, values);
+        owed.delete(index);
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------
@@ -696,6 +757,10 @@ module tb_acc_cache;
       values[word] = 0;
     end
     log_request(type_code, line, mask, txn);
+    if (line == trace_line) begin
+      $display("  trace [%0d] req %0h mask %h txn %0d data0 %08h", cycle, type_code, mask, txn,
+               data[0]);
+    end
     if (src != AGENT || req != AGENT || dst != home) begin
       error($sformatf("request header: src %0d req %0d dst %0d line %0h", src, req, dst, line));
     end
@@ -708,8 +773,13 @@ module tb_acc_cache;
           if (!mask[word]) continue;
           touch(key);
           if (owner[key] >= 0 && owner[key] != AGENT) begin
-            if (nack_all || below(100) < nack_percent) x_nack[owner[key]][word] = 1'b1;
-            else begin
+            if (nack_all || below(
+                    100
+                ) < nack_percent || in_transfer_mask(
+                    line, 16'(1) << word, owner[key]
+                )) begin
+              x_nack[owner[key]][word] = 1'b1;
+            end else begin
               x_mask[owner[key]][word] = 1'b1;
               values[word] = xval[key];
             end
@@ -735,8 +805,8 @@ module tb_acc_cache;
             error($sformatf("ownership request for word %0h owned %0d", key, owner[key]));
           end else if (owner[key] >= 0) begin
             x_mask[owner[key]][word] = 1'b1;
-            values[word] = xval[key];
-            set_home(key, xval[key]);
+            values[word] = xval.exists(key) ? xval[key] : 0;
+            if (!in_transfer_mask(line, 16'(1) << word, owner[key])) set_home(key, values[word]);
             for (int index = holds.size() - 1; index >= 0; index--) begin
               if (holds[index].key == key) holds.delete(index);
             end
@@ -748,7 +818,17 @@ module tb_acc_cache;
         end
         if (home_mask != 0) send(1'b0, home, rsp_type, line, home_mask, AGENT, txn, 0, values);
         for (int x = 0; x < 16; x++) begin
-          if (x_mask[x] != 0) send(1'b0, x, rsp_type, line, x_mask[x], AGENT, txn, 0, values);
+          if (x_mask[x] != 0 && in_transfer_mask(line, x_mask[x], x)) begin
+            owed_t entry;
+            entry.x = x;
+            entry.type_code = rsp_type;
+            entry.line = line;
+            entry.mask = x_mask[x];
+            entry.txn = txn;
+            owed.push_back(entry);
+          end else if (x_mask[x] != 0) begin
+            send(1'b0, x, rsp_type, line, x_mask[x], AGENT, txn, 0, values);
+          end
         end
         // Let a forward race the grant on its way back
         if (below(100) < race_percent) begin
@@ -776,7 +856,7 @@ module tb_acc_cache;
             end
             owner[key] = OWNER_HOME;
           end
-          check_owner_data(key, data[word], "ReqWT");
+          check_owner_data(key, data[word], "ReqWT", home_val[key]);
           set_home(key, data[word]);
         end
         send(1'b0, home, `BBL_RSP_WT, line, mask, AGENT, txn, 0, values);
@@ -788,7 +868,7 @@ module tb_acc_cache;
           if (!mask[word]) continue;
           touch(key);
           if (owner[key] == AGENT) begin
-            check_owner_data(key, data[word], "ReqWB");
+            check_owner_data(key, data[word], "ReqWB", home_val[key]);
             set_home(key, data[word]);
             owner[key] = OWNER_HOME;
           end
@@ -830,6 +910,10 @@ module tb_acc_cache;
     entry.txn = dst;
     entry.at = cycle;
     answer_log.push_back(entry);
+    if (line == trace_line) begin
+      $display("  trace [%0d] ans %0h to %0d words %h txn %0d htxn %0d", cycle, type_code, dst,
+               words, txn, htxn);
+    end
     if (src != AGENT) error($sformatf("answer from node %0d", src));
     if (flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] != 0) error("answer carries poison");
     id = (dst >= 16) ? htxn : txn;
@@ -855,7 +939,7 @@ module tb_acc_cache;
             if (words[word]) begin
               longint key = word_key(line, word);
               word_t  value = flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
-              check_owner_data(key, value, "RspRvkO");
+              check_owner_data(key, value, "RspRvkO", records[id].sent[word]);
               set_home(key, value);
               owner[key] = OWNER_HOME;
             end
@@ -877,7 +961,7 @@ module tb_acc_cache;
             if (words[word]) begin
               longint key = word_key(line, word);
               word_t  value = flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
-              check_owner_data(key, value, "data answer");
+              check_owner_data(key, value, "data answer", records[id].sent[word]);
               if (type_code == `BBL_RSP_ODATA) xval[key] = value;
             end
           end
@@ -1039,6 +1123,9 @@ module tb_acc_cache;
     entry.accepted = cycle;
     entry.release_id = -1;
     touch(key);
+    if (key / 16 == trace_line) begin
+      $display("  trace [%0d] dp op %0d word %0d wdata %08h", cycle, op.op, key % 16, op.wdata);
+    end
     case (op.op)
       DP_LOAD: begin
         if (acc_word(word)) begin
@@ -1162,6 +1249,28 @@ module tb_acc_cache;
     end
   endfunction
 
+  // Internal events of the traced line
+  always @(posedge clk) begin
+    if (trace_line >= 0 && !rst) begin
+      if (dut.p1_valid && longint'(dut.p1_line) == trace_line) begin
+        $display("  trace [%0d] p1 kind %0d idx %0d op %0d fwd %0h accept %b defer %b reject %b",
+                 cycle, dut.p1_kind, dut.p1_idx, dut.p1_op, dut.fwd_type, dut.fwd_accept,
+                 dut.fwd_defer, dut.dp_reject);
+      end
+      if (dut.wb_alloc_en && longint'(dut.wb_alloc_line) == trace_line) begin
+        $display("  trace [%0d] copy %0d mask %h", cycle, dut.wb_alloc_idx, dut.wb_alloc_mask);
+      end
+      if (dut.array.data_wr_en && dut.array.data_wr_addr[7:2] == 6'(trace_line)) begin
+        $display("  trace [%0d] data write way %0d mask %h word1 %08h p2 %b", cycle,
+                 dut.array.data_wr_addr[1:0], dut.array.data_wr_mask,
+                 dut.array.data_wr_row[33+:32], dut.p2_data_wr_en);
+      end
+      if (dut.tag_wr_en && dut.p1_line[5:0] == 6'(trace_line)) begin
+        $display("  trace [%0d] state write ways %b line %0h", cycle, dut.tag_wr_ways, dut.p1_line);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -1226,6 +1335,31 @@ module tb_acc_cache;
     repeat (count) @(posedge clk);
   endtask
 
+  // Print the cache state when something hangs
+  task automatic dump_state();
+    $display("  dump: mshr valid %b install %b send %b backoff %0d", dut.mshr.valid_reg,
+             dut.mshr.installing_reg, dut.mshr.send_reg, dut.mshr.backoff_reg);
+    for (int entry = 0; entry < 8; entry++) begin
+      if (dut.mshr.valid_reg[entry]) begin
+        $display("  dump: mshr %0d kind %0d line %0h req %h own %h out %h ref %h got %h err %h",
+                 entry, dut.mshr.kind_reg[entry], dut.mshr.line_reg[entry],
+                 dut.mshr.req_reg[entry], dut.mshr.own_reg[entry], dut.mshr.out_reg[entry],
+                 dut.mshr.refused_reg[entry], dut.mshr.got_reg[entry], dut.mshr.err_reg[entry]);
+      end
+    end
+    for (int entry = 0; entry < 8; entry++) begin
+      $display("  dump: wcb %0d state %0d line %0h mask %h / deferred %0d state %0d wait %0d",
+               entry, dut.wcb.state_reg[entry], dut.wcb.line_reg[entry], dut.wcb.mask_reg[entry],
+               entry, dut.fwd.state_reg[entry], dut.fwd.wait_reg[entry]);
+    end
+    $display("  dump: wcb request %b inflight %b backoff %0d, fwd count %0d inflight %b",
+             dut.wcb.request_reg, dut.wcb.inflight_reg, dut.wcb.backoff_reg, dut.fwd.count_reg,
+             dut.fwd.inflight_reg);
+    $display("  dump: dpq head %0d issue %0d tail %0d, wb valid %b, epoch %0d sweep %b",
+             dut.dpq.head_reg, dut.dpq.issue_reg, dut.dpq.tail_reg, dut.wb.valid_reg,
+             dut.epoch_unit.epoch_reg, dut.epoch_unit.sweep_reg);
+  endtask
+
   // Wait until every queued request has completed
   task automatic drain(string what);
     int waited = 0;
@@ -1234,6 +1368,7 @@ module tb_acc_cache;
       waited++;
     end
     if (waited >= WAIT_LIMIT) begin
+      dump_state();
       error($sformatf("%s: %0d requests never completed", what, expected.size() + dp_program.size()
             ));
       dp_program.delete();
@@ -1329,6 +1464,7 @@ module tb_acc_cache;
     expected.delete();
     requests.delete();
     holds.delete();
+    owed.delete();
     wback_held.delete();
     busy_lines.delete();
     for (int src = 0; src < 32; src++) begin
@@ -1795,6 +1931,7 @@ module tb_acc_cache;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace_line=%h", trace_line)) trace_line = -1;
     rng_state = 32'hA5A5_0001 ^ seed;
     $display("tb_acc_cache: seed %0d", seed);
     make_lines();
