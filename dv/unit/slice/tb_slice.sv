@@ -1210,6 +1210,37 @@ module tb_slice;
     wait_quiet();
   endtask
 
+  task automatic test_writeback_race();
+    line_t line;
+    int read_key;
+    int wb_key;
+    int write_key;
+    int inv3;
+    int inv4;
+    $display("test: write-back racing a forward for the same words");
+    line = line_of(75, 10);
+    expect_read(3, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU3 takes line L");
+    store(3, line, 16'hFFFF);
+    hold_fwd[3] = 1'b1;
+    read_key = issue(4, `BBL_REQ_S, line, 16'hFFFF);
+    while (fwd_q.size() == 0) @(posedge clk);
+    wb_key = issue(3, `BBL_REQ_WB, line, 16'hFFFF, golden_line(line));
+    repeat (30) @(posedge clk);
+    check(!requests[wb_key].done, "write-back waits behind the read");
+    hold_fwd[3] = 1'b0;
+    wait_done(read_key);
+    wait_done(wb_key);
+    wait_quiet();
+    inv3 = inv_seen[3];
+    inv4 = inv_seen[4];
+    write_key = issue(5, `BBL_REQ_WT, line, 16'h0001, random_line());
+    wait_done(write_key);
+    check(inv_seen[3] == inv3 + 1, "former owner still a sharer after its stale write-back");
+    check(inv_seen[4] == inv4 + 1, "reader still a sharer after the stale write-back");
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read L after the race");
+    wait_quiet();
+  endtask
+
   task automatic test_quota_flood();
     int cu_keys[$];
     int cpu_key;
@@ -1322,6 +1353,7 @@ module tb_slice;
     test_odata_with_sharers();
     test_back_to_back();
     test_revocations();
+    test_writeback_race();
     test_evictions();
     test_quota_flood();
     test_hit_latency();
