@@ -15,7 +15,7 @@ VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-U
 UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 SYS_TESTS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF{print $$1":"$$2}')
 
-.PHONY: all lint elab test test-units test-sys model formal synth pnr mutants clean
+.PHONY: all lint elab test test-units test-sys model formal synth timing-units pnr mutants clean
 
 all: lint test elab
 
@@ -83,6 +83,13 @@ mutants:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(YOSYS) -l $(BUILD)/synth/synth.log -s syn/synth.ys
+
+TIMING_UNITS := bbl_ingress:SETS=64 bbl_dir_pipe:SETS=64 bbl_tsb:SET_W=6 bbl_fwd_engine \
+	bbl_datapath:SETS=64 bbl_mem_unit bbl_mesi_tu bbl_acc_cache
+
+# Synthesize and time each unit alone at the layout sizes
+timing-units:
+	@echo $(TIMING_UNITS) | tr ' ' '\n' | tr ':' ' ' | xargs -P 3 -L 1 syn/unit_timing.sh
 
 pnr:
 	@$(MAKE) -C syn pnr
