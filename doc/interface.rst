@@ -485,7 +485,8 @@ ReqO           Sharers other than *R* get FwdInv and are counted. Owners of *M* 
 ReqOdata       As ReqO, with FwdReqOdata to former owners and data from the home.     RspOdata, as ReqO.
 ReqWB          Words of *M* that the sender still owns are written and become         FwdWBAck for *M* on the
                unowned. Other words are dropped. Line dirty if any word was written.  forward plane, at once.
-               State O, or V when no owned words remain.
+               State O while owned words remain, else S if the line had sharers,
+               else V. A ReqWB that misses is only acknowledged.
 =============  =====================================================================  ==========================
 
 The home sends FwdInv to every sharer except *R* for invalidations caused by
@@ -534,7 +535,8 @@ partial mask, the type is not allowed for the sender's class, its line is not
 homed at the receiving slice, or a ReqWTdata has a mask other than one word or
 an aligned pair or an ``amo`` code above 8. The slice drops it, answers RspErr
 to the sender with the request's ``txn`` and ``mask`` and the error code in
-``amo``, and counts it in ``ILLEGAL_COUNT``.
+``amo``, and counts it in ``ILLEGAL_COUNT``. When several causes apply, the
+first in the table below is reported.
 
 ===============  ======  ================================================
 error            code    cause

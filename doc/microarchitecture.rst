@@ -103,6 +103,24 @@ kind           code meaning
 ``OP_AMO``     5    write of an atomic result (later)
 =============  ===  ===========================================================
 
+Ingress registers its selection into S0, so an operation selected in cycle 1
+is in S0 in cycle 2, and the hazard compare at selection time covers the
+operations then in S0 to S3. Ingress gives one set per candidate
+(``cand_set``, in the order replay, TSB, CPU, CU, ACC) and the pipe returns
+``pipe_set_busy_mask``. A DONE carries its entry's way (``tsb_op_way``, read
+through ``ent_idx``). A tag error corrected in S1 is written back in S4 and
+the operation is replayed through a small FIFO in ingress (``replay_*``),
+which has the highest priority and keeps its reservations. After reset the
+tag array is cleared by a walk of ``SETS`` cycles (``pipe_init``), during
+which ingress selects nothing.
+
+Every operation reserves two response flits in S0, and S4 releases the flits
+it did not use. A WAKE also reserves a write-back slot, because a replayed
+request can miss and evict. The first pass of an operation that must wait
+sends its forwards and takes its TSB entry without touching the directory or
+data. Its DONE then carries out the whole action from the unchanged
+directory, which is safe because the entry locks the line in between.
+
 Operation fields travel from S0 to S4 in flops: ``kind`` (3), ``type`` (5),
 ``src`` (4), ``class`` (2), ``txn`` (5), ``addr`` (34, line address),
 ``mask`` (16), ``amo`` (4), ``tsb`` (5, entry for WAKE and DONE), ``slot``

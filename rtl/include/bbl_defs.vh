@@ -246,6 +246,24 @@
 `define BBL_ACFG_WTYPE_WTFWD 2'd1
 `define BBL_ACFG_WTYPE_O 2'd2
 
+// Pipeline operation kinds
+`define BBL_OP_KIND_W 3
+`define BBL_OP_REQ 3'd0
+`define BBL_OP_WAKE 3'd1
+`define BBL_OP_DONE 3'd2
+`define BBL_OP_MAINT 3'd3
+`define BBL_OP_SCRUB 3'd4
+`define BBL_OP_AMO 3'd5
+
+// Slice resources
+`define BBL_WAYS 16
+`define BBL_WAY_W 4
+`define BBL_WB_SLOTS 8
+`define BBL_WB_SLOT_W 3
+`define BBL_INGRESS_SLOTS 8
+`define BBL_INGRESS_SLOT_W 3
+`define BBL_TSB_COUNT_W 5
+
 // MESI L2 channels of the translation unit
 `define BBL_L2_GETS 2'd0
 `define BBL_L2_GETM 2'd1
