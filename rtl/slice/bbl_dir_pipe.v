@@ -173,9 +173,9 @@ module bbl_dir_pipe #(
   localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
   localparam TAG_LSB = `BBL_SLICE_W + SET_W;
   localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
-  localparam [KIND_W-1:0] OP_REQ = 0;
-  localparam [KIND_W-1:0] OP_WAKE = 1;
-  localparam [KIND_W-1:0] OP_DONE = 2;
+  localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
+  localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
+  localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
 
   // Operation layout
   localparam O_KIND = 0;

@@ -116,8 +116,8 @@ module bbl_ingress #(
 );
 
   // Operation kinds
-  localparam [KIND_W-1:0] OP_REQ = 0;
-  localparam [KIND_W-1:0] OP_WAKE = 1;
+  localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
+  localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
 
   // Slot header layout
   localparam H_TYPE = 0;

@@ -60,8 +60,8 @@ module bbl_protocol #(
     output reg [`BBL_AGENT_W-1:0] fwd_dst
 );
 
-  localparam [KIND_W-1:0] OP_REQ = 0;
-  localparam [KIND_W-1:0] OP_DONE = 2;
+  localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
+  localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
   localparam [1:0] FWD_MULTICAST = 2'd0;
   localparam [1:0] FWD_SPLIT = 2'd1;
   localparam [1:0] FWD_SINGLE = 2'd2;
