@@ -63,16 +63,19 @@ draw() {
 
 # Apply one row to a copy of the tree and run its test
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$6 new=$7 test=$8
+  local want=$1 id unit file line kind old new test
+  IFS=$'\t' read -r id unit file line kind old new test < <(awk -F'\t' -v i="$want" '$1 == i' "$table")
   local dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir/"
-  local current
-  current=$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')
-  if [ "$current" != "$old" ]; then
-    echo "mutant $id: line $file:$line changed, row is stale"
-    return 2
+
+  # Find the drawn line, by number or else by its unique text
+  local target
+  target=$(awk -v n="$line" -v t="$old" '{s = $0; sub(/^[ \t]+/, "", s)} s == t {print NR}' "$dir/$file")
+  if ! echo "$target" | grep -qx "$line"; then
+    [ "$(echo "$target" | grep -c .)" -eq 1 ] || { echo "gone: $id ($file:$line)" | tee "$dir/result"; return; }
+    line=$target
   fi
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -81,35 +84,39 @@ lines = open(path).read().split('\n')
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, 'w').write('\n'.join(lines))
 PY
-  if ! (cd "$dir" && make -s BUILD=build "test-$test" > mutant.log 2>&1); then
-    if grep -q "^build: " "$dir/mutant.log" && grep -qE "FAIL|known failure" "$dir/mutant.log"; then
-      echo "killed: $id ($file:$line by $test)"
-      return 0
-    fi
-    echo "no build: $id (see $dir/mutant.log)"
-    return 3
+  if (cd "$dir" && make -s BUILD=build JOBS=2 "test-$test" > mutant.log 2>&1); then
+    echo "SURVIVED: $id ($file:$line, $test)" | tee "$dir/result"
+  elif grep -q "^FAIL: " "$dir/mutant.log"; then
+    echo "killed: $id ($file:$line by $test)" | tee "$dir/result"
+  else
+    echo "no build: $id ($file:$line)" | tee "$dir/result"
   fi
-  echo "SURVIVED: $id ($file:$line, $test)"
-  return 1
 }
 
 run_rows() {
-  local filter=$1 survivors=0 rows=0
-  while IFS=$'\t' read -r id unit file line kind old new test; do
+  local filter=$1
+  local ids
+  ids=$(while IFS=$'\t' read -r id unit rest; do
     [[ "$id" == \#* || -z "$id" ]] && continue
     if [ "$filter" = ci ] && ! awk -F'\t' -v u="$unit" '$1 == u && $3 == "yes"' "$units" | grep -q .; then
       continue
     fi
-    rows=$((rows + 1))
-    run_one "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" || survivors=$((survivors + 1))
-  done < "$table"
-  echo "mutants: $rows run, $survivors not killed"
-  [ "$survivors" -eq 0 ]
+    echo "$id"
+  done < "$table")
+  [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
+  echo "$ids" | xargs -P "${MUTANT_JOBS:-4}" -I{} "$0" one {}
+  local rows killed survived
+  rows=$(echo "$ids" | grep -c .)
+  killed=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^killed')
+  survived=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^SURVIVED')
+  echo "mutants: $rows run, $killed killed, $survived survived, $((rows - killed - survived)) did not build or are gone"
+  [ "$survived" -eq 0 ] && [ "$killed" -eq "$rows" ]
 }
 
 case "${1:-}" in
   draw) shift; draw "$@" ;;
   run) run_rows all ;;
   ci) run_rows ci ;;
-  *) echo "usage: $0 draw COUNT FILE... | run | ci"; exit 2 ;;
+  one) run_one "$2" ;;
+  *) echo "usage: $0 draw COUNT FILE... | run | ci | one ID"; exit 2 ;;
 esac
