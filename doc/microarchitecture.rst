@@ -312,8 +312,12 @@ and DONE wins over WAKE.
 event                                      cycles after its cause
 =========================================  ======================
 woken entry offered as ready               2 after the retirement
-``wb_ready``                               2 after the count
-                                           reaches zero
+payload write, ``fill_ready`` low          1 after the flit
+new ``count`` and ``data_mask``            2 after the flit
+DONE offered, at the earliest              2 after the flit that
+                                           ends the count
+``wb_ready``                               3 after the flit that
+                                           ends the count
 ``wbd_*``                                  1 after the flit
 ``retire_valid``                           1 after S4
 ``sink_err_pulse``                         1 after the flit

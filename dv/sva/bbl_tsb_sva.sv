@@ -24,6 +24,7 @@ module bbl_tsb_sva #(
     input logic [         ENTRIES-1:0] sink_dec,
     input logic [         ENTRIES-1:0] count_zero,
     input logic                        sink_wr_en,
+    input logic [           IDX_W-1:0] sink_wr_idx,
     input logic                        fill_wr_en,
     input logic                        rsp_valid,
     input logic [`BBL_HALF_FLIT_W-1:0] rsp_flit,
@@ -142,6 +143,17 @@ module bbl_tsb_sva #(
 
   one_payload_writer :
   assert property (@(posedge clk) disable iff (rst) !(sink_wr_en && fill_wr_en));
+
+  // The sink writes a cycle after the flit. Nothing it writes may land once
+  // the entry is offered as DONE, because the S3 read of that DONE comes
+  // four or more cycles after the offer and must see every word.
+  sink_write_before_done :
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_DONE |->
+      !(sink_wr_en && sink_wr_idx == op_tsb) && !sink_dec[op_tsb]);
+
+  no_sink_write_after_done :
+  assert property (@(posedge clk) disable iff (rst)
+      !(sink_wr_en && offered_reg[sink_wr_idx]) && (sink_dec & offered_reg) == '0);
 
   // Fill port
   fill_hold :
@@ -272,6 +284,7 @@ bind bbl_tsb bbl_tsb_sva #(
     .sink_dec         (sink_dec),
     .count_zero       (count_zero),
     .sink_wr_en       (sink_wr_en),
+    .sink_wr_idx      (sink_wr_idx),
     .fill_wr_en       (fill_wr_en),
     .rsp_valid        (rsp_valid),
     .rsp_flit         (rsp_flit),

@@ -451,6 +451,8 @@ module bbl_tsb_formal (
       assert (!(op_valid && op_kind == OP_DONE) || (sh_valid[op_tsb] &&
           sh_kind[op_tsb] == SH_OWNER && sh_count[op_tsb] == '0 && !sh_open[op_tsb] &&
           sh_fill_need[op_tsb] == 2'b00 && !sh_taken[op_tsb]));
+      assert (!(op_valid && op_kind == OP_DONE) || (!dut.sink_dec[op_tsb] &&
+          !(dut.sink_wr_en && dut.sink_wr_idx == op_tsb)));
       assert (!sink_err_pulse);
     end
   end
@@ -522,7 +524,9 @@ module bbl_tsb_formal (
           if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
           if (sh_has_victim[entry] && dut.victim_reg[entry*LINE_W+:LINE_W] != sh_victim[entry])
             helper_fault = 1'b1;
-          if (dut.count_reg[entry*COUNT_W+:COUNT_W] != sh_count[entry]) helper_fault = 1'b1;
+          if (dut.count_reg[entry*COUNT_W+:COUNT_W] - COUNT_W'(dut.sink_dec[entry]) !=
+              sh_count[entry])
+            helper_fault = 1'b1;
           if (dut.wait_mem_reg[entry] != (sh_fill_need[entry] != 2'b00)) helper_fault = 1'b1;
           if (sh_fill_need[entry] != 2'b00 && dut.fill_seen_reg[entry*2+:2] != ~sh_fill_need[entry])
             helper_fault = 1'b1;
@@ -534,6 +538,9 @@ module bbl_tsb_formal (
         if (dut.wb_pend_reg[entry] && !(sh_kind[entry] == SH_OWNER && sh_has_victim[entry]))
           helper_fault = 1'b1;
       end
+      if (dut.sink_dec[entry] &&
+          !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && !sh_taken[entry]))
+        helper_fault = 1'b1;
       for (int other = 0; other < ENTRIES; other++) begin
         if (other != entry && sh_valid[entry] && sh_valid[other]) begin
           if (sh_older[entry][other] == sh_older[other][entry]) helper_fault = 1'b1;

@@ -127,6 +127,8 @@ module bbl_tsb #(
   localparam [ST_W-1:0] ST_WAIT_SET = 3'd3;
   localparam [ST_W-1:0] ST_READY = 3'd4;
 
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
   // Payload lanes: one word and its poison bit
   localparam LANE_W = `BBL_WORD_W + 1;
   localparam PAY_W = `BBL_WORDS * LANE_W;
@@ -200,6 +202,8 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] is_wait_set;
   wire [             ENTRIES-1:0] is_ready;
   wire [             ENTRIES-1:0] count_zero;
+  wire [             ENTRIES-1:0] count_one;
+  wire [             ENTRIES-1:0] sink_count_zero;
 
   // Lookup and wake compares
   wire [             ENTRIES-1:0] line_hit;
@@ -253,6 +257,11 @@ module bbl_tsb #(
       assign is_ready[entry] = (state == ST_READY);
       assign is_waiting[entry] = is_wait_line[entry] || is_wait_set[entry];
       assign count_zero[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+      assign count_one[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == COUNT_ONE);
+
+      // The sink sees the count after its own pending decrement, so a flit
+      // one past the last is still refused
+      assign sink_count_zero[entry] = count_zero[entry] || (sink_dec[entry] && count_one[entry]);
 
       // Compare against the S1 lookup
       assign line_hit[entry] = !is_free[entry] &&
@@ -434,7 +443,7 @@ module bbl_tsb #(
       .rsp_valid     (rsp_valid),
       .rsp_flit      (rsp_flit),
       .ent_owner     (is_owner),
-      .ent_count_zero(count_zero),
+      .ent_count_zero(sink_count_zero),
       .ent_line      (line_reg),
       .ent_victim    (victim_reg),
       .ent_has_victim(has_victim_reg),
@@ -456,12 +465,12 @@ module bbl_tsb #(
       .err_pulse     (sink_err_pulse)
   );
 
-  // Fill beats wait for a cycle without a response flit
+  // Fill beats wait for a cycle without a sink payload write
   wire                  fill_wr_en;
   wire [    MASK_W-1:0] fill_write_mask;
   wire [HALF_WORDS-1:0] fill_lanes;
 
-  assign fill_ready = !rst && !rsp_valid;
+  assign fill_ready = !rst && !sink_wr_en;
   assign fill_wr_en = fill_valid && fill_ready;
   assign fill_write_mask = write_mask_reg[fill_tsb*MASK_W+:MASK_W];
   assign fill_lanes = fill_half ? ~fill_write_mask[MASK_W-1:HALF_WORDS] :

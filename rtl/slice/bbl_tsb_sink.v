@@ -106,57 +106,70 @@ module bbl_tsb_sink #(
   assign accept = rsp_valid && (is_ack || is_rvk) && in_range && sel_owner && !sel_count_zero &&
       (to_victim || to_line) && half_ok;
 
-  // Count one message on its last flit
-  genvar entry;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_dec
-      assign dec[entry] = accept && last_half && (idx == entry);
-    end
-  endgenerate
-
-  // Merge revoked words of the line into the payload
-  assign pay_wr_en     = accept && is_rvk && !to_victim;
-  assign pay_wr_idx    = idx;
-  assign pay_wr_half   = flit_half;
-  assign pay_wr_lanes  = half_mask & ~half_write_mask;
-  assign pay_wr_data   = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
-  assign pay_wr_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
-
-  // Send revoked victim words to the write-back slot
+  // Register the writes and apply them a cycle later. The htxn select and the
+  // address compares then end at a few flops instead of at the payload RAM
+  // pins, which are out of reach from the NoC port in one cycle.
+  reg                       wr_en_reg;
+  reg                       dec_valid_reg;
   reg                       wbd_valid_reg;
-  reg [      WB_SLOT_W-1:0] wbd_slot_reg;
-  reg                       wbd_half_reg;
-  reg [`BBL_HALF_WORDS-1:0] wbd_mask_reg;
-  reg [    `BBL_HALF_W-1:0] wbd_data_reg;
-  reg [`BBL_HALF_WORDS-1:0] wbd_poison_reg;
   reg                       err_reg;
+  reg [          IDX_W-1:0] idx_reg;
+  reg                       half_reg;
+  reg [`BBL_HALF_WORDS-1:0] mask_reg;
+  reg [`BBL_HALF_WORDS-1:0] lanes_reg;
+  reg [    `BBL_HALF_W-1:0] data_reg;
+  reg [`BBL_HALF_WORDS-1:0] poison_reg;
+  reg [      WB_SLOT_W-1:0] wb_slot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
+      wr_en_reg     <= 1'b0;
+      dec_valid_reg <= 1'b0;
       wbd_valid_reg <= 1'b0;
       err_reg       <= 1'b0;
     end else begin
+      wr_en_reg     <= accept && is_rvk && !to_victim;
+      dec_valid_reg <= accept && last_half;
       wbd_valid_reg <= accept && is_rvk && to_victim;
       err_reg       <= rsp_valid && !accept;
     end
   end
 
   always @(posedge clk) begin
-    if (accept && is_rvk && to_victim) begin
-      wbd_slot_reg   <= sel_wb_slot;
-      wbd_half_reg   <= flit_half;
-      wbd_mask_reg   <= half_mask;
-      wbd_data_reg   <= pay_wr_data;
-      wbd_poison_reg <= pay_wr_poison;
+    if (rsp_valid) begin
+      idx_reg     <= idx;
+      half_reg    <= flit_half;
+      mask_reg    <= half_mask;
+      lanes_reg   <= half_mask & ~half_write_mask;
+      data_reg    <= rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+      poison_reg  <= rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
+      wb_slot_reg <= sel_wb_slot;
     end
   end
 
-  assign wbd_valid  = wbd_valid_reg;
-  assign wbd_slot   = wbd_slot_reg;
-  assign wbd_half   = wbd_half_reg;
-  assign wbd_mask   = wbd_mask_reg;
-  assign wbd_data   = wbd_data_reg;
-  assign wbd_poison = wbd_poison_reg;
-  assign err_pulse  = err_reg;
+  // Count one message on its last flit
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_dec
+      assign dec[entry] = dec_valid_reg && (idx_reg == entry);
+    end
+  endgenerate
+
+  // Merge revoked words of the line into the payload
+  assign pay_wr_en     = wr_en_reg;
+  assign pay_wr_idx    = idx_reg;
+  assign pay_wr_half   = half_reg;
+  assign pay_wr_lanes  = lanes_reg;
+  assign pay_wr_data   = data_reg;
+  assign pay_wr_poison = poison_reg;
+
+  // Send revoked victim words to the write-back slot
+  assign wbd_valid     = wbd_valid_reg;
+  assign wbd_slot      = wb_slot_reg;
+  assign wbd_half      = half_reg;
+  assign wbd_mask      = mask_reg;
+  assign wbd_data      = data_reg;
+  assign wbd_poison    = poison_reg;
+  assign err_pulse     = err_reg;
 
 endmodule

@@ -298,6 +298,14 @@ module tb_tsb;
   logic [7:0] m_wbd_poison;
   int m_busy;
 
+  // Sink write registered for the next edge
+  bit ms_dec;
+  bit ms_write;
+  int ms_entry;
+  bit ms_half;
+  logic [7:0] ms_lanes;
+  logic [32:0] ms_words[8];
+
   // Pipe stages S0 to S4 (index 0 unused), payload read check
   Op stage[5];
   bit pay_check_valid;
@@ -587,6 +595,8 @@ module tb_tsb;
     m_retire_valid = 1'b0;
     m_wbd_valid = 1'b0;
     m_busy = 0;
+    ms_dec = 1'b0;
+    ms_write = 1'b0;
     for (int index = 0; index < 5; index++) stage[index] = null;
     pay_check_valid = 1'b0;
     tag_line.delete();
@@ -922,8 +932,8 @@ module tb_tsb;
     end
 
     // Registered outputs
-    if (fill_ready !== !drv_rsp_valid)
-      fail($sformatf("fill_ready %0b with rsp_valid %0b", fill_ready, drv_rsp_valid));
+    if (fill_ready !== !ms_write)
+      fail($sformatf("fill_ready %0b with a sink write %0b", fill_ready, ms_write));
     if (sink_err_pulse !== 1'b0) fail("sink_err_pulse");
     if (busy_count !== m_busy[IDX_W:0])
       fail($sformatf("busy_count %0d, model %0d", busy_count, m_busy));
@@ -967,6 +977,7 @@ module tb_tsb;
     int retire_entry = -1;
     int alloc_entry = -1;
     bit sink_ok;
+    bit fill_held;
     int entry;
     int kind;
     longint addr;
@@ -995,6 +1006,20 @@ module tb_tsb;
     pay_check_mask  = (m_state[pay_check_idx] != M_FREE) ? m_data_mask[pay_check_idx] : '0;
     for (int lane = 0; lane < 16; lane++) pay_check_data[lane] = m_pay[pay_check_idx][lane];
 
+    // Apply the sink write registered at the last edge
+    fill_held = ms_write;
+    if (ms_dec) m_count[ms_entry]--;
+    if (ms_write) begin
+      for (int word = 0; word < 8; word++) begin
+        if (ms_lanes[word]) begin
+          m_pay[ms_entry][ms_half*8+word] = ms_words[word];
+          m_data_mask[ms_entry][ms_half*8+word] = 1'b1;
+        end
+      end
+    end
+    ms_dec = 1'b0;
+    ms_write = 1'b0;
+
     // Response sink
     m_wbd_valid = 1'b0;
     if (drv_rsp_valid) begin
@@ -1007,7 +1032,8 @@ module tb_tsb;
           (m_line[entry] == addr || (m_has_victim[entry] && m_victim[entry] == addr));
       if (!sink_ok) fail($sformatf("testbench sent an unexpected flit to entry %0d", entry));
       last = (kind == `BBL_RSP_INV_ACK) || half || (mask[15:8] == 0);
-      if (last) m_count[entry]--;
+      ms_dec = last;
+      ms_entry = entry;
       if (kind == `BBL_RSP_RVK_O) begin
         if (m_has_victim[entry] && m_victim[entry] == addr) begin
           m_wbd_valid  = 1'b1;
@@ -1018,23 +1044,21 @@ module tb_tsb;
           m_wbd_poison = drv_rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
           wbd_count++;
         end else begin
-          lanes = mask[half*8+:8] & ~m_write_mask[entry][half*8+:8];
+          ms_write = 1'b1;
+          ms_half  = half;
+          ms_lanes = mask[half*8+:8] & ~m_write_mask[entry][half*8+:8];
           for (int word = 0; word < 8; word++) begin
-            if (lanes[word]) begin
-              m_pay[entry][half*8+word] = {
-                drv_rsp_flit[`BBL_FLIT_POISON_LSB+word],
-                drv_rsp_flit[`BBL_FLIT_DATA_LSB+word*32+:32]
-              };
-              m_data_mask[entry][half*8+word] = 1'b1;
-            end
+            ms_words[word] = {
+              drv_rsp_flit[`BBL_FLIT_POISON_LSB+word], drv_rsp_flit[`BBL_FLIT_DATA_LSB+word*32+:32]
+            };
           end
         end
       end
     end
 
     // Fill beat
-    if (drv_fill_valid && drv_rsp_valid) collide_cycles++;
-    if (drv_fill_valid && !drv_rsp_valid) begin
+    if (drv_fill_valid && fill_held) collide_cycles++;
+    if (drv_fill_valid && !fill_held) begin
       entry = fill_cur.tsb;
       half  = fill_cur.half;
       lanes = ~m_write_mask[entry][half*8+:8];
@@ -1384,7 +1408,7 @@ module tb_tsb;
   task automatic test_rsp_and_fill();
     longint hit_line;
     longint miss_line;
-    start_test("response_and_fill_same_cycle", seed + 3);
+    start_test("fill_held_by_sink_write", seed + 3);
     hit_line  = line_in(33, 1);
     miss_line = line_in(40, 1);
     lines.push_back(hit_line);
@@ -1408,9 +1432,9 @@ module tb_tsb;
     hold_rsp = 1'b0;
     hold_fill = 1'b0;
     drain(400);
-    if (collide_cycles == 0) fail("no cycle with a response flit and a fill beat together");
+    if (collide_cycles == 0) fail("no fill beat held by a sink payload write");
     if (done_count != 2) fail($sformatf("%0d completions, expected 2", done_count));
-    finish_test("response_and_fill_same_cycle");
+    finish_test("fill_held_by_sink_write");
   endtask
 
   task automatic test_two_half_rvko();
@@ -1442,8 +1466,11 @@ module tb_tsb;
       if (dut.count_reg[entry*COUNT_W+:COUNT_W] !== 5'd1) fail("count moved on the first half");
       if (op_valid) fail("DONE offered after the first half");
 
-      // Then the high half
+      // Then the high half, counted one cycle after it arrives
       manual_q.push_back(sender_q[sender].pop_front().bits);
+      step();
+      if (dut.count_reg[entry*COUNT_W+:COUNT_W] !== 5'd1) fail("count moved in the flit cycle");
+      if (op_valid) fail("DONE offered before the sink write");
       step();
       if (dut.count_reg[entry*COUNT_W+:COUNT_W] !== 5'd0)
         fail("count not decremented on the last half");
