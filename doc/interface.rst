@@ -81,15 +81,15 @@ Because both ends clear their credit state whenever either level is low,
 either end can be reset alone, and a sender that is reset alone gets its
 credits back when it leaves reset.
 
-=====================  ==============  ======================================
-link                   credits         pools
-=====================  ==============  ======================================
-request plane to slice ``BBL_REQ_POOL_CREDITS`` (8) per pool   3, one per class; the
-                                       router sets ``pool`` from the sender's
-                                       class
-forward plane          ``BBL_FWD_CREDITS`` (4)    1
-response plane         ``BBL_RSP_CREDITS`` (4)    1
-=====================  ==============  ======================================
+======================  ==============================  ==========================
+link                    credits                         pools
+======================  ==============================  ==========================
+request plane to slice  ``BBL_REQ_POOL_CREDITS`` (8)    3, one per class, which
+                        per pool                        the router sets from the
+                                                        sender's class
+forward plane           ``BBL_FWD_CREDITS`` (4)         1
+response plane          ``BBL_RSP_CREDITS`` (4)         1
+======================  ==============================  ==========================
 
 Responses are always sinkable: an agent or slice never withholds a response
 credit to wait for anything but its own buffer draining. Forwards may be
@@ -352,21 +352,22 @@ apply to all four slices. Weights, quotas and way masks may change at any
 time and apply from the next arbitration or allocation. The class map may
 change only for an agent that is quiesced and owns nothing.
 
-==============  ======  ======  ============  ================================
-offset          name    access  reset         fields
-==============  ======  ======  ============  ================================
-0x000           ID      RO      0xBB110100    block identifier
-0x004           CTRL    RW      0x00000001    0 IRQ_EN
-0x008           CLASS_MAP RW    0xAA555500    2 bits per agent, agent *a* at
-                                              bits 2a+1:2a (CPU 0, CU 1,
-                                              ACC 2; 3 reads back as ACC)
-0x00C           WEIGHTS RW      0x00040804    7:0 CPU, 15:8 CU, 23:16 ACC
-0x010           QUOTAS  RW      0x000C0C0C    5:0 CPU, 13:8 CU, 21:16 ACC
-0x014           WAYS_CPU RW     0x0000FFFF    15:0 ways the class may fill
-0x018           WAYS_CU RW      0x0000FFFF
-0x01C           WAYS_ACC RW     0x0000FFFF
-0x020           IRQ_STATUS W1C  0x00000000    3:0 slice *s* logged an error
-==============  ======  ======  ============  ================================
+==========  ============  ======  ============  ================================
+offset      name          access  reset         fields
+==========  ============  ======  ============  ================================
+0x000       ID            RO      0xBB110100    block identifier
+0x004       CTRL          RW      0x00000001    0 IRQ_EN
+0x008       CLASS_MAP     RW      0xAA555500    2 bits per agent, agent *a* at
+                                                bits 2a+1:2a (CPU 0, CU 1,
+                                                ACC 2, and 3 reads back as
+                                                ACC)
+0x00C       WEIGHTS       RW      0x00040804    7:0 CPU, 15:8 CU, 23:16 ACC
+0x010       QUOTAS        RW      0x000C0C0C    5:0 CPU, 13:8 CU, 21:16 ACC
+0x014       WAYS_CPU      RW      0x0000FFFF    15:0 ways the class may fill
+0x018       WAYS_CU       RW      0x0000FFFF    15:0
+0x01C       WAYS_ACC      RW      0x0000FFFF    15:0
+0x020       IRQ_STATUS    W1C     0x00000000    3:0 slice *s* logged an error
+==========  ============  ======  ============  ================================
 
 Weights are the lookups that a class may take per arbitration round, counted
 by a deficit counter. A class with weight zero is served only when no other

@@ -92,16 +92,16 @@ Operations in the pipeline
 
 Every lookup in the directory pipeline is an operation with a kind.
 
-=============  ===  ===========================================================
-kind           code meaning
-=============  ===  ===========================================================
-``OP_REQ``     0    new request from an ingress class slot
-``OP_WAKE``    1    replay of a TSB waiter
-``OP_DONE``    2    TSB entry whose responses and fill are complete
-``OP_MAINT``   3    maintenance lookup (later)
-``OP_SCRUB``   4    scrub of a corrected word (later)
-``OP_AMO``     5    write of an atomic result (later)
-=============  ===  ===========================================================
+=============  ====  ==========================================================
+kind           code  meaning
+=============  ====  ==========================================================
+``OP_REQ``     0     new request from an ingress class slot
+``OP_WAKE``    1     replay of a TSB waiter
+``OP_DONE``    2     TSB entry whose responses and fill are complete
+``OP_MAINT``   3     maintenance lookup (later)
+``OP_SCRUB``   4     scrub of a corrected word (later)
+``OP_AMO``     5     write of an atomic result (later)
+=============  ====  ==========================================================
 
 Ingress registers its selection into S0, so an operation selected in cycle 1
 is in S0 in cycle 2, and the hazard compare at selection time covers the
@@ -339,8 +339,7 @@ zero the TSB tells the memory unit (``wb_ready``, ``wb_ready_slot``).
 
 The fill port writes one half-line beat into the payload, merged under the
 words not in ``write_mask``, and clears ``wait_mem`` on the second beat. The
-sink has the payload write port first, so ``fill_ready`` is low in a cycle when
-any response flit arrives. RspInvAck carries ``half`` 0, and a flit whose mask
+sink has the payload write port first, so ``fill_ready`` is low in the cycle after a flit that writes revoked words into the payload. RspInvAck carries ``half`` 0, and a flit whose mask
 touches neither half is an error (``sink_err_pulse``).
 
 A write-back slot is complete when both the victim data (``victim_valid``,
