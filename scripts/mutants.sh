@@ -12,18 +12,20 @@ work=build/mutants
 
 # Operators tried in this order on a drawn line; the first that applies is used
 operators=(
-  '==|!='
-  '!=|=='
-  '&&|||'
-  '|||&&'
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  ' + | - '
-  ' - | + '
-  ' & | | '
-  ' | | & '
-  '~|'
-  '!|'
+  '==@@!='
+  '!=@@=='
+  '&&@@||'
+  '||@@&&'
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  ' + @@ - '
+  ' - @@ + '
+  ' & @@ | '
+  ' | @@ & '
+  ' < @@ <= '
+  ' > @@ >= '
+  '~@@'
+  '!@@'
 )
 control_re='if \(|case|valid|ready|state|count|credit|full|empty|busy|grant|hold|match|_next ='
 
@@ -32,20 +34,18 @@ draw() {
   shift
   local seed=${MUTANT_SEED:-20261220}
   local next
-  next=$(($(grep -cv '^#' "$table" 2>/dev/null || echo 0) + 1))
+  next=$(($(grep -v '^#' "$table" | grep -c .) + 1))
   for kind in control data; do
     local want=$((count / 2))
     local candidates
     candidates=$(for file in "$@"; do
       awk -v f="$file" '{print f "\t" NR "\t" $0}' "$file"
-    done | grep -vE $'\t''\s*(//|`|module|input|output|parameter|localparam|endmodule|end|begin)' \
+    done | grep -vE $'\t''\s*(//|`|module|input|output|inout|parameter|localparam|wire|reg|integer|genvar|endmodule|endcase|endfunction|end|begin|\.|\))' \
       | { if [ $kind = control ]; then grep -E "$control_re"; else grep -vE "$control_re"; fi; } \
       | shuf --random-source=<(yes "$seed$kind"))
     while IFS=$'\t' read -r file line text && [ "$want" -gt 0 ]; do
       for op in "${operators[@]}"; do
-        local old=${op%%|*} new=${op#*|}
-        [[ "$op" == '|||&&' ]] && { old='||'; new='&&'; }
-        [[ "$op" == '&&|||' ]] && { old='&&'; new='||'; }
+        local old=${op%%@@*} new=${op#*@@}
         if [[ "$text" == *"$old"* ]]; then
           local unit
           unit=$(awk -F'\t' -v f="$file" '$2 == f {print $1}' "$units")
