@@ -494,6 +494,8 @@ module tb_acc_cache;
   endfunction
 
   // Queue one message, split into half-line flits when it carries data
+  logic [15:0] send_poison = 16'h0000;
+
   function automatic void send(bit forward, int src, int type_code, longint line, logic [15:0] mask,
                                int req, int txn, int htxn, word_t values[16]);
     longint  ready = cycle + 1 + below(latency_max);
@@ -512,8 +514,8 @@ module tb_acc_cache;
     for (int half = 0; half < 2; half++) begin
       logic [15:0] part = half ? (mask & ~LOW_HALF) : (mask & LOW_HALF);
       if (data_type(type_code) ? (part != 0) : (half == 0)) begin
-        entry.flit =
-            make_flit(type_code, src, AGENT, line, mask, req, txn, htxn, half[0], values, 16'h0000);
+        entry.flit = make_flit(type_code, src, AGENT, line, mask, req, txn, htxn, half[0], values,
+                               send_poison);
         if (forward) fwd_q[src].push_back(entry);
         else rsp_q[src].push_back(entry);
       end
@@ -722,6 +724,8 @@ module tb_acc_cache;
   int       nack_percent = 0;
   bit       nack_all = 1'b0;
   int       race_percent = 0;
+  bit       error_next = 1'b0;
+  longint   poison_key = -1;
 
   function automatic void log_request(int type_code, longint line, logic [15:0] mask, int txn);
     logged_t entry;
@@ -768,6 +772,11 @@ module tb_acc_cache;
     if (flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] != 0) error("request carries poison");
     case (type_code)
       `BBL_REQ_V: begin
+        if (error_next) begin
+          error_next = 1'b0;
+          send(1'b0, home, `BBL_RSP_ERR, line, mask, AGENT, txn, 0, values);
+          return;
+        end
         for (int word = 0; word < 16; word++) begin
           longint key = word_key(line, word);
           if (!mask[word]) continue;
@@ -789,7 +798,12 @@ module tb_acc_cache;
             values[word] = home_val[key];
           end
         end
+        if (poison_key >= 0 && poison_key / 16 == line) begin
+          send_poison[poison_key%16] = 1'b1;
+          poison_key = -1;
+        end
         if (home_mask != 0) send(1'b0, home, `BBL_RSP_V, line, home_mask, AGENT, txn, 0, values);
+        send_poison = 16'h0000;
         for (int x = 0; x < 16; x++) begin
           if (x_mask[x] != 0) send(1'b0, x, `BBL_RSP_V, line, x_mask[x], AGENT, txn, 0, values);
           if (x_nack[x] != 0) send(1'b0, x, `BBL_RSP_NACK, line, x_nack[x], AGENT, txn, 0, values);
@@ -1086,6 +1100,7 @@ module tb_acc_cache;
   // ---------------------------------------------------------------------
   // Datapath driver and completion check
 
+  bit      error_ok          [longint];
   dp_op_t  dp_program        [$];
   expect_t expected          [$];
   int      dp_gap = 0;
@@ -1196,7 +1211,13 @@ module tb_acc_cache;
     entry = expected.pop_front();
     completions++;
     last_latency = int'(cycle - entry.accepted);
-    if (data_error) error($sformatf("completion error on word %0h", entry.key));
+    if (data_error && !error_ok.exists(entry.key)) begin
+      error($sformatf("completion error on word %0h", entry.key));
+    end
+    if (error_ok.exists(entry.key)) begin
+      if (!data_error) error($sformatf("no completion error on word %0h", entry.key));
+      return;
+    end
     case (entry.kind)
       EXP_EXACT: begin
         if (data != entry.value) begin
@@ -1488,6 +1509,9 @@ module tb_acc_cache;
     acq_snap.delete();
     last_seen.delete();
     written_keys.delete();
+    error_ok.delete();
+    error_next = 1'b0;
+    poison_key = -1;
     salt = int'(random32());
     wait_cycles(2);
     rst <= 1'b0;
@@ -1777,6 +1801,7 @@ module tb_acc_cache;
     int     start_errors = errors;
     word_t  none                  [16];
     longint victim = -1;
+    longint since_copy;
     int     waited = 0;
     for (int word = 0; word < 16; word++) none[word] = 0;
     fresh_start(32'h0);
@@ -1799,10 +1824,15 @@ module tb_acc_cache;
         end
       end
     end
+    since_copy = cycle;
     if (victim < 0) begin
       error("no write-back after five owned lines in one set");
     end else begin
       // The home still sees the words owned and recalls them from the copy
+      // A forwarded write-through to the copy is refused
+      void'(forward(`BBL_FWD_WTFWD, victim, 16'h0004, 5, none));
+      wait_records("write-through to the copy");
+      if (count_answers(`BBL_RSP_NACK, since_copy) != 1) error("write to the copy not nacked");
       void'(forward(`BBL_FWD_REQ_ODATA, victim, 16'h0004, 3, none));
       wait_records("forward answered from the copy");
       if (xval[word_key(victim, 2)] != acc_latest(word_key(victim, 2))) begin
@@ -1860,6 +1890,7 @@ module tb_acc_cache;
     if (!status[0]) error("STATUS.idle low while quiesced");
     void'(forward(`BBL_FWD_INV, lines[1], 16'h0F00, AGENT, none));
     void'(forward(`BBL_FWD_REQ_V, lines[2], 16'h0003, 5, none));
+    void'(forward(`BBL_FWD_WTFWD, lines[4], 16'h0101, 6, none));
 
     // Reset alone with forwards waiting and a request on the datapath
     rst <= 1'b1;
@@ -1879,6 +1910,82 @@ module tb_acc_cache;
     for (int index = 0; index < 20; index++) load(lines[below(LINES)], below(16));
     drain("traffic after reset");
     report("quiesce and reset alone", start_errors);
+  endtask
+
+  task automatic test_write_forward();
+    int     start_errors = errors;
+    word_t  values                [16];
+    longint line = lines[11];
+    longint since;
+    for (int word = 0; word < 16; word++) values[word] = 0;
+    fresh_start(32'h0000_0005);
+    load(line, 1);
+    drain("owning read");
+    void'(forward(`BBL_FWD_REQ_O, line, 16'h0008, 6, values));
+    wait_records("FwdReqO");
+
+    // Words 1 and 9 are owned and take the data, word 3 is refused
+    values[1] = fresh_value();
+    values[3] = fresh_value();
+    values[9] = fresh_value();
+    since = cycle;
+    void'(forward(`BBL_FWD_WTFWD, line, 16'h020A, 4, values));
+    wait_records("FwdWTfwd");
+    if (count_answers(`BBL_RSP_WT, since) != 2)
+      error("owned words not written, one RspWT per half");
+    if (count_answers(`BBL_RSP_NACK, since) != 1) error("unowned word not nacked");
+    for (int word = 1; word < 16; word += 8) begin
+      ext_write(word_key(line, word), values[word]);
+      set_home(word_key(line, word), values[word]);
+    end
+    fence(2'b01, 2'b11);
+    load(line, 1);
+    load(line, 9);
+    drain("loads after the forwarded write");
+    report("forwarded write-through", start_errors);
+  endtask
+
+  task automatic test_errors();
+    int     start_errors = errors;
+    longint line = lines[12];
+    fresh_start(32'h0);
+
+    // A refused request completes with an error and leaves nothing behind
+    error_next = 1'b1;
+    error_ok[word_key(line, 5)] = 1'b1;
+    load(line, 5);
+    drain("RspErr");
+    error_ok.delete();
+
+    // A poisoned word is reported on every read, and a store replaces it
+    poison_key = word_key(line, 3);
+    error_ok[word_key(line, 3)] = 1'b1;
+    load(line, 3);
+    load(line, 3);
+    drain("poisoned word");
+    error_ok.delete();
+    load(line, 4);
+    store(line, 2);
+    load(line, 2);
+    drain("clean words of the poisoned line");
+    report("error response and poison", start_errors);
+  endtask
+
+  task automatic test_throughput();
+    int     start_errors = errors;
+    longint line = lines[13];
+    longint start;
+    int     elapsed;
+    fresh_start(32'h0);
+    load(line, 0);
+    drain("warm up");
+    start = cycle;
+    for (int index = 0; index < 64; index++) load(line, index % 16);
+    drain("back-to-back hits");
+    elapsed = int'(cycle - start);
+    $display("  64 back-to-back hits in %0d cycles", elapsed);
+    if (elapsed > 64 + 8) error("hits do not stream at one per cycle");
+    report("hit throughput", start_errors);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1952,6 +2059,9 @@ module tb_acc_cache;
     test_epoch_wrap();
     test_fill_across_acquire();
     test_writeback_copy();
+    test_write_forward();
+    test_errors();
+    test_throughput();
     test_quiesce_and_reset();
     test_random(seed, 32'h0000_0000, 1500);
     test_random(seed + 1, 32'h0000_0005, 1500);
