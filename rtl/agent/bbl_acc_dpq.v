@@ -132,7 +132,7 @@ module bbl_acc_dpq #(
     fence_error  = 1'b0;
     acquire_done = 1'b0;
 
-    // Handle the fence or serialising operation at the head
+    // Handle the fence or serializing operation at the head
     if (!empty && status_reg[head_idx] == ST_QUEUED && issue_at_head && op_reg[head_idx] > OP_AMO) begin
       if (op_reg[head_idx] != OP_FENCE) begin
         fence_done  = 1'b1;
