@@ -56,14 +56,14 @@ test-unit-%:
 test-sys:
 	@if [ -z "$(SYS_TESTS)" ]; then echo "test-sys: no system tests listed"; exit 1; fi
 	@mkdir -p $(BUILD)/sys
+	@rm -f $(BUILD)/sys/failed
 	@echo "build: system testbench"
 	@$(VERILATOR) $(VFLAGS_TEST) -f dv/tb/tb.f --top-module tb_sys \
 	  -Mdir $(BUILD)/sys -o Vtb_sys > $(BUILD)/sys/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sys/build.log; exit 1; }
-	@set -e; for entry in $(SYS_TESTS); do \
-	  name=$${entry%%:*}; seed=$${entry##*:}; \
-	  scripts/run_test.sh sys/$$name $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed; \
-	done
+	@echo $(SYS_TESTS) | tr ' ' '\n' | tr ':' ' ' | xargs -P $(JOBS) -L 1 sh -c \
+	  'scripts/run_test.sh sys/$$0-$$1 $(BUILD)/sys/Vtb_sys +test=$$0 +seed=$$1 || echo "$$0-$$1" >> $(BUILD)/sys/failed'; \
+	if [ -s $(BUILD)/sys/failed ]; then echo "test-sys: failing: $$(cat $(BUILD)/sys/failed | tr '\n' ' ')"; rm -f $(BUILD)/sys/failed; exit 1; fi
 
 formal:
 	@set -e; for proof in formal/*/*.sby; do \

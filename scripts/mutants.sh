@@ -84,7 +84,7 @@ lines = open(path).read().split('\n')
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, 'w').write('\n'.join(lines))
 PY
-  if (cd "$dir" && make -s BUILD=build JOBS=2 "test-$test" > mutant.log 2>&1); then
+  if (cd "$dir" && make -s BUILD=build JOBS=2 "test-${test//\//-}" > mutant.log 2>&1); then
     echo "SURVIVED: $id ($file:$line, $test)" | tee "$dir/result"
   elif grep -q "^FAIL: " "$dir/mutant.log"; then
     echo "killed: $id ($file:$line by $test)" | tee "$dir/result"
