@@ -47,6 +47,7 @@ module bbl_noc_plane
   bit                            out_staged    [OUTPUTS];
   int                            out_lock      [OUTPUTS];
   longint                        out_delivered [OUTPUTS];
+  longint                        starved       [OUTPUTS] [ POOLS];
   logic                          level_reg;
   logic            [OUTPUTS-1:0] out_valid_reg;
   longint unsigned               rng;
@@ -137,6 +138,7 @@ module bbl_noc_plane
         out_staged[o]    = 0;
         out_lock[o]      = -1;
         out_delivered[o] = 0;
+        for (int p = 0; p < POOLS; p++) starved[o][p] = 0;
         for (int p = 0; p < POOLS; p++) out_credits[o][p] = 0;
       end
     end else begin
@@ -225,6 +227,12 @@ module bbl_noc_plane
           if (pair_queue[o][i][0].ready > longint'(cycle)) continue;
           if (out_credits[o][pair_queue[o][i][0].pool] == 0) continue;
           candidates.push_back(i);
+        end
+        for (int p = 0; p < POOLS; p++) begin
+          bit waiting = 0;
+          for (int i = 0; i < INPUTS; i++)
+          if (pair_queue[o][i].size() != 0 && pair_queue[o][i][0].pool == p) waiting = 1;
+          if (waiting && out_credits[o][p] == 0) starved[o][p]++;
         end
         if (candidates.size() != 0 && !rng_pct(rng, knob_out_stall_pct[PLANE])) begin
           automatic int pick = candidates[rng_below(rng, candidates.size())];

@@ -941,31 +941,56 @@ endtask
 // Delivered lookups per class against the programmed weights, every class backlogged
 task automatic test_class_share();
   longint start[3];
+  longint starved_start[3];
   longint total;
   real share[3];
+  real backlog[3];
   real target[3] = '{0.25, 0.50, 0.25};
   string names[3] = '{"CPU", "CU", "ACC"};
   warm_slice0();
   set_active(16'hFFFF);
-  hit_reads(80, 1);
+  g_acc[12].u_drv.max_inflight = 8;
+  g_acc[13].u_drv.max_inflight = 8;
+  g_acc[14].u_drv.max_inflight = 8;
+  g_acc[15].u_drv.max_inflight = 8;
+
+  // Accelerators read lines new to their caches, so every load is a ReqV
+  for (int a = 0; a < 4; a++)
+    for (int k = 0; k < 160; k++) add_load(a, byte_addr(make_line(0, k % SETS, 1800 + a), 0));
+  for (int a = 12; a < 16; a++)
+    for (int k = 0; k < 160; k++)
+      add_load(a, byte_addr(make_line(0, k % SETS, 1800 + (k / SETS + a) % 10), 1));
+  for (int a = 4; a < 12; a++)
+    for (int k = 0; k < 160; k++) begin
+      add_load(a, byte_addr(make_line(0, (k + 5 * a) % SETS, 1808), 2), VAR_FULL);
+      add(a, make_op(OP_ACQUIRE));
+    end
   add_phase_end(1);
   for (int a = 0; a < 16; a++) add(a, make_op(OP_END));
   fork
     run_programs();
     begin
-      repeat (80) @(posedge clk);
-      for (int c = 0; c < 3; c++) start[c] = bbl_ref_pkg::class_req_count[0][c];
+      // A class counts as backlogged when its pool at the slice is full for a quarter of the window
+      repeat (100) @(posedge clk);
+      for (int c = 0; c < 3; c++) begin
+        start[c] = bbl_ref_pkg::class_req_count[0][c];
+        starved_start[c] = u_noc.u_req.starved[0][c];
+      end
       repeat (400) @(posedge clk);
       total = 0;
       for (int c = 0; c < 3; c++) total += bbl_ref_pkg::class_req_count[0][c] - start[c];
       for (int c = 0; c < 3; c++) begin
-        share[c] = real'(bbl_ref_pkg::class_req_count[0][c] - start[c]) / real'(total);
+        share[c]   = real'(bbl_ref_pkg::class_req_count[0][c] - start[c]) / real'(total);
+        backlog[c] = real'(u_noc.u_req.starved[0][c] - starved_start[c]) / 400.0;
         note($sformatf(
-             "%s share of slice 0 lookups: measured %0.1f%%, target %0.1f%% (weights 4, 8, 4)",
+             "%s share of slice 0 lookups: measured %0.1f%%, target %0.1f%% (weights 4, 8, 4), pool full %0.0f%% of the window",
              names[c],
              100.0 * share[c],
-             100.0 * target[c]
+             100.0 * target[c],
+             100.0 * backlog[c]
              ));
+        check(backlog[c] >= 0.25, $sformatf(
+              "%s is not backlogged, so its share cannot be judged", names[c]));
         check(share[c] >= target[c] - 0.05 && share[c] <= target[c] + 0.05, $sformatf(
               "%s share is more than 5 points from its weight", names[c]));
       end
@@ -976,14 +1001,19 @@ endtask
 // A reader keeps its progress bound while two CPUs fight over other words of its line
 task automatic test_reader_progress();
   laddr_t line = make_line(3, 33, 2100);
+  int limit = 2;
   acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
   configure_accs();
+  acc_write(0, `BBL_ACC_REG_CTRL, limit);
+  set_plane(PLANE_RSP, 12, 0, 0);
   g_acc[12].u_drv.max_inflight = 1;
   set_active(16'h1003);
   bbl_ref_pkg::streak_agent = 12;
-  for (int k = 0; k < 60; k++) begin
+  for (int k = 0; k < 300; k++) begin
     add_store(0, byte_addr(line, 0), 32'(rng_next(prog_rng)));
     add_store(1, byte_addr(line, 1), 32'(rng_next(prog_rng)));
+  end
+  for (int k = 0; k < 100; k++) begin
     add_load(12, byte_addr(line, 2 + k % 14));
     add(12, make_op(OP_ACQUIRE));
   end
@@ -992,13 +1022,14 @@ task automatic test_reader_progress();
   add_final_reads();
   run_programs();
   note($sformatf(
-       "accelerator 12: longest run of nacks on one line %0d, retry limit %0d",
+       "accelerator 12: longest run of nacks on one word %0d, retry limit %0d",
        bbl_ref_pkg::streak_max,
-       knob_retry_limit
+       limit
        ));
-  check(bbl_ref_pkg::streak_max <= knob_retry_limit,
+  check(bbl_ref_pkg::streak_max <= limit,
         "a valid-read was nacked more often than the retry limit before it escalated");
   require_event("RspNack to accelerator 12", bbl_ref_pkg::got_count[12][`BBL_RSP_NACK]);
+  require_sent(12, 12, `BBL_REQ_ODATA);
 endtask
 
 // Reset of one agent module in mid-traffic, then an access in its first cycle
@@ -1304,6 +1335,15 @@ initial begin
   check_llc_id();
   case (test_name)
     "drf_random": test_drf_random();
+    "drf_stress": begin
+      knob_noc_delay_max = '{12, 12, 12};
+      knob_credit_delay_max = '{6, 6, 6};
+      knob_out_stall_pct = '{30, 30, 30};
+      knob_agent_ready_pct = 50;
+      knob_axi_ready_pct = 40;
+      knob_axi_lat_max = 120;
+      test_drf_random();
+    end
     "req_classes": test_req_classes();
     "shared_invalidate": test_shared_invalidate();
     "ownership_move": test_ownership_move();
