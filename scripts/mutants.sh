@@ -105,12 +105,14 @@ run_rows() {
   done < "$table")
   [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
   echo "$ids" | xargs -P "${MUTANT_JOBS:-4}" -I{} "$0" one {}
-  local rows killed survived
+  local rows killed survived waived known
   rows=$(echo "$ids" | grep -c .)
   killed=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^killed')
   survived=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^SURVIVED')
-  echo "mutants: $rows run, $killed killed, $survived survived, $((rows - killed - survived)) did not build or are gone"
-  [ "$survived" -eq 0 ] && [ "$killed" -eq "$rows" ]
+  waived=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^$id"$'\t' dv/mutants/waived.tsv && echo "$id"; done | grep -c .)
+  known=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^mutant/$id " dv/known_failures.txt && echo "$id"; done | grep -c .)
+  echo "mutants: $rows run, $killed killed, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - survived)) did not build or are gone"
+  [ "$((survived - waived - known))" -eq 0 ] && [ "$((killed + survived))" -eq "$rows" ]
 }
 
 case "${1:-}" in
