@@ -18,10 +18,9 @@ module bbl_acc_array #(
     input  wire [       SET_W-1:0] rd_set,
     output reg  [  WAYS*TAG_W-1:0] rd_tags,
     output reg  [WAYS*STATE_W-1:0] rd_states,
-    // Tag and state write, P1
+    // Tag and state write of a whole set, P1
     input  wire                    wr_en,
     input  wire [       SET_W-1:0] wr_set,
-    input  wire [        WAYS-1:0] wr_ways,
     input  wire [  WAYS*TAG_W-1:0] wr_tags,
     input  wire [WAYS*STATE_W-1:0] wr_states,
     // Replacement bits
@@ -30,11 +29,11 @@ module bbl_acc_array #(
     input  wire                    touch_en,
     input  wire [       SET_W-1:0] touch_set,
     input  wire [       WAY_W-1:0] touch_way,
-    // Data read in P1, data in P2
+    // Data read in P1, row in P2
     input  wire                    data_rd_en,
     input  wire [ SET_W+WAY_W-1:0] data_rd_addr,
-    output wire [       ROW_W-1:0] data_rd_row,
-    // Data write
+    output reg  [       ROW_W-1:0] data_rd_row,
+    // Data write, carried out in the next cycle
     input  wire                    data_wr_en,
     input  wire [ SET_W+WAY_W-1:0] data_wr_addr,
     input  wire [  `BBL_WORDS-1:0] data_wr_mask,
@@ -46,24 +45,34 @@ module bbl_acc_array #(
 
   wire    [  WAYS*TAG_W-1:0] ram_tags;
   wire    [WAYS*STATE_W-1:0] ram_states;
+  wire    [       ROW_W-1:0] ram_row;
 
+  // Tag and state bypass
   reg                        bypass_valid_reg;
   reg     [       SET_W-1:0] bypass_set_reg;
-  reg     [        WAYS-1:0] bypass_ways_reg;
   reg     [  WAYS*TAG_W-1:0] bypass_tags_reg;
   reg     [WAYS*STATE_W-1:0] bypass_states_reg;
   reg     [       SET_W-1:0] read_set_reg;
+
+  // Registered data write and the part of it that a read must see
+  reg                        write_valid_reg;
+  reg     [ SET_W+WAY_W-1:0] write_addr_reg;
+  reg     [  `BBL_WORDS-1:0] write_mask_reg;
+  reg     [       ROW_W-1:0] write_row_reg;
+  reg     [  `BBL_WORDS-1:0] merge_mask_reg;
+  reg     [       ROW_W-1:0] merge_row_reg;
 
   reg     [      PLRU_W-1:0] plru_reg          [0:SETS-1];
   reg     [      PLRU_W-1:0] plru_next;
 
   integer                    set_index;
-  integer                    way_index;
+  integer                    lane_index;
 
+  // Whole sets are written, so the tag and state RAMs need no write mask
   bbl_ram_1r1w #(
       .WIDTH  (WAYS * TAG_W),
       .DEPTH  (SETS),
-      .WMASK_W(WAYS)
+      .WMASK_W(1)
   ) tag_ram (
       .clk    (clk),
       .rd_en  (rd_en),
@@ -72,13 +81,13 @@ module bbl_acc_array #(
       .wr_en  (wr_en),
       .wr_addr(wr_set),
       .wr_data(wr_tags),
-      .wr_mask(wr_ways)
+      .wr_mask(1'b1)
   );
 
   bbl_ram_1r1w #(
       .WIDTH  (WAYS * STATE_W),
       .DEPTH  (SETS),
-      .WMASK_W(WAYS)
+      .WMASK_W(1)
   ) state_ram (
       .clk    (clk),
       .rd_en  (rd_en),
@@ -87,7 +96,7 @@ module bbl_acc_array #(
       .wr_en  (wr_en),
       .wr_addr(wr_set),
       .wr_data(wr_states),
-      .wr_mask(wr_ways)
+      .wr_mask(1'b1)
   );
 
   bbl_ram_1r1w #(
@@ -98,15 +107,15 @@ module bbl_acc_array #(
       .clk    (clk),
       .rd_en  (data_rd_en),
       .rd_addr(data_rd_addr),
-      .rd_data(data_rd_row),
-      .wr_en  (data_wr_en),
-      .wr_addr(data_wr_addr),
-      .wr_data(data_wr_row),
-      .wr_mask(data_wr_mask)
+      .rd_data(ram_row),
+      .wr_en  (write_valid_reg),
+      .wr_addr(write_addr_reg),
+      .wr_data(write_row_reg),
+      .wr_mask(write_mask_reg)
   );
 
-  // Remember the write of the read cycle. The RAMs return old data when a
-  // read and a write meet on one set, so that write is merged here.
+  // Remember the tag and state write of the read cycle. The RAMs return old
+  // data when a read and a write meet on one set, so that write is used.
   always @(posedge clk) begin
     if (rst) begin
       bypass_valid_reg <= 1'b0;
@@ -114,7 +123,6 @@ module bbl_acc_array #(
       bypass_valid_reg <= wr_en && rd_en && (wr_set == rd_set);
     end
     bypass_set_reg    <= wr_set;
-    bypass_ways_reg   <= wr_ways;
     bypass_tags_reg   <= wr_tags;
     bypass_states_reg <= wr_states;
     if (rd_en) begin
@@ -122,15 +130,41 @@ module bbl_acc_array #(
     end
   end
 
-  // Merge the bypass per way
   always @* begin
-    rd_tags   = ram_tags;
-    rd_states = ram_states;
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      if (bypass_valid_reg && (bypass_set_reg == read_set_reg) && bypass_ways_reg[way_index]) begin
-        rd_tags[way_index*TAG_W+:TAG_W]       = bypass_tags_reg[way_index*TAG_W+:TAG_W];
-        rd_states[way_index*STATE_W+:STATE_W] = bypass_states_reg[way_index*STATE_W+:STATE_W];
+    if (bypass_valid_reg && (bypass_set_reg == read_set_reg)) begin
+      rd_tags   = bypass_tags_reg;
+      rd_states = bypass_states_reg;
+    end else begin
+      rd_tags   = ram_tags;
+      rd_states = ram_states;
+    end
+  end
+
+  // Register the data write, so that the wide mask fans out from flops, and
+  // merge it into a read of the same row in the cycle it is written
+  always @(posedge clk) begin
+    if (rst) begin
+      write_valid_reg <= 1'b0;
+      merge_mask_reg  <= {`BBL_WORDS{1'b0}};
+    end else begin
+      write_valid_reg <= data_wr_en;
+      if (data_rd_en) begin
+        merge_mask_reg <= (write_valid_reg && write_addr_reg == data_rd_addr) ?
+            write_mask_reg : {`BBL_WORDS{1'b0}};
       end
+    end
+    write_addr_reg <= data_wr_addr;
+    write_mask_reg <= data_wr_mask;
+    write_row_reg  <= data_wr_row;
+    if (data_rd_en) begin
+      merge_row_reg <= write_row_reg;
+    end
+  end
+
+  always @* begin
+    for (lane_index = 0; lane_index < `BBL_WORDS; lane_index = lane_index + 1) begin
+      data_rd_row[lane_index*LANE_W+:LANE_W] = merge_mask_reg[lane_index] ?
+          merge_row_reg[lane_index*LANE_W+:LANE_W] : ram_row[lane_index*LANE_W+:LANE_W];
     end
   end
 

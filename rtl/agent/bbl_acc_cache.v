@@ -137,7 +137,6 @@ module bbl_acc_cache #(
 
   // Lookup outputs
   wire                        tag_wr_en;
-  wire [            WAYS-1:0] tag_wr_ways;
   wire [      WAYS*TAG_W-1:0] tag_wr_tags;
   wire [    WAYS*STATE_W-1:0] tag_wr_states;
   wire                        touch_en;
@@ -509,7 +508,6 @@ module bbl_acc_cache #(
       .rd_states   (states),
       .wr_en       (tag_wr_en),
       .wr_set      (p1_line[SET_W-1:0]),
-      .wr_ways     (tag_wr_ways),
       .wr_tags     (tag_wr_tags),
       .wr_states   (tag_wr_states),
       .plru_set    (p1_line[SET_W-1:0]),
@@ -598,7 +596,6 @@ module bbl_acc_cache #(
       .fwd_data          (fwd_data),
       .fwd_defer_ok      (fwd_defer_ok),
       .tag_wr_en         (tag_wr_en),
-      .tag_wr_ways       (tag_wr_ways),
       .tag_wr_tags       (tag_wr_tags),
       .tag_wr_states     (tag_wr_states),
       .touch_en          (touch_en),

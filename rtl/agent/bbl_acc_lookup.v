@@ -89,7 +89,6 @@ module bbl_acc_lookup #(
     input  wire                        fwd_defer_ok,
     // Tag and state write, replacement, data in P1
     output reg                         tag_wr_en,
-    output reg  [            WAYS-1:0] tag_wr_ways,
     output reg  [      WAYS*TAG_W-1:0] tag_wr_tags,
     output reg  [    WAYS*STATE_W-1:0] tag_wr_states,
     output reg                         touch_en,
@@ -390,9 +389,8 @@ module bbl_acc_lookup #(
   // Decide the operation
   always @* begin
     tag_wr_en            = 1'b0;
-    tag_wr_ways          = {WAYS{1'b0}};
-    tag_wr_tags          = {WAYS{tag}};
-    tag_wr_states        = {WAYS * STATE_W{1'b0}};
+    tag_wr_tags          = tags;
+    tag_wr_states        = states;
     touch_en             = 1'b0;
     touch_way            = hit_way;
     data_rd_en           = 1'b0;
@@ -644,7 +642,7 @@ module bbl_acc_lookup #(
         end
         if (write_words != {`BBL_MASK_W{1'b0}}) begin
           tag_wr_en = 1'b1;
-          tag_wr_ways[target_way] = 1'b1;
+          tag_wr_tags[target_way*TAG_W+:TAG_W] = tag;
           tag_wr_states[target_way*STATE_W+:STATE_W] = new_state;
           touch_en = 1'b1;
           touch_way = target_way;
@@ -797,7 +795,6 @@ module bbl_acc_lookup #(
             end
             if ((fwd_mask & own_words) != {`BBL_MASK_W{1'b0}}) begin
               tag_wr_en                               = 1'b1;
-              tag_wr_ways[hit_way]                    = 1'b1;
               tag_wr_tags[hit_way*TAG_W+:TAG_W]       = tag;
               tag_wr_states[hit_way*STATE_W+:STATE_W] = new_state;
             end
@@ -833,16 +830,10 @@ module bbl_acc_lookup #(
     // Set walk: clear the stale half, or everything after reset
     if (is_walk) begin
       tag_wr_en      = 1'b1;
-      tag_wr_ways    = {WAYS{1'b1}};
       tag_wr_states  = p1_init ? {WAYS * STATE_W{1'b0}} : swept;
-      tag_wr_tags    = tags;
       walk_last_done = (set == LAST_SET);
     end
 
-    // A write keeps the tags of the ways it leaves alone
-    if (!is_walk && !allocate) begin
-      tag_wr_tags = tags;
-    end
   end
 
   // Register P2

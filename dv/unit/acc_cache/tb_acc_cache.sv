@@ -1287,7 +1287,7 @@ module tb_acc_cache;
                  dut.array.data_wr_row[33+:32], dut.p2_data_wr_en);
       end
       if (dut.tag_wr_en && dut.p1_line[5:0] == 6'(trace_line)) begin
-        $display("  trace [%0d] state write ways %b line %0h", cycle, dut.tag_wr_ways, dut.p1_line);
+        $display("  trace [%0d] state write line %0h", cycle, dut.p1_line);
       end
     end
   end
