@@ -338,7 +338,8 @@ port                        dir   width  meaning
 ``m_dp_error``              out   1      poisoned word or RspErr
 ==========================  ====  =====  =====================================
 
-Every datapath request gets exactly one completion, in order. A store
+Every datapath request gets exactly one completion, in order. An ``s_dp_op``
+code above 3 completes at once with ``m_dp_error`` set and changes nothing. A store
 completes when it is in the write-coalescing buffer. A FENCE completes when
 its actions of the reference's Table 3.4 are done.
 

@@ -61,6 +61,22 @@ draw() {
   done
 }
 
+# Prove a combinational mutant equivalent at the module ports with eqy
+prove_equivalent() {
+  local dir=$1 file=$2 top
+  top=$(basename "$file" .v)
+  local script=""
+  for side in gold gate; do
+    local source=$PWD/$file
+    [ $side = gate ] && source=$PWD/$dir/$file
+    script+="[$side]"$'\n'"read_verilog -sv -I$PWD/rtl/include $source"$'\n'
+    script+="prep -top $top"$'\n'"flatten"$'\n'"rename -hide w:* i:* %d o:* %d"$'\n\n'
+  done
+  script+="[strategy sat]"$'\n'"use sat"$'\n'"depth 1"$'\n'
+  echo "$script" > "$dir/equivalence.eqy"
+  (cd "$dir" && timeout 600 eqy -f equivalence.eqy > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"
+}
+
 # Apply one row to a copy of the tree and run its test
 run_one() {
   local want=$1 id unit file line kind old new test
@@ -85,6 +101,10 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, 'w').write('\n'.join(lines))
 PY
   if (cd "$dir" && make -s BUILD=build JOBS=2 "test-${test//\//-}" > mutant.log 2>&1); then
+    if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv && prove_equivalent "$dir" "$file"; then
+      echo "equivalent: $id ($file:$line, proved by eqy)" | tee "$dir/result"
+      return
+    fi
     echo "SURVIVED: $id ($file:$line, $test)" | tee "$dir/result"
   elif grep -q "^FAIL: " "$dir/mutant.log"; then
     echo "killed: $id ($file:$line by $test)" | tee "$dir/result"
@@ -109,10 +129,12 @@ run_rows() {
   rows=$(echo "$ids" | grep -c .)
   killed=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^killed')
   survived=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^SURVIVED')
+  local equivalent
+  equivalent=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^equivalent')
   waived=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^$id"$'\t' dv/mutants/waived.tsv && echo "$id"; done | grep -c .)
   known=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^mutant/$id " dv/known_failures.txt && echo "$id"; done | grep -c .)
-  echo "mutants: $rows run, $killed killed, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - survived)) did not build or are gone"
-  [ "$((survived - waived - known))" -eq 0 ] && [ "$((killed + survived))" -eq "$rows" ]
+  echo "mutants: $rows run, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - survived)) did not build or are gone"
+  [ "$((survived - waived - known))" -eq 0 ] && [ "$((killed + equivalent + survived))" -eq "$rows" ]
 }
 
 case "${1:-}" in
