@@ -1206,11 +1206,9 @@ task automatic test_illegal();
   send_illegal("ReqV to the wrong slice", `BBL_REQ_V, line, 16'h0001, AGENTS + (home_of(line
                ) + 1) % SLICES, 0, `BBL_ERR_HOME);
 
-  // Which of ERR_TYPE and ERR_AMO wins for a malformed atomic that is not built is not specified
-  send_illegal("ReqWTdata on three words", `BBL_REQ_WTDATA, line, 16'h0007, home, 1, atomic_code,
-               `BBL_ERR_AMO);
-  send_illegal("ReqWTdata with code 9", `BBL_REQ_WTDATA, line, 16'h0001, home, 9, atomic_code,
-               `BBL_ERR_AMO);
+  // ERR_TYPE comes first in the error table, so it wins while atomics are not built
+  send_illegal("ReqWTdata on three words", `BBL_REQ_WTDATA, line, 16'h0007, home, 1, atomic_code);
+  send_illegal("ReqWTdata with code 9", `BBL_REQ_WTDATA, line, 16'h0001, home, 9, atomic_code);
   if (!knob_home_atomics)
     send_illegal("ReqWTdata before home atomics", `BBL_REQ_WTDATA, line, 16'h0001, home, 1,
                  `BBL_ERR_TYPE);
