@@ -208,7 +208,6 @@ module bbl_ingress #(
   reg                  is_request;
   reg                  line_request;
   reg                  class_allowed;
-  reg                  amo_mask_ok;
   reg [`BBL_AMO_W-1:0] illegal_code;
 
   always @* begin
@@ -229,14 +228,8 @@ module bbl_ingress #(
           (flit_type == `BBL_REQ_O) || (flit_type == `BBL_REQ_ODATA) ||
           (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD);
     endcase
-    amo_mask_ok = (flit_mask != {`BBL_MASK_W{1'b0}}) &&
-        ((flit_mask & (flit_mask - 1'b1)) == {`BBL_MASK_W{1'b0}});
-    for (index = 0; index < `BBL_WORDS; index = index + 2) begin
-      if (flit_mask == ({{(`BBL_MASK_W - 2) {1'b0}}, 2'b11} << index)) begin
-        amo_mask_ok = 1'b1;
-      end
-    end
-    if (!is_request) begin
+    // Atomics and forwarded write-throughs are not built yet
+    if (!is_request || (flit_type == `BBL_REQ_WTDATA) || (flit_type == `BBL_REQ_WTFWD)) begin
       illegal_code = `BBL_ERR_TYPE;
     end else if ((flit_mask == {`BBL_MASK_W{1'b0}}) ||
                  (line_request && (flit_mask != {`BBL_MASK_W{1'b1}}))) begin
@@ -245,8 +238,6 @@ module bbl_ingress #(
       illegal_code = `BBL_ERR_CLASS;
     end else if (flit_addr[`BBL_SLICE_LSB+:`BBL_SLICE_W] != slice_id) begin
       illegal_code = `BBL_ERR_HOME;
-    end else if ((flit_type == `BBL_REQ_WTDATA) && (!amo_mask_ok || (flit_amo > `BBL_AMO_MAXU))) begin
-      illegal_code = `BBL_ERR_AMO;
     end else begin
       illegal_code = {`BBL_AMO_W{1'b0}};
     end

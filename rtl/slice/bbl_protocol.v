@@ -236,10 +236,6 @@ module bbl_protocol #(
     if (op_illegal != {`BBL_AMO_W{1'b0}}) begin
       rsp_valid = 1'b1;
       rsp_code  = op_illegal;
-    end else if ((op_type == `BBL_REQ_WTDATA) || (op_type == `BBL_REQ_WTFWD)) begin
-      // Atomics and forwarded write-throughs are not built yet
-      rsp_valid = 1'b1;
-      rsp_code  = `BBL_ERR_TYPE;
     end else if (waits) begin
       wait_line = 1'b1;
     end else if (first_pass && !hit) begin

@@ -1318,12 +1318,12 @@ module tb_slice;
     expect_error(4, `BBL_REQ_O, line, 16'h0001, `BBL_ERR_CLASS, "ReqO from a CU");
     expect_error(12, `BBL_REQ_S, line, 16'hFFFF, `BBL_ERR_CLASS, "ReqS from an accelerator");
     expect_error(5, `BBL_REQ_V, other_slice, 16'hFFFF, `BBL_ERR_HOME, "line of another slice");
-    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0003, `BBL_ERR_AMO, "atomic code above MAXU", 4'd9);
-    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0006, `BBL_ERR_AMO, "unaligned atomic pair");
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0003, `BBL_ERR_TYPE, "atomic code above MAXU", 4'd9);
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0006, `BBL_ERR_TYPE, "unaligned atomic pair");
     check(illegal_count == count_before + 9, "every illegal request counted");
     expect_error(6, `BBL_REQ_WTDATA, line, 16'h0004, `BBL_ERR_TYPE, "atomic not built yet");
     expect_error(12, `BBL_REQ_WTFWD, line, 16'h0004, `BBL_ERR_TYPE, "ReqWTfwd not built yet");
-    check(illegal_count == count_before + 9, "types not built are not counted as illegal");
+    check(illegal_count == count_before + 11, "types not built are counted as illegal");
     wait_quiet();
   endtask
 

@@ -26,6 +26,23 @@ encodings.
   agent side:  MESI L2 <--> bbl_mesi_tu <--> NoC      accelerator <--> bbl_acc_cache <--> NoC
 ```
 
+## Features
+
+| feature | state |
+| --- | --- |
+| Four slices, 512 KiB and 16 ways each, 64-byte lines, line interleave on address bits 7:6 | built |
+| Home protocol for ReqV, ReqS, ReqWT, ReqO, ReqOdata and ReqWB, hit and miss, in every line state | built |
+| Ingress with three class credit pools, legality checks, weighted deficit arbiter, per-class TSB quotas and S0 reservations | built |
+| Directory pipeline S0 to S7 with SECDED tags and directory, same-set hazard hold, NRU victims within class way masks | built |
+| 32-entry TSB with per-line and per-set waiters, age-ordered wakeup, exact ack counting and a response sink that never stalls | built |
+| Forward engine: FwdInv multicast, owner forwards split by owner, FwdRvkO, FwdWBAck | built |
+| Data path with SECDED (39,32) words, per-word poison, two response links | built |
+| Memory unit: 16-read tracker, eight write-back slots, AXI4 256-bit master, fills served from the write-back buffer | built |
+| APB register block: class map, weights, quotas, way masks, error log, error and illegal-request counters, interrupt | built |
+| `bbl_mesi_tu`: MESI translation with the Invalid-to-Shared fix, deferred owner forwards, write-back window, quiesce | built |
+| `bbl_acc_cache`: word-owning cache with write-coalescing buffer, epoch self-invalidation with background sweep, retry escalation, configuration word | built |
+| Home atomics (ReqWTdata), ReqWTfwd and FwdWTfwd at the home, owner prediction, maintenance by range, error injection, per-class counters, scrub | not built |
+
 ## Contents
 
 | folder | contents |
@@ -56,3 +73,36 @@ synth` synthesizes the full-size `bbl_llc`, and `make pnr` takes one slice at
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 and, for `make model`, the Debian package rumur.
+
+## Measured results
+
+| figure | measured | target | measured by |
+| --- | --- | --- | --- |
+| Shared-read hit latency, accepted to second response flit | 9 cycles | 10 | `make test-sys` (`perf_latency`), `make test-unit-slice` |
+| Lookups per cycle of one slice, sixteen agents, hit mix (window mix 67% reads, 33% one-word ReqWT) | 0.995 | 0.85 | `make test-sys` (`perf_throughput`) |
+| Class shares with weights 4, 8, 4 (CPU, CU, ACC) | 24.7%, 49.5%, 25.8% | ±5 points | `make test-sys` (`class_share`) |
+| CPU 99.9th-percentile miss latency under a CU flood, against unloaded | 65 against 106 cycles (0.61x) | 4x | `make test-sys` (`quota_flood`) |
+| ReqV progress with two MESI writers, retry limit 2 | at most 2 nacked rounds, then ReqOdata | limit + 1 | `make test-sys` (`reader_progress`) |
+| Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
+| Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
+| TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | TSB +800 ps; ingress +846 ps; directory pipeline +669 ps; others above +700 ps | 0 | `make timing-units` |
+| Cells of one 64 KiB slice after synthesis | 215,578 (30,450 flops) | 40,000 for a whole-block layout | `make -C syn synth-flow` |
+| Mutants killed | see `make mutants` output; survivors listed below | 30 killed or proved equivalent | `make mutants` |
+
+Timing figures come from per-unit synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
+
+## Known issues
+
+| issue | reason |
+| --- | --- |
+| Home atomics, ReqWTfwd and FwdWTfwd at the home, owner prediction, maintenance by range, error injection, per-class counters and scrub are not built | later work; the home answers ReqWTdata and ReqWTfwd with RspErr (ERR_TYPE) |
+| An uncorrectable tag or directory error raises only a pulse; the line is not answered poisoned, the way is not retired, and the error log has no address for it | not built yet |
+| Poison is lost through a MESI L2: the L2 side of `bbl_mesi_tu` has no poison ports, so a poisoned word given back by PutM or a forward answer goes out clean | port change not made yet |
+| `make pnr` has not been run; one 64 KiB slice synthesizes to 215,578 cells, over the 40,000 cells for a whole-block layout, and the unit-by-unit layout is not set up | the response-link FIFOs, write-back buffer and TSB state are in flops |
+| `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
+| The accelerator cache's victim choice path was 2.4 ns short before gate sizing; it was restructured, and the new slack has not been measured | per-unit timing not repeated after the change |
+| `bbl_dir_pipe.v` has 798 lines, about half of them declarations | not split yet |
+| Mutants M07 and M20 survive their unit tests (see `dv/known_failures.txt`) | M07 changes only the drain order of the write-coalescing buffer, which no test checks; M20 is equivalent by reasoning but not proved |
+| Directed tests for the counterexamples in `dv/tests/cases/model_*.txt` are not all written | listed in `doc/design_review.rst` |
+| Coverage is not measured, and `make formal` is not yet part of CI (it runs by hand and passes) | the coverage target and the CI step for formal are not set up yet |
