@@ -86,13 +86,13 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv scripts Makefile "$dir/"
 
-  # Find the drawn line, by number or else by its unique text
+  # Find the drawn line: its text nearest to its drawn number, since edits above shift it
   local target
-  target=$(awk -v n="$line" -v t="$old" '{s = $0; sub(/^[ \t]+/, "", s)} s == t {print NR}' "$dir/$file")
-  if ! echo "$target" | grep -qx "$line"; then
-    [ "$(echo "$target" | grep -c .)" -eq 1 ] || { echo "gone: $id ($file:$line)" | tee "$dir/result"; return; }
-    line=$target
-  fi
+  target=$(awk -v n="$line" -v t="$old" '{s = $0; sub(/^[ \t]+/, "", s)}
+    s == t {d = NR - n; if (d < 0) d = -d; if (best == "" || d < best) {best = d; hit = NR}}
+    END {if (hit != "") print hit}' "$dir/$file")
+  [ -n "$target" ] || { echo "gone: $id ($file:$line)" | tee "$dir/result"; return; }
+  line=$target
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
