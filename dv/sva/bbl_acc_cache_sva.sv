@@ -51,8 +51,8 @@ module bbl_acc_cache_sva (
   quiesced_closed :
   assert property (@(posedge clk) disable iff (rst) quiesce_ack |-> !s_fwd_rx_ready && idle);
 
-  quiesce_held :
-  assert property (@(posedge clk) disable iff (rst) quiesce_req |=> !s_fwd_rx_ready);
+  quiesce_stops_datapath :
+  assert property (@(posedge clk) disable iff (rst) quiesce_req |-> !s_dp_ready);
 
 endmodule
 

@@ -93,6 +93,7 @@ module bbl_acc_cache #(
   wire [                 7:0] retry_limit;
   reg                         idle_reg;
   wire                        idle;
+  wire                        quiet;
 
   // Epoch and walk
   wire                        acquire_req;
@@ -409,6 +410,7 @@ module bbl_acc_cache #(
       .rst             (rst),
       .s_dp_valid      (s_dp_valid),
       .s_dp_ready      (s_dp_ready),
+      .s_dp_hold       (quiesce_req),
       .s_dp_op         (s_dp_op),
       .s_dp_addr       (s_dp_addr),
       .s_dp_wdata      (s_dp_wdata),
@@ -1066,9 +1068,11 @@ module bbl_acc_cache #(
 
   assign m_fwd_flit = {`BBL_HALF_FLIT_W{1'b0}};
 
-  // Quiesce: keep forwards out and report when nothing is outstanding
-  assign idle = dpq_empty && !issue_busy && !p2_valid && mshr_empty && wb_empty && fwd_empty &&
-                rspq_empty && !req_head_valid && !rsp_valid_reg && !init_busy;
+  // Quiesce: take no datapath request, close the forward link once nothing is
+  // outstanding (a write-back still needs its FwdWBAck), then finish forwards
+  assign quiet = dpq_empty && !issue_busy && !p2_valid && mshr_empty && wb_empty &&
+                 !req_head_valid && !init_busy;
+  assign idle = quiet && fwd_empty && rspq_empty && !rsp_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1076,7 +1080,7 @@ module bbl_acc_cache #(
       quiesce_ack_reg <= 1'b0;
       idle_reg        <= 1'b0;
     end else begin
-      fwd_stop_reg    <= quiesce_req;
+      fwd_stop_reg    <= quiesce_req && (fwd_stop_reg || quiet);
       quiesce_ack_reg <= quiesce_req && fwd_stop_reg && idle;
       idle_reg        <= idle;
     end

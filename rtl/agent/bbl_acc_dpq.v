@@ -13,6 +13,7 @@ module bbl_acc_dpq #(
     // Datapath port
     input  wire                        s_dp_valid,
     output wire                        s_dp_ready,
+    input  wire                        s_dp_hold,
     input  wire [                 2:0] s_dp_op,
     /* verilator lint_off UNUSEDSIGNAL */
     // Byte offset of a word-aligned address
@@ -109,7 +110,7 @@ module bbl_acc_dpq #(
   integer                        entry;
 
   assign used          = tail_reg - head_reg;
-  assign s_dp_ready    = ready_reg && !rst && (used != FULL_COUNT);
+  assign s_dp_ready    = ready_reg && !rst && !s_dp_hold && (used != FULL_COUNT);
   assign accept        = s_dp_valid && s_dp_ready;
   assign head_idx      = head_reg[IDX_W-1:0];
   assign tail_idx      = tail_reg[IDX_W-1:0];

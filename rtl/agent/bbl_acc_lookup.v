@@ -733,20 +733,22 @@ module bbl_acc_lookup #(
         end
         `BBL_FWD_REQ_V: begin
           if (rsp_space) begin
-            give             = fwd_mask & (own_words | copy_words);
-            refuse           = fwd_mask & ~give;
-            fwd_accept       = 1'b1;
-            job_next         = 1'b1;
+            // An owner-predicted valid-read is refused in the write-back window
+            give = fwd_mask & (own_words |
+                               (fwd_src[`BBL_NODE_SLICE_BIT] ? copy_words : {`BBL_MASK_W{1'b0}}));
+            refuse = fwd_mask & ~give;
+            fwd_accept = 1'b1;
+            job_next = 1'b1;
             job_a_valid_next = (give != {`BBL_MASK_W{1'b0}});
-            job_a_type_next  = `BBL_RSP_V;
-            job_a_dst_next   = requester_node;
-            job_a_mask_next  = give;
-            job_a_data_next  = 1'b1;
+            job_a_type_next = `BBL_RSP_V;
+            job_a_dst_next = requester_node;
+            job_a_mask_next = give;
+            job_a_data_next = 1'b1;
             job_b_valid_next = (refuse != {`BBL_MASK_W{1'b0}});
-            job_b_mask_next  = refuse;
-            job_cache_next   = give & own_words;
-            job_copy_next    = give & copy_words;
-            data_rd_en       = 1'b1;
+            job_b_mask_next = refuse;
+            job_cache_next = give & own_words;
+            job_copy_next = give & copy_words;
+            data_rd_en = 1'b1;
           end
         end
         `BBL_FWD_REQ_O, `BBL_FWD_REQ_ODATA, `BBL_FWD_RVK_O, `BBL_FWD_REQ_S: begin

@@ -264,7 +264,7 @@ module bbl_acc_mshr #(
         schedule_valid = 1'b1;
         schedule_idx = entry[IDX_W-1:0];
         schedule_escalate = (kind_reg[entry] == KIND_READ) && !reserve_reg[entry] &&
-                            (nacks_reg[entry] >= retry_limit);
+                            ({1'b0, nacks_reg[entry]} + 1'b1 >= {1'b0, retry_limit});
       end
     end
   end
@@ -339,14 +339,15 @@ module bbl_acc_mshr #(
         got_reg[rsp_idx]     <= got_reg[rsp_idx] | sink_data_words | sink_ack_words;
         err_reg[rsp_idx]     <= err_reg[rsp_idx] | sink_err_words;
         refused_reg[rsp_idx] <= refused_reg[rsp_idx] | sink_nack_words;
-        if (rsp_nack_type && nacks_reg[rsp_idx] != 8'hFF) begin
-          nacks_reg[rsp_idx] <= nacks_reg[rsp_idx] + 1'b1;
-        end
       end
 
       // Schedule a retry of the refused words
+      // Count the nacked round that this retry ends
       if (schedule_go) begin
         send_reg[schedule_idx] <= 1'b1;
+        if (nacks_reg[schedule_idx] != 8'hFF) begin
+          nacks_reg[schedule_idx] <= nacks_reg[schedule_idx] + 1'b1;
+        end
         if (schedule_escalate) begin
           reserve_reg[schedule_idx] <= 1'b1;
           own_reg[schedule_idx]     <= own_reg[schedule_idx] | refused_reg[schedule_idx];

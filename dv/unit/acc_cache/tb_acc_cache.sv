@@ -605,7 +605,7 @@ module tb_acc_cache;
 
   // Send a forward to the cache and open its record
   function automatic int forward(int kind, longint line, logic [15:0] mask, int x,
-                                 word_t values[16]);
+                                 word_t values[16], int from = -1);
     int id = free_record();
     int src;
     if (id < 0) return -1;
@@ -621,7 +621,7 @@ module tb_acc_cache;
       touch(word_key(line, word));
       records[id].sent[word] = home_val[word_key(line, word)];
     end
-    src = home_node(line);
+    src = (from < 0) ? home_node(line) : from;
     case (kind)
       `BBL_FWD_INV: records[id].h_left = mask;
       `BBL_FWD_RVK_O: records[id].h_left = mask;
@@ -1705,11 +1705,17 @@ module tb_acc_cache;
     longint line = lines[6];
     longint since;
     longint key = word_key(line, 3);
+    longint other = word_key(line, 5);
     fresh_start(32'h0);
     if (limit != 8) apb_write(`BBL_ACC_REG_CTRL, limit);
+
+    // Two owners nack in every round, and a round counts once
     touch(key);
+    touch(other);
     owner[key] = 2;
+    owner[other] = 3;
     xval[key] = home_val[key];
+    xval[other] = home_val[other];
     nack_all = 1'b1;
     since = cycle;
     load(line, 3);
@@ -1721,7 +1727,7 @@ module tb_acc_cache;
           ));
     end
     if (count_requests(`BBL_REQ_ODATA, line, since) != 1) error("no ReqOdata after the limit");
-    else if (request_log[$].mask != 16'h0008) error("escalation asked for other words");
+    else if (request_log[$].mask != 16'h0028) error("escalation asked for other words");
     report($sformatf("escalation after %0d retries", limit), start_errors);
   endtask
 
@@ -1829,10 +1835,16 @@ module tb_acc_cache;
       error("no write-back after five owned lines in one set");
     end else begin
       // The home still sees the words owned and recalls them from the copy
-      // A forwarded write-through to the copy is refused
+      // A forwarded write-through and a predicted valid-read are refused in
+      // the window, while the home's valid-read is answered from the copy
       void'(forward(`BBL_FWD_WTFWD, victim, 16'h0004, 5, none));
-      wait_records("write-through to the copy");
-      if (count_answers(`BBL_RSP_NACK, since_copy) != 1) error("write to the copy not nacked");
+      void'(forward(`BBL_FWD_REQ_V, victim, 16'h0004, 6, none, 6));
+      wait_records("write-through and predicted read to the copy");
+      if (count_answers(`BBL_RSP_NACK, since_copy) != 2) error("copy words not nacked");
+      void'(forward(`BBL_FWD_REQ_V, victim, 16'h0004, 7, none));
+      wait_records("home valid-read from the copy");
+      if (count_answers(`BBL_RSP_V, since_copy) != 1)
+        error("home valid-read not served by the copy");
       void'(forward(`BBL_FWD_REQ_ODATA, victim, 16'h0004, 3, none));
       wait_records("forward answered from the copy");
       if (xval[word_key(victim, 2)] != acc_latest(word_key(victim, 2))) begin
@@ -1892,11 +1904,14 @@ module tb_acc_cache;
     void'(forward(`BBL_FWD_REQ_V, lines[2], 16'h0003, 5, none));
     void'(forward(`BBL_FWD_WTFWD, lines[4], 16'h0101, 6, none));
 
+    // A datapath request waits while quiesced, then across the reset
+    load(lines[3], 1);
+    wait_cycles(10);
+    if (expected.size() != 0) error("datapath request taken while quiesced");
+
     // Reset alone with forwards waiting and a request on the datapath
     rst <= 1'b1;
-    wait_cycles(2);
-    load(lines[3], 1);
-    wait_cycles(6);
+    wait_cycles(8);
     if (s_dp_ready || s_fwd_rx_ready || s_rsp_rx_ready || m_req_valid || m_rsp_valid) begin
       error("a port is live during reset");
     end
