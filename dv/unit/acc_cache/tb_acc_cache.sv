@@ -1554,6 +1554,16 @@ module tb_acc_cache;
     load(lines[0], 15);
     drain("line hit");
     if (count_requests(`BBL_REQ_V, -1, since) != 0) error("hit sent a request");
+
+    // An unknown operation completes with an error and changes nothing
+    error_ok[word_key(lines[0], 7)] = 1'b1;
+    dp_program.push_back(make_op(5, lines[0], 7));
+    dp_program[$].wdata = 32'hDEAD_0001;
+    drain("unknown operation");
+    error_ok.delete();
+    load(lines[0], 7);
+    drain("word after the unknown operation");
+    if (count_requests(`BBL_REQ_V, -1, since) != 0) error("unknown operation sent a request");
     report("read hit and miss", start_errors);
   endtask
 
