@@ -88,7 +88,7 @@ and, for `make model`, the Debian package rumur.
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | TSB +800 ps; ingress +846 ps; directory pipeline +669 ps; others above +700 ps | 0 | `make timing-units` |
 | Cells of one 64 KiB slice after synthesis | 215,578 (30,450 flops) | 40,000 for a whole-block layout | `make -C syn synth-flow` |
-| Mutants killed | see `make mutants` output; survivors listed below | 30 killed or proved equivalent | `make mutants` |
+| Mutants of the 30 drawn | 22 killed at the last full run, M21 and M28 proved equivalent by eqy, M12 and M16 waived as equivalent, M07, M19, M20 and M27 survive | 30 killed or proved equivalent, at most two waived | `make mutants` |
 
 Timing figures come from per-unit synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
@@ -102,7 +102,8 @@ Timing figures come from per-unit synthesis with ideal clocks and no wires. No l
 | `make pnr` has not been run; one 64 KiB slice synthesizes to 215,578 cells, over the 40,000 cells for a whole-block layout, and the unit-by-unit layout is not set up | the response-link FIFOs, write-back buffer and TSB state are in flops |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The accelerator cache's victim choice path was 2.4 ns short before gate sizing; it was restructured, and the new slack has not been measured | per-unit timing not repeated after the change |
+| A full CI run takes about 40 minutes on 8 cores, over the 10-minute aim | Verilator C++ builds of the system testbench and of the mutant copies |
 | `bbl_dir_pipe.v` has 798 lines, about half of them declarations | not split yet |
-| Mutants M07 and M20 survive their unit tests (see `dv/known_failures.txt`) | M07 changes only the drain order of the write-coalescing buffer, which no test checks; M20 is equivalent by reasoning but not proved |
+| Mutants M07, M19, M20 and M27 survive their unit tests (see `dv/known_failures.txt`) | M07 and M27 change only which buffer line or way is used next, which no test checks; M19 shows that no test checks the owned words after an escalated ReqOdata; M20 is equivalent by reasoning but not proved |
 | Directed tests for the counterexamples in `dv/tests/cases/model_*.txt` are not all written | listed in `doc/design_review.rst` |
 | Coverage is not measured, and `make formal` is not yet part of CI (it runs by hand and passes) | the coverage target and the CI step for formal are not set up yet |
