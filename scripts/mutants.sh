@@ -133,7 +133,7 @@ run_rows() {
   equivalent=$(for id in $ids; do cat "$work/$id/result"; done | grep -c '^equivalent')
   waived=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^$id"$'\t' dv/mutants/waived.tsv && echo "$id"; done | grep -c .)
   known=$(for id in $ids; do grep -q '^SURVIVED' "$work/$id/result" && grep -q "^mutant/$id " dv/known_failures.txt && echo "$id"; done | grep -c .)
-  echo "mutants: $rows run, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - survived)) did not build or are gone"
+  echo "mutants: $rows run, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - equivalent - survived)) did not build or are gone"
   [ "$((survived - waived - known))" -eq 0 ] && [ "$((killed + equivalent + survived))" -eq "$rows" ]
 }
 

@@ -88,7 +88,7 @@ and, for `make model`, the Debian package rumur.
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | TSB +800 ps; ingress +846 ps; directory pipeline +669 ps; others above +700 ps | 0 | `make timing-units` |
 | Cells of one 64 KiB slice after synthesis | 215,578 (30,450 flops) | 40,000 for a whole-block layout | `make -C syn synth-flow` |
-| Mutants of the 30 drawn | 22 killed at the last full run, M21 and M28 proved equivalent by eqy, M12 and M16 waived as equivalent, M07, M19, M20 and M27 survive | 30 killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants of the 30 drawn | 22 killed (M24 and M29 rerun on the final RTL), M21 and M28 proved equivalent by eqy, M12 and M16 waived as equivalent, M07, M19, M20 and M27 survive | 30 killed or proved equivalent, at most two waived | `make mutants` |
 
 Timing figures come from per-unit synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
