@@ -338,6 +338,19 @@ port                        dir   width  meaning
 ``m_dp_error``              out   1      poisoned word or RspErr
 ==========================  ====  =====  =====================================
 
+The accelerator cache uses ``txn`` 0 to 7 (its MSHR entry) for requests and
+8 plus the write-back slot (8 to 11) for ReqWB, and it serves one miss per
+line at a time: a younger request to a line with a miss pending waits for the
+install, except loads of words already being fetched. A forward is answered
+from the first source that holds its words, in this order: the write-back
+copy, a pending ownership request (deferred), the cache's owned words, and
+otherwise as not owned. Only requested words are ever pending, so a flush
+writes the words it already owns in place and requests only the rest. An AMO
+runs on the arriving word before any deferred forward is answered.
+``STATUS.idle`` is set when no miss, write-back, forward, queued request,
+response or datapath request is outstanding. Open lines of the
+write-coalescing buffer do not count.
+
 Every datapath request gets exactly one completion, in order. An ``s_dp_op``
 code above 3 completes at once with ``m_dp_error`` set and changes nothing. A store
 completes when it is in the write-coalescing buffer. A FENCE completes when
