@@ -463,6 +463,7 @@ task automatic test_error_double_owned();
   check_irq(4'b0000, "UNCORRECTABLE cleared");
 
   // A bad stale copy of an owned word never reaches a reader
+  read_count(2, `BBL_SREG_UE_COUNT, ue_before);
   arm_injection(2, `BBL_ARRAY_DATA, 1, 3, 2);
   store_words(12, stale_line, 16'h0004);
   run_round();
@@ -472,7 +473,8 @@ task automatic test_error_double_owned();
   load_words(7, stale_line, 16'hFFFF);
   run_round();
   read_err_log(2, entry);
-  note({"after the stale copy was recalled: ", err_log_text(2, entry)});
+  note($sformatf(
+       "after the stale copy was recalled: %s (UE_COUNT was %0d)", err_log_text(2, entry), ue_before));
   clear_errors(2);
 endtask
 
@@ -700,9 +702,14 @@ task automatic test_scrub_race();
 endtask
 
 // Accelerator cache flush through CTRL.FLUSH; afterwards it owns nothing
+int flushed_words = 0;
+
 task automatic flush_acc(int index);
   logic [31:0] value;
   int reads = 0;
+  int owned = 0;
+  foreach (bbl_ref_pkg::owner[waddr]) if (bbl_ref_pkg::owner[waddr] == 12 + index) owned++;
+  flushed_words += owned;
   acc_read(index, `BBL_ACC_REG_CTRL, value);
   value[`BBL_ACC_CTRL_FLUSH_BIT] = 1'b1;
   acc_write(index, `BBL_ACC_REG_CTRL, value);
@@ -715,7 +722,8 @@ task automatic flush_acc(int index);
   foreach (bbl_ref_pkg::owner[waddr])
     if (bbl_ref_pkg::owner[waddr] == 12 + index)
       fail($sformatf("acc%0d still owns word %h after CTRL.FLUSH", 12 + index, {waddr, 2'b00}));
-  note($sformatf("acc%0d flushed, CTRL.FLUSH read %0d times", 12 + index, reads));
+  note($sformatf(
+       "acc%0d flushed %0d owned words, CTRL.FLUSH read %0d times", 12 + index, owned, reads));
 endtask
 
 // A write-back answered with RspErr sets WRITE_ERROR and fails the next fence only
@@ -728,6 +736,7 @@ task automatic check_write_back_error();
   longint illegal_after;
   int wrong_slice = (home_of(line) + 1) % SLICES;
   int errors_before;
+  require_event("owned words written back by CTRL.FLUSH before a reset", flushed_words);
   acc_write(1, `BBL_ACC_REG_CONFIG, acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O));
   old_value = bbl_ref_pkg::committed_value(waddr);
 
@@ -748,6 +757,13 @@ task automatic check_write_back_error();
   check(illegal_after == illegal_before + 1, $sformatf(
         "slice %0d ILLEGAL_COUNT went from %0d to %0d", wrong_slice, illegal_before, illegal_after));
   acc_read(1, `BBL_ACC_REG_STATUS, status);
+  note($sformatf(
+       "acc13 write-back sent to slice %0d: ILLEGAL_COUNT %0d to %0d, STATUS %h",
+       wrong_slice,
+       illegal_before,
+       illegal_after,
+       status
+       ));
   check(status[`BBL_ACC_STATUS_WRITE_ERROR_BIT], $sformatf(
         "acc13 STATUS %h without WRITE_ERROR after a RspErr write-back", status));
 
@@ -761,6 +777,8 @@ task automatic check_write_back_error();
   add(13, make_op(OP_RELEASE));
   add(13, make_op(OP_RELEASE));
   run_round();
+  note($sformatf("acc13: %0d of two fences completed with m_dp_error", g_acc[13].u_drv.errors_seen
+       ));
   check(g_acc[13].u_drv.errors_seen == 1, $sformatf(
         "%0d fences completed with m_dp_error after one failed write-back",
         g_acc[13].u_drv.errors_seen
@@ -819,12 +837,14 @@ task automatic counter_phase_check(string phase, bit frozen);
     longint events[`BBL_CNT_EVENTS];
     longint lookups;
     string where = $sformatf("%s: slice %0d %s", phase, s, names[c]);
+    bit moved = 0;
     for (int k = 0; k < `BBL_CNT_EVENTS; k++) begin
       seen[k]   = counter_now[s][c][k] - counter_before[s][c][k];
       events[k] = bbl_ref_pkg::class_events[s][c][k] - event_before[s][c][k];
+      if (seen[k] != 0 || events[k] != 0) moved = 1;
     end
     lookups = events[`BBL_CNT_LOOKUPS] - illegal_sent[s][c];
-    if (verbose || seen[`BBL_CNT_LOOKUPS] != 0 || lookups != 0)
+    if (verbose || moved)
       note($sformatf(
            "%s: lookups %0d/%0d hits %0d misses %0d/%0d forwards %0d/%0d retries %0d/%0d errors %0d/%0d",
            where,
@@ -1031,6 +1051,14 @@ task automatic test_counters();
   turn += 5;
   run_round();
   counter_phase_check("frozen", 1);
+  begin
+    longint frozen_requests = 0;
+    for (int s = 0; s < SLICES; s++)
+    for (int c = 0; c < 3; c++)
+      frozen_requests += bbl_ref_pkg::class_events[s][c][`BBL_CNT_LOOKUPS] -
+          event_before[s][c][`BBL_CNT_LOOKUPS];
+    require_event("requests delivered while the counters were frozen", int'(frozen_requests));
+  end
 
   // CLEAR works while FREEZE is set and leaves the error and illegal counts alone
   read_count(1, `BBL_SREG_ILLEGAL_COUNT, illegal_before);
