@@ -107,6 +107,34 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
+Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
+
+| unit | cells | flops | worst setup slack | worst path |
+| --- | --- | --- | --- | --- |
+| `bbl_ingress` | 14,120 | 2,762 | +1,090 ps | `s_req_flit[5]` to `illegal_pulse` |
+| `bbl_dir_pipe` | 20,434 | 2,077 | +727 ps | `ways_cu[14]` to `s2_way_reg[0]` |
+| `bbl_tsb` | 60,700 | 6,477 | +800 ps | `s1_lookup_addr[4]` to `tsb_match_idx[3]` |
+| `bbl_fwd_engine` | 29,537 | 5,396 | +767 ps | a flop whose name synthesis dropped to `m_fwd_flit[310]` |
+| `bbl_datapath` | 18,822 | 2,126 | +1,326 ps | data array bank 11 to `victim_data[368]` |
+| `bbl_mem_unit` | 11,214 | 1,583 | +681 ps | `s4_wb_addr[18]` to `u_wb_buffer.rd_slot_reg[2]` |
+| `bbl_mesi_tu` | 42,448 | 8,247 | +1,172 ps | `u_mshr` entry 5 `state_reg[1]` to entry 0 `def_reg[24]` |
+| `bbl_acc_cache` | 121,146 | 19,513 | +42 ps | `rsp_flit_reg[69]` to the `wen_in` pins of the MSHR line buffer |
+
+The whole 64 KiB slice, synthesized and floorplanned by the layout flow and timed before placement by `make -C syn floorplan`, has these ten worst endpoints:
+
+| startpoint | endpoint | setup slack |
+| --- | --- | --- |
+| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_half_reg` | +344 ps |
+| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[0]` | +379 ps |
+| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[1]` | +379 ps |
+| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[2]` | +398 ps |
+| `dir_pipe.s1_op_reg[21]` | `dir_pipe.s2_way_reg[1]` | +426 ps |
+| `dir_pipe.s1_op_reg[23]` | `dir_pipe.s2_way_reg[0]` | +437 ps |
+| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 0, column 0 | +503 ps |
+| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 0, column 1 | +503 ps |
+| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 1, column 0 | +503 ps |
+| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 1, column 1 | +503 ps |
+
 ## Known issues
 
 | issue | reason |
