@@ -13,6 +13,7 @@ rtl/slice/bbl_ingress.v
 rtl/slice/bbl_tag_array.v
 rtl/slice/bbl_dir_array.v
 rtl/slice/bbl_victim_select.v
+rtl/slice/bbl_maint_pick.v
 rtl/slice/bbl_protocol.v
 rtl/slice/bbl_dir_pipe.v
 rtl/slice/bbl_tsb_age.v
@@ -26,4 +27,5 @@ rtl/slice/bbl_datapath.v
 rtl/slice/bbl_read_tracker.v
 rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v
+rtl/slice/bbl_maint_walk.v
 rtl/slice/bbl_slice.v

@@ -21,6 +21,7 @@ module bbl_tsb_sva #(
     input logic [   ENTRIES*SET_W-1:0] set_reg,
     input logic [  ENTRIES*LINE_W-1:0] victim_reg,
     input logic [         ENTRIES-1:0] has_victim_reg,
+    input logic [ENTRIES*`BBL_MSG_W-1:0] type_reg,
     input logic [         ENTRIES-1:0] sink_dec,
     input logic [         ENTRIES-1:0] count_zero,
     input logic                        sink_wr_en,
@@ -99,7 +100,10 @@ module bbl_tsb_sva #(
     /*verilator unroll_disable*/
     for (int first = 0; first < ENTRIES; first++) begin
       if (state_of(first) == ST_OWNER) begin
-        if (has_victim_reg[first] && victim_of(first) == line_of(first)) owner_conflict = 1'b1;
+        // A maintenance entry evicts its own line
+        if (has_victim_reg[first] && victim_of(first) == line_of(first) &&
+            type_reg[first*`BBL_MSG_W+:`BBL_MSG_W] != `BBL_MSG_MAINT)
+          owner_conflict = 1'b1;
         /*verilator unroll_disable*/
         for (int second = first + 1; second < ENTRIES; second++) begin
           both_victims = has_victim_reg[first] && has_victim_reg[second];
@@ -297,6 +301,7 @@ bind bbl_tsb bbl_tsb_sva #(
     .set_reg             (set_reg),
     .victim_reg          (victim_reg),
     .has_victim_reg      (has_victim_reg),
+    .type_reg            (type_reg),
     .sink_dec            (sink_dec),
     .count_zero          (count_zero),
     .sink_wr_en          (sink_wr_en),

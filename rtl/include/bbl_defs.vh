@@ -311,6 +311,9 @@
 `define BBL_OP_SCRUB 3'd4
 `define BBL_OP_AMO 3'd5
 
+// Type field of a maintenance operation, a code that no message uses
+`define BBL_MSG_MAINT 5'h1F
+
 // Slice resources
 `define BBL_WAYS 16
 `define BBL_WAY_W 4

@@ -209,7 +209,19 @@ module bbl_dir_pipe #(
     output wire tag_ce_pulse,
     output wire tag_ue_pulse,
     output wire dir_ce_pulse,
-    output wire dir_ue_pulse
+    output wire dir_ue_pulse,
+
+    // Maintenance walk
+    input  wire [`BBL_LINE_ADDR_W-`BBL_SLICE_W-SET_W-1:0] maint_tag_first,
+    input  wire [`BBL_LINE_ADDR_W-`BBL_SLICE_W-SET_W-1:0] maint_tag_last,
+    output wire                                           maint_report_valid,
+    output wire                                           maint_report_found,
+    output wire                                           maint_report_sleep,
+    output wire [                              WAY_W-1:0] maint_report_way,
+    output wire                                           maint_entry_alloc,
+    output wire                                           maint_entry_retire,
+    output wire                                           maint_wb_alloc,
+    output wire                                           s4_tsb_copy_victim
 );
 
   localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
@@ -219,6 +231,7 @@ module bbl_dir_pipe #(
   localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
   localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
   localparam [KIND_W-1:0] OP_AMO = `BBL_OP_AMO;
+  localparam [KIND_W-1:0] OP_MAINT = `BBL_OP_MAINT;
 
   // Operation layout
   localparam O_KIND = 0;
@@ -288,6 +301,31 @@ module bbl_dir_pipe #(
     s4_op_reg <= s3_op_reg;
   end
 
+  // Fatal directory lines and maintenance walk
+  localparam [`BBL_DIR_W-1:0] FATAL_ENTRY = {1'b1, {(`BBL_DIR_W - 1) {1'b0}}};
+
+  wire               s1_maint;
+  wire               s1_walk;
+  wire [  WAY_W-1:0] pick_way;
+  wire [  TAG_W-1:0] pick_tag;
+  wire [  WAY_W-1:0] s1_victim_way;
+  wire               s2_pick_live;
+  wire               s3_pick_found;
+  wire               s3_pick_held;
+  wire               s3_pick_retired;
+  reg                s3_dir_fatal_reg;
+  reg                s4_dir_fatal_reg;
+  reg                s4_tag_drop_reg;
+  reg                s4_copy_victim_reg;
+  reg                s4_poison_all_reg;
+  reg                s4_found_reg;
+  reg                s4_sleep_reg;
+  wire               s4_redo;
+  wire               s4_maint;
+  wire               s4_walk;
+  wire               mark_wr_en;
+  wire [  WAY_W-1:0] mark_wr_way;
+
   // Hold candidates whose set is in flight. Ops now in S0 to S3 are in S1 to S4
   // when the candidate reaches S0.
   wire [4*SET_W-1:0] busy_set;
@@ -321,6 +359,8 @@ module bbl_dir_pipe #(
   wire [      WAYS*TAG_W-1:0] way_tag;
   wire [            WAYS-1:0] way_double;
   wire [            WAYS-1:0] way_used;
+  wire [            WAYS-1:0] way_retired;
+  wire [            WAYS-1:0] way_fatal;
   wire                        fix_valid;
   wire [           WAY_W-1:0] fix_way;
   wire                        fix_entry_valid;
@@ -364,6 +404,8 @@ module bbl_dir_pipe #(
       .way_tag        (way_tag),
       .way_double     (way_double),
       .way_used       (way_used),
+      .way_retired    (way_retired),
+      .way_fatal      (way_fatal),
       .fix_valid      (fix_valid),
       .fix_way        (fix_way),
       .fix_entry_valid(fix_entry_valid),
@@ -375,7 +417,11 @@ module bbl_dir_pipe #(
       .wr_entry_tag   (tag_wr_entry_tag),
       .used_wr_en     (used_wr_en),
       .used_wr_set    (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-      .used_wr_data   (used_wr_data)
+      .used_wr_data   (used_wr_data),
+      .mark_wr_en     (mark_wr_en),
+      .mark_wr_set    (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+      .mark_wr_way    (mark_wr_way),
+      .mark_wr_fatal  (s4_dir_fatal_reg)
   );
 
   // Pick the hit way, skipping ways with an uncorrectable tag
@@ -384,7 +430,7 @@ module bbl_dir_pipe #(
   wire             s1_hit;
 
   assign hit_ways = way_hit & ~way_double;
-  assign s1_hit   = (hit_ways != {WAYS{1'b0}});
+  assign s1_hit   = (hit_ways != {WAYS{1'b0}}) && !s1_walk;
 
   always @* begin
     hit_way = {WAY_W{1'b0}};
@@ -419,17 +465,47 @@ module bbl_dir_pipe #(
       .way_used    (way_used),
       .way_allowed (allowed_ways),
       .way_held    (tsb_held_ways),
-      .way_broken  (way_double),
+      .way_broken  (way_double | way_retired | way_fatal),
       .found       (victim_found),
       .victim_way  (victim_way),
       .victim_valid(victim_valid)
+  );
+
+  // Maintenance: a walk pass takes the lowest wanted way from the start way
+  // in its way field, in place of a victim
+  assign s1_maint = (s1_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
+  assign s1_walk = s1_maint && (s1_kind != OP_DONE);
+  assign s1_victim_way = s1_walk ? pick_way : victim_way;
+
+  bbl_maint_pick #(
+      .WAYS (WAYS),
+      .TAG_W(TAG_W)
+  ) maint_pick (
+      .clk           (clk),
+      .maint         (s1_walk),
+      .invalidate    (s1_op_reg[O_AMO+:`BBL_MAINT_OP_W] == `BBL_MAINT_INVALIDATE),
+      .start_way     (s1_op_reg[O_WAY+:WAY_W]),
+      .tag_first     (maint_tag_first),
+      .tag_last      (maint_tag_last),
+      .way_valid     (way_valid),
+      .way_tag       (way_tag),
+      .way_double    (way_double),
+      .way_retired   (way_retired),
+      .way_fatal     (way_fatal),
+      .way_held      (tsb_held_ways),
+      .pick_way      (pick_way),
+      .pick_tag      (pick_tag),
+      .s2_live       (s2_pick_live),
+      .s3_found_reg  (s3_pick_found),
+      .s3_held_reg   (s3_pick_held),
+      .s3_retired_reg(s3_pick_retired)
   );
 
   // Read the directory at the way that the operation works on
   wire [WAY_W-1:0] s1_way;
 
   assign s1_way = (((s1_kind == OP_DONE) && !s1_hit) || (s1_kind == OP_AMO)) ?
-      s1_op_reg[O_WAY+:WAY_W] : s1_hit ? hit_way : victim_way;
+      s1_op_reg[O_WAY+:WAY_W] : s1_hit ? hit_way : s1_victim_way;
 
   wire [`BBL_DIR_W-1:0] dir_rd_entry;
   wire                  dir_rd_single;
@@ -458,8 +534,13 @@ module bbl_dir_pipe #(
       .wr_entry (dir_wr_entry)
   );
 
+  // Retire a way whose tag is uncorrectable by writing the reserved entry
+  // over it, then replay the operation as after a correction
+  wire tag_retire;
+
+  assign tag_retire = (way_double != {WAYS{1'b0}});
   assign tag_ce_pulse = s1_valid_reg && fix_valid;
-  assign tag_ue_pulse = s1_valid_reg && (way_double != {WAYS{1'b0}});
+  assign tag_ue_pulse = s1_valid_reg && tag_retire;
   assign tag_err_set = s1_set;
   assign inject_applied = tag_inject_applied || dir_inject_applied;
 
@@ -483,24 +564,29 @@ module bbl_dir_pipe #(
     s2_way_reg             <= s1_way;
     s2_victim_found_reg    <= victim_found;
     s2_victim_valid_reg    <= victim_valid;
-    s2_victim_tag_reg      <= way_tag[victim_way*TAG_W+:TAG_W];
+    s2_victim_tag_reg      <= s1_walk ? pick_tag : way_tag[victim_way*TAG_W+:TAG_W];
     s2_tsb_match_reg       <= tsb_match;
     s2_tsb_match_owner_reg <= tsb_match_owner;
     s2_tsb_match_idx_reg   <= tsb_match_idx;
-    s2_fix_reg             <= fix_valid;
-    s2_fix_way_reg         <= fix_way;
-    s2_fix_valid_reg       <= fix_entry_valid;
-    s2_fix_tag_reg         <= fix_entry_tag;
+    s2_fix_reg             <= fix_valid || tag_retire;
+    s2_fix_way_reg         <= fix_valid ? fix_way : tag_err_way;
+    s2_fix_valid_reg       <= fix_valid && fix_entry_valid;
+    s2_fix_tag_reg         <= fix_valid ? fix_entry_tag : {TAG_W{1'b1}};
     s2_used_reg            <= way_used;
   end
 
   // S2: directory check, counted only for a way that holds the line or victim
   wire s2_dir_live;
+  wire s2_walk;
+
+  assign s2_walk = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
+      (s2_op_reg[O_KIND+:KIND_W] != OP_DONE);
 
   assign s2_dir_live = s2_valid_reg && !s2_fix_reg &&
       (s2_op_reg[O_KIND+:KIND_W] != OP_AMO) &&
-      (s2_hit_reg || (s2_victim_found_reg && s2_victim_valid_reg &&
-                      (s2_op_reg[O_KIND+:KIND_W] != OP_DONE)));
+      (s2_hit_reg || s2_pick_live ||
+       (s2_victim_found_reg && s2_victim_valid_reg && !s2_walk &&
+        (s2_op_reg[O_KIND+:KIND_W] != OP_DONE)));
   assign dir_ce_pulse = s2_dir_live && dir_rd_single;
   assign dir_ue_pulse = s2_dir_live && dir_rd_double;
   assign dir_err_set = s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W];
@@ -574,6 +660,12 @@ module bbl_dir_pipe #(
   wire [ `BBL_MASK_W-1:0] p_rsp_line_words;
   wire                    p_amo_read;
   wire                    p_amo_write;
+  wire                    p_tag_drop;
+  wire                    p_copy_victim;
+  wire                    p_rsp_poison_all;
+  wire                    s3_maint;
+
+  assign s3_maint = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
 
   bbl_protocol #(
       .KIND_W (KIND_W),
@@ -593,6 +685,11 @@ module bbl_dir_pipe #(
       .tsb_match_owner(s3_tsb_match_owner_reg),
       .tsb_match_idx  (s3_tsb_match_idx_reg),
       .class_map      (class_map),
+      .maint          (s3_maint),
+      .maint_flush    (s3_op_reg[O_AMO+:`BBL_MAINT_OP_W] == `BBL_MAINT_FLUSH),
+      .maint_found    (s3_pick_found),
+      .maint_held     (s3_pick_held),
+      .maint_retired  (s3_pick_retired),
       .wait_line      (p_wait_line),
       .wait_set       (p_wait_set),
       .alloc_owner    (p_alloc_owner),
@@ -603,6 +700,8 @@ module bbl_dir_pipe #(
       .rvk_cpu        (p_rvk_cpu),
       .install        (p_install),
       .touch          (p_touch),
+      .tag_drop       (p_tag_drop),
+      .copy_victim    (p_copy_victim),
       .dir_we         (p_dir_we),
       .dir_new        (p_dir_new),
       .data_en        (p_data_en),
@@ -617,6 +716,7 @@ module bbl_dir_pipe #(
       .rsp_code       (p_rsp_code),
       .rsp_from_array (p_rsp_from_array),
       .rsp_line_words (p_rsp_line_words),
+      .rsp_poison_all (p_rsp_poison_all),
       .amo_read       (p_amo_read),
       .amo_write      (p_amo_write),
       .fwd_valid      (p_fwd_valid),
@@ -647,7 +747,7 @@ module bbl_dir_pipe #(
   // that may read, so that its write meets the ALU result in S4. The slot is
   // taken before S3 decides, and a write pass whose read pass did not read
   // is dropped when it leaves S0.
-  assign amo_slot_valid = s3_valid_reg && s3_atomic && !s3_fix_reg &&
+  assign amo_slot_valid = s3_valid_reg && s3_atomic && !s3_fix_reg && !s3_dir_fatal_reg &&
       (s3_op_reg[O_KIND+:KIND_W] != OP_AMO);
   assign amo_slot_addr = s3_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
   assign amo_slot_mask = s3_op_reg[O_MASK+:`BBL_MASK_W];
@@ -785,10 +885,11 @@ module bbl_dir_pipe #(
   assign s4_addr = s4_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
   assign s4_set = s4_addr[`BBL_SLICE_W+:SET_W];
   assign s4_victim_addr = {s4_victim_tag_reg, s4_set, slice_id};
-  assign s4_act = s4_valid_reg && (!s4_fix_reg || (s4_kind == OP_AMO));
+  assign s4_act = s4_valid_reg && (!s4_redo || (s4_kind == OP_AMO));
   assign s4_keep = s4_wait_line_reg || s4_wait_set_reg || s4_alloc_owner_reg;
-  assign s4_entry = (s4_kind == OP_REQ) ? tsb_free_idx : s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
-  assign s4_reserved_wb = (s4_kind == OP_REQ) || (s4_kind == OP_WAKE);
+  assign s4_entry = ((s4_kind == OP_REQ) || (s4_kind == OP_MAINT)) ? tsb_free_idx :
+      s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+  assign s4_reserved_wb = (s4_kind == OP_REQ) || (s4_kind == OP_WAKE) || (s4_kind == OP_MAINT);
   assign s4_atomic = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA);
   assign s4_internal = (s4_kind == OP_AMO);
 
@@ -821,7 +922,7 @@ module bbl_dir_pipe #(
   assign s4_tsb_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
   assign s4_tsb_class = s4_op_reg[O_CLASS+:`BBL_CLASS_W];
   assign s4_tsb_txn = s4_op_reg[O_TXN+:`BBL_TXN_W];
-  assign s4_tsb_addr = s4_addr;
+  assign s4_tsb_addr = s4_maint ? s4_victim_addr : s4_addr;
   assign s4_tsb_mask = s4_op_reg[O_MASK+:`BBL_MASK_W];
   assign s4_tsb_amo = s4_op_reg[O_AMO+:`BBL_AMO_W];
   assign s4_tsb_slot = s4_op_reg[O_SLOT+:SLOT_W];
@@ -881,7 +982,7 @@ module bbl_dir_pipe #(
   assign slot_free_index = s4_op_reg[O_SLOT+:SLOT_W];
 
   // Replay
-  assign replay_valid = s4_valid_reg && s4_fix_reg && !s4_internal;
+  assign replay_valid = s4_valid_reg && s4_redo && !s4_internal;
   assign replay_kind = s4_kind;
   assign replay_type = s4_op_reg[O_TYPE+:`BBL_MSG_W];
   assign replay_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
@@ -912,21 +1013,24 @@ module bbl_dir_pipe #(
   // Count first passes and replays
   assign count_lookup = s4_act && (s4_kind == OP_REQ) &&
       (s4_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
-  assign count_retry = s4_act && (s4_kind == OP_WAKE);
+  assign count_retry = s4_act && (s4_kind == OP_WAKE) && !s4_maint;
   assign count_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
   assign count_hit = s4_hit_reg;
 
   // Tag, NRU and directory writes
-  assign tag_wr_en = s4_valid_reg && (s4_fix_reg || s4_install_reg);
+  assign tag_wr_en = s4_valid_reg && (s4_fix_reg || s4_install_reg || (s4_act && s4_tag_drop_reg));
   assign tag_wr_way = s4_fix_reg ? s4_fix_way_reg : s4_way_reg;
-  assign tag_wr_entry_valid = s4_fix_reg ? s4_fix_valid_reg : 1'b1;
-  assign tag_wr_entry_tag = s4_fix_reg ? s4_fix_tag_reg : s4_addr[TAG_LSB+:TAG_W];
+  assign tag_wr_entry_valid = s4_fix_reg ? s4_fix_valid_reg : !s4_tag_drop_reg;
+  assign tag_wr_entry_tag = s4_fix_reg ? s4_fix_tag_reg :
+      s4_tag_drop_reg ? {TAG_W{1'b0}} : s4_addr[TAG_LSB+:TAG_W];
   assign s4_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << s4_way_reg;
   assign s4_used_set = s4_used_reg | s4_way_bit;
   assign used_wr_en = s4_act && s4_touch_reg;
   assign used_wr_data = (s4_used_set == {WAYS{1'b1}}) ? s4_way_bit : s4_used_set;
-  assign dir_wr_en = s4_act && (s4_dir_we_reg || s4_dir_fix_reg);
-  assign dir_wr_entry = s4_dir_we_reg ? s4_dir_new_reg : s4_dir_old_reg;
+  assign dir_wr_en = (s4_act && (s4_dir_we_reg || s4_dir_fix_reg)) ||
+      (s4_valid_reg && s4_dir_fatal_reg);
+  assign dir_wr_entry = s4_dir_fatal_reg ? FATAL_ENTRY : s4_dir_we_reg ? s4_dir_new_reg :
+      s4_dir_old_reg;
 
   // Data array access
   assign s4_data_en = s4_act && s4_data_en_reg;
@@ -946,6 +1050,9 @@ module bbl_dir_pipe #(
             tsb_pay_rd_data[index*`BBL_WORD_W+:`BBL_WORD_W];
         s4_line_poison[index] = tsb_pay_rd_poison[index];
       end
+    end
+    if (s4_poison_all_reg) begin
+      s4_line_poison = {`BBL_WORDS{1'b1}};
     end
   end
 
@@ -984,5 +1091,36 @@ module bbl_dir_pipe #(
   assign fwd_job_htxn      = s4_fwd_htxn;
   assign fwd_job_data      = pay_rd_data;
   assign fwd_job_poison    = pay_rd_poison;
+
+  // Fatal directory lines and maintenance walk
+  // An uncorrectable entry marks its line fatal and the operation replays
+  always @(posedge clk) begin
+    s3_dir_fatal_reg   <= s2_dir_live && dir_rd_double;
+    s4_dir_fatal_reg   <= s3_dir_fatal_reg;
+    s4_tag_drop_reg    <= p_tag_drop;
+    s4_copy_victim_reg <= p_copy_victim;
+    s4_poison_all_reg  <= p_rsp_poison_all;
+    s4_found_reg       <= s3_pick_found;
+    s4_sleep_reg       <= p_wait_line;
+  end
+
+  assign s4_redo = s4_fix_reg || s4_dir_fatal_reg;
+  assign s4_maint = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
+  assign s4_walk = s4_maint && (s4_kind != OP_DONE);
+
+  // Set the mark with the fatal entry, and clear it when a way is dropped
+  assign mark_wr_en = (s4_valid_reg && s4_dir_fatal_reg) || (s4_act && s4_tag_drop_reg);
+  assign mark_wr_way = s4_way_reg;
+
+  assign s4_tsb_copy_victim = s4_copy_victim_reg;
+
+  // Report each walk pass, and the entries and write-back slots it takes
+  assign maint_report_valid = s4_act && s4_walk;
+  assign maint_report_found = s4_found_reg;
+  assign maint_report_sleep = s4_sleep_reg;
+  assign maint_report_way = s4_way_reg;
+  assign maint_entry_alloc = s4_act && (s4_kind == OP_MAINT) && s4_keep;
+  assign maint_entry_retire = s4_tsb_retire && s4_maint;
+  assign maint_wb_alloc = s4_wb_alloc && s4_maint;
 
 endmodule

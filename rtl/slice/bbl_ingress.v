@@ -124,6 +124,7 @@ module bbl_ingress #(
   localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
   localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
   localparam [KIND_W-1:0] OP_AMO = `BBL_OP_AMO;
+  localparam [KIND_W-1:0] OP_MAINT = `BBL_OP_MAINT;
 
   // Slot header layout
   localparam H_TYPE = 0;
@@ -422,6 +423,12 @@ module bbl_ingress #(
   assign cand_set[C_REPLAY*SET_W+:SET_W] = replay_head[O_ADDR+`BBL_SLICE_W+:SET_W];
   assign cand_set[C_TSB*SET_W+:SET_W] = tsb_op_addr[`BBL_SLICE_W+:SET_W];
 
+  // A replayed waiter can miss and a maintenance pass can evict, so both
+  // take a write-back slot
+  wire tsb_op_evicts;
+
+  assign tsb_op_evicts = (tsb_op_kind == OP_WAKE) || (tsb_op_kind == OP_MAINT);
+
   // Reservation counters
   reg  [      HELD_W-1:0] held_reg        [0:`BBL_CLASSES-1];
   reg  [      HELD_W-1:0] held_next       [0:`BBL_CLASSES-1];
@@ -467,7 +474,7 @@ module bbl_ingress #(
     replay_eligible = replay_head_valid && !pipe_set_busy_mask[C_REPLAY];
     tsb_eligible = tsb_op_valid && !replay_head_valid && !pipe_init &&
         !pipe_set_busy_mask[C_TSB] && fwd_free && rsp_free[tsb_op_src[0]] &&
-        ((tsb_op_kind != OP_WAKE) || wb_free);
+        (!tsb_op_evicts || wb_free);
     for (index = 0; index < `BBL_CLASSES; index = index + 1) begin
       class_eligible[index] = head_valid[index] && !replay_head_valid && !pipe_init &&
           !pipe_set_busy_mask[C_CLASS+index] && (held_reg[index] < quota_cap[index]) &&
@@ -517,7 +524,7 @@ module bbl_ingress #(
       end
     end
     sel_reserve_tsb = (sel_class != {`BBL_CLASSES{1'b0}});
-    sel_reserve_wb  = sel_reserve_tsb || (sel_tsb && (tsb_op_kind == OP_WAKE));
+    sel_reserve_wb  = sel_reserve_tsb || (sel_tsb && tsb_op_evicts);
   end
 
   assign tsb_op_ready = sel_tsb;

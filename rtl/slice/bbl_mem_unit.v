@@ -37,6 +37,7 @@ module bbl_mem_unit #(
     input  wire                       wb_ready,
     input  wire [      WB_SLOT_W-1:0] wb_ready_slot,
     output wire                       wb_slot_free,
+    output wire [       WB_SLOTS-1:0] wb_slot_live,
 
     // Fill port of the TSB
     output wire                       fill_valid,
@@ -264,6 +265,7 @@ module bbl_mem_unit #(
       .wb_ready       (wb_ready),
       .wb_ready_slot  (wb_ready_slot),
       .wb_slot_free   (wb_slot_free),
+      .wb_slot_live   (wb_slot_live),
       .lookup_valid   (disp_valid_reg),
       .lookup_addr    (disp_addr_reg),
       .lookup_hit     (lookup_hit),

@@ -21,6 +21,13 @@ module bbl_protocol #(
     input wire [`BBL_TSB_IDX_W-1:0] tsb_match_idx,
     input wire [ 2*`BBL_AGENTS-1:0] class_map,
 
+    // Maintenance pass: the way chosen in S1 and what it holds
+    input wire maint,
+    input wire maint_flush,
+    input wire maint_found,
+    input wire maint_held,
+    input wire maint_retired,
+
     // Entry and lookup outcome
     output reg                   wait_line,
     output reg                   wait_set,
@@ -32,6 +39,8 @@ module bbl_protocol #(
     output reg                   rvk_cpu,
     output reg                   install,
     output reg                   touch,
+    output reg                   tag_drop,
+    output reg                   copy_victim,
 
     // Directory and data array
     output reg                   dir_we,
@@ -50,6 +59,7 @@ module bbl_protocol #(
     output reg [ `BBL_AMO_W-1:0] rsp_code,
     output reg                   rsp_from_array,
     output reg [`BBL_MASK_W-1:0] rsp_line_words,
+    output reg                   rsp_poison_all,
 
     // Atomic: read the old value now, or write the ALU result
     output reg amo_read,
@@ -187,7 +197,7 @@ module bbl_protocol #(
     wb_words = op_mask & own_self;
 
     // Words whose owners must answer the home
-    if (first_pass && !hit) begin
+    if ((first_pass && !hit) || maint) begin
       recall_words = dir_owned;
     end else if (op_type == `BBL_REQ_S) begin
       recall_words = line_owned;
@@ -199,7 +209,7 @@ module bbl_protocol #(
     end
     recall_owners = owner_vector(recall_words, dir_owners);
     recall_count  = popcount(recall_owners);
-    sharer_count  = popcount((first_pass && !hit) ? dir_sharers : sharers_other);
+    sharer_count  = popcount(((first_pass && !hit) || maint) ? dir_sharers : sharers_other);
   end
 
   // Write-through types that bring their own data for the words of M
@@ -227,6 +237,8 @@ module bbl_protocol #(
     rvk_cpu = 1'b0;
     install = 1'b0;
     touch = 1'b0;
+    tag_drop = 1'b0;
+    copy_victim = 1'b0;
     dir_we = 1'b0;
     data_en = 1'b0;
     data_we = 1'b0;
@@ -240,6 +252,7 @@ module bbl_protocol #(
     rsp_code = {`BBL_AMO_W{1'b0}};
     rsp_from_array = !fill;
     rsp_line_words = {`BBL_MASK_W{1'b0}};
+    rsp_poison_all = 1'b0;
     amo_read = 1'b0;
     amo_write = 1'b0;
     fwd_valid = 1'b0;
@@ -267,6 +280,58 @@ module bbl_protocol #(
     end else if (op_illegal != {`BBL_AMO_W{1'b0}}) begin
       rsp_valid = 1'b1;
       rsp_code  = op_illegal;
+    end else if (maint && !first_pass) begin
+      // Finish a walked line once its answers and write-back are in. A flush
+      // stores the recalled words, which the sink copied into the payload.
+      if (hit && maint_flush && !dir_fatal) begin
+        dir_we      = 1'b1;
+        new_state   = `BBL_LSTATE_V;
+        new_dirty   = 1'b0;
+        new_owned   = {`BBL_MASK_W{1'b0}};
+        new_owners  = {OWNERS_W{1'b0}};
+        new_sharers = {`BBL_AGENTS{1'b0}};
+        if (dir_owned != {`BBL_MASK_W{1'b0}}) begin
+          data_en    = 1'b1;
+          data_we    = 1'b1;
+          data_wmask = dir_owned;
+        end
+      end else if (hit) begin
+        tag_drop = 1'b1;
+      end
+    end else if (maint) begin
+      // Walk one way. A fatal line or retired way is dropped as it stands.
+      if (maint_found) begin
+        if (maint_held) begin
+          wait_line = 1'b1;
+        end else if (maint_retired || dir_fatal) begin
+          tag_drop = 1'b1;
+        end else if ((dir_state == `BBL_LSTATE_V) && !dir_dirty) begin
+          tag_drop = !maint_flush;
+        end else begin
+          alloc_owner   = 1'b1;
+          evict         = 1'b1;
+          victim_dirty  = dir_dirty || (dir_owned != {`BBL_MASK_W{1'b0}});
+          victim_mask   = ~dir_owned;
+          data_en       = 1'b1;
+          fwd_on_victim = 1'b1;
+          copy_victim   = maint_flush && (dir_owned != {`BBL_MASK_W{1'b0}});
+          if (dir_state == `BBL_LSTATE_S) begin
+            fwd_valid   = 1'b1;
+            fwd_kind    = FWD_MULTICAST;
+            fwd_type    = `BBL_FWD_INV;
+            fwd_mask    = {`BBL_MASK_W{1'b1}};
+            fwd_sharers = dir_sharers;
+            count       = sharer_count;
+          end else if (dir_state == `BBL_LSTATE_O) begin
+            fwd_valid = 1'b1;
+            fwd_kind  = FWD_SPLIT;
+            fwd_type  = `BBL_FWD_RVK_O;
+            fwd_mask  = dir_owned;
+            count     = recall_count;
+            rvk_cpu   = ((dir_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
+          end
+        end
+      end
     end else if (waits) begin
       wait_line = 1'b1;
     end else if (first_pass && !hit) begin
@@ -304,6 +369,42 @@ module bbl_protocol #(
           end
         end
       end
+    end else if (line_fatal) begin
+      // A fatal line answers with its usual type and poisoned words, and
+      // drops writes. No entry names its sharers or owners.
+      rsp_from_array = 1'b0;
+      rsp_poison_all = 1'b1;
+      case (op_type)
+        `BBL_REQ_V: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_V;
+        end
+        `BBL_REQ_S: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_S;
+        end
+        `BBL_REQ_WT, `BBL_REQ_WTFWD: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_WT;
+        end
+        `BBL_REQ_WTDATA: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_WTDATA;
+        end
+        `BBL_REQ_O: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_O;
+        end
+        `BBL_REQ_ODATA: begin
+          rsp_valid = 1'b1;
+          rsp_type  = `BBL_RSP_ODATA;
+        end
+        default: begin
+          fwd_valid = first_pass;
+          fwd_kind  = FWD_SINGLE;
+          fwd_type  = `BBL_FWD_WB_ACK;
+        end
+      endcase
     end else begin
       // Hit, or a completion
       touch   = first_pass || fill;

@@ -23,12 +23,9 @@ module bbl_slice #(
     input  wire [ `BBL_WORD_IDX_W-1:0] inject_word,
     output wire                        inject_applied,
     input  wire                        maint_start,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The walk over the range is not built yet
     input  wire [ `BBL_MAINT_OP_W-1:0] maint_op,
     input  wire [`BBL_LINE_ADDR_W-1:0] maint_base,
     input  wire [`BBL_LINE_ADDR_W-1:0] maint_last,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                        maint_busy,
     output wire                        maint_done,
     output wire [           SET_W-1:0] tag_err_set,
@@ -141,6 +138,8 @@ module bbl_slice #(
   localparam COUNT_W = 5;
   localparam CANDIDATES = 5;
   localparam FWD_KIND_W = 2;
+  localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
+  localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
 
   // Injection results
   wire pipe_inject_applied;
@@ -183,6 +182,38 @@ module bbl_slice #(
   wire                               tsb_op_has_slot;
   wire [                  WAY_W-1:0] tsb_op_way;
   wire                               tsb_op_ready;
+
+  // TSB entries offered, and walk passes
+  wire                               entry_op_valid;
+  wire [                 KIND_W-1:0] entry_op_kind;
+  wire [             `BBL_MSG_W-1:0] entry_op_type;
+  wire [           `BBL_AGENT_W-1:0] entry_op_src;
+  wire [           `BBL_CLASS_W-1:0] entry_op_class;
+  wire [             `BBL_TXN_W-1:0] entry_op_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] entry_op_addr;
+  wire [            `BBL_MASK_W-1:0] entry_op_mask;
+  wire [             `BBL_AMO_W-1:0] entry_op_amo;
+  wire [         `BBL_TSB_IDX_W-1:0] entry_op_tsb;
+  wire [                 SLOT_W-1:0] entry_op_slot;
+  wire                               entry_op_has_slot;
+  wire [                  WAY_W-1:0] entry_op_way;
+  wire                               entry_op_ready;
+  wire                               walk_op_valid;
+  wire                               walk_op_ready;
+  wire [       `BBL_LINE_ADDR_W-1:0] walk_op_addr;
+  wire [        `BBL_MAINT_OP_W-1:0] walk_op_code;
+  wire [                  WAY_W-1:0] walk_op_way;
+  wire [                  TAG_W-1:0] maint_tag_first;
+  wire [                  TAG_W-1:0] maint_tag_last;
+  wire                               maint_report_valid;
+  wire                               maint_report_found;
+  wire                               maint_report_sleep;
+  wire [                  WAY_W-1:0] maint_report_way;
+  wire                               maint_entry_alloc;
+  wire                               maint_entry_retire;
+  wire                               maint_wb_alloc;
+  wire                               s4_tsb_copy_victim;
+  wire [               WB_SLOTS-1:0] wb_slot_live;
 
   // Write pass of an atomic
   wire                               amo_slot_valid;
@@ -523,6 +554,7 @@ module bbl_slice #(
       .s4_tsb_wb_slot      (s4_tsb_wb_slot),
       .s4_tsb_write_mask   (s4_tsb_write_mask),
       .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),
       .tsb_pay_rd_en       (tsb_pay_rd_en),
@@ -599,6 +631,17 @@ module bbl_slice #(
       .tag_ue_pulse        (tag_ue_pulse),
       .dir_ce_pulse        (dir_ce_pulse),
       .dir_ue_pulse        (dir_ue_pulse),
+
+      // Maintenance walk
+      .maint_tag_first   (maint_tag_first),
+      .maint_tag_last    (maint_tag_last),
+      .maint_report_valid(maint_report_valid),
+      .maint_report_found(maint_report_found),
+      .maint_report_sleep(maint_report_sleep),
+      .maint_report_way  (maint_report_way),
+      .maint_entry_alloc (maint_entry_alloc),
+      .maint_entry_retire(maint_entry_retire),
+      .maint_wb_alloc    (maint_wb_alloc),
 
       // Atomics and forwarded write data
       .amo_slot_valid(amo_slot_valid),
@@ -701,16 +744,17 @@ module bbl_slice #(
       .s4_tsb_wb_slot      (s4_tsb_wb_slot),
       .s4_tsb_write_mask   (s4_tsb_write_mask),
       .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),
       .tsb_pay_rd_en       (tsb_pay_rd_en),
       .tsb_pay_rd_idx      (tsb_pay_rd_idx),
       .tsb_pay_rd_data     (tsb_pay_rd_data),
       .tsb_pay_rd_poison   (tsb_pay_rd_poison),
-      .ent_idx             (tsb_op_tsb),
+      .ent_idx             (entry_op_tsb),
       .ent_kind            (ent_kind),
       .ent_set             (ent_set),
-      .ent_way             (tsb_op_way),
+      .ent_way             (entry_op_way),
       .ent_has_victim      (ent_has_victim),
       .ent_victim_addr     (ent_victim_addr),
       .ent_victim_way      (ent_victim_way),
@@ -734,19 +778,19 @@ module bbl_slice #(
       .fill_data           (fill_data),
       .fill_poison         (fill_poison),
       .fill_ready          (fill_ready),
-      .op_valid            (tsb_op_valid),
-      .op_kind             (tsb_op_kind),
-      .op_type             (tsb_op_type),
-      .op_src              (tsb_op_src),
-      .op_class            (tsb_op_class),
-      .op_txn              (tsb_op_txn),
-      .op_addr             (tsb_op_addr),
-      .op_mask             (tsb_op_mask),
-      .op_amo              (tsb_op_amo),
-      .op_tsb              (tsb_op_tsb),
-      .op_slot             (tsb_op_slot),
-      .op_has_slot         (tsb_op_has_slot),
-      .op_ready            (tsb_op_ready),
+      .op_valid            (entry_op_valid),
+      .op_kind             (entry_op_kind),
+      .op_type             (entry_op_type),
+      .op_src              (entry_op_src),
+      .op_class            (entry_op_class),
+      .op_txn              (entry_op_txn),
+      .op_addr             (entry_op_addr),
+      .op_mask             (entry_op_mask),
+      .op_amo              (entry_op_amo),
+      .op_tsb              (entry_op_tsb),
+      .op_slot             (entry_op_slot),
+      .op_has_slot         (entry_op_has_slot),
+      .op_ready            (entry_op_ready),
       .retire_valid        (tsb_retire_valid),
       .retire_class        (tsb_retire_class),
       .busy_count          (tsb_busy_count),
@@ -884,6 +928,7 @@ module bbl_slice #(
       .wb_ready     (wb_ready),
       .wb_ready_slot(wb_ready_slot),
       .wb_slot_free (wb_slot_free),
+      .wb_slot_live (wb_slot_live),
       .fill_valid   (fill_valid),
       .fill_tsb     (fill_tsb),
       .fill_half    (fill_half),
@@ -925,18 +970,56 @@ module bbl_slice #(
       .m_axi_rready (m_axi_rready)
   );
 
-  // End every maintenance walk one cycle after its start
-  reg maint_done_reg;
+  // Maintenance walk
+  bbl_maint_walk #(
+      .SETS    (SETS),
+      .WAYS    (WAYS),
+      .WB_SLOTS(WB_SLOTS)
+  ) maint_walk (
+      .clk         (clk),
+      .rst         (rst),
+      .slice_id    (slice_id),
+      .maint_start (maint_start),
+      .maint_op    (maint_op),
+      .maint_base  (maint_base),
+      .maint_last  (maint_last),
+      .maint_busy  (maint_busy),
+      .maint_done  (maint_done),
+      .op_valid    (walk_op_valid),
+      .op_ready    (walk_op_ready),
+      .op_addr     (walk_op_addr),
+      .op_code     (walk_op_code),
+      .op_way      (walk_op_way),
+      .tag_first   (maint_tag_first),
+      .tag_last    (maint_tag_last),
+      .report_valid(maint_report_valid),
+      .report_found(maint_report_found),
+      .report_sleep(maint_report_sleep),
+      .report_way  (maint_report_way),
+      .entry_alloc (maint_entry_alloc),
+      .entry_retire(maint_entry_retire),
+      .wb_alloc    (maint_wb_alloc),
+      .wb_alloc_idx(wb_alloc_idx),
+      .wb_slot_live(wb_slot_live)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      maint_done_reg <= 1'b0;
-    end else begin
-      maint_done_reg <= maint_start;
-    end
-  end
-
-  assign maint_busy = 1'b0;
-  assign maint_done = maint_done_reg;
+  // Offer a walk pass on the TSB port when no entry is offered. The pass is
+  // an internal operation with its own class code and no slot.
+  assign tsb_op_valid = entry_op_valid || walk_op_valid;
+  assign tsb_op_kind = entry_op_valid ? entry_op_kind : `BBL_OP_MAINT;
+  assign tsb_op_type = entry_op_valid ? entry_op_type : `BBL_MSG_MAINT;
+  assign tsb_op_src = entry_op_valid ? entry_op_src : {`BBL_AGENT_W{1'b0}};
+  assign tsb_op_class = entry_op_valid ? entry_op_class : INTERNAL_CLASS;
+  assign tsb_op_txn = entry_op_valid ? entry_op_txn : {`BBL_TXN_W{1'b0}};
+  assign tsb_op_addr = entry_op_valid ? entry_op_addr : walk_op_addr;
+  assign tsb_op_mask = entry_op_valid ? entry_op_mask : {`BBL_MASK_W{1'b0}};
+  assign tsb_op_amo = entry_op_valid ? entry_op_amo :
+      {{(`BBL_AMO_W - `BBL_MAINT_OP_W) {1'b0}}, walk_op_code};
+  assign tsb_op_tsb = entry_op_valid ? entry_op_tsb : {`BBL_TSB_IDX_W{1'b0}};
+  assign tsb_op_slot = entry_op_valid ? entry_op_slot : {SLOT_W{1'b0}};
+  assign tsb_op_has_slot = entry_op_valid && entry_op_has_slot;
+  assign tsb_op_way = entry_op_valid ? entry_op_way : walk_op_way;
+  assign entry_op_ready = tsb_op_ready && entry_op_valid;
+  assign walk_op_ready = tsb_op_ready && !entry_op_valid;
 
 endmodule

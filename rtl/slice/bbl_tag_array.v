@@ -30,6 +30,8 @@ module bbl_tag_array #(
     output wire [     WAYS*TAG_W-1:0] way_tag,
     output wire [           WAYS-1:0] way_double,
     output wire [           WAYS-1:0] way_used,
+    output wire [           WAYS-1:0] way_retired,
+    output wire [           WAYS-1:0] way_fatal,
     output wire                       fix_valid,
     output reg  [          WAY_W-1:0] fix_way,
     output reg                        fix_entry_valid,
@@ -45,7 +47,13 @@ module bbl_tag_array #(
     input wire [TAG_W-1:0] wr_entry_tag,
     input wire             used_wr_en,
     input wire [SET_W-1:0] used_wr_set,
-    input wire [ WAYS-1:0] used_wr_data
+    input wire [ WAYS-1:0] used_wr_data,
+
+    // Fatal line marks, written in S4
+    input wire             mark_wr_en,
+    input wire [SET_W-1:0] mark_wr_set,
+    input wire [WAY_W-1:0] mark_wr_way,
+    input wire             mark_wr_fatal
 );
 
   localparam DATA_W = TAG_W + 1;
@@ -135,6 +143,24 @@ module bbl_tag_array #(
       .wr_mask(1'b1)
   );
 
+  // Fatal marks, one bit per way beside the NRU bits
+  wire [WAYS-1:0] mark_rd_data;
+
+  bbl_ram_1r1w #(
+      .WIDTH  (WAYS),
+      .DEPTH  (SETS),
+      .WMASK_W(WAYS)
+  ) mark_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_set),
+      .rd_data(mark_rd_data),
+      .wr_en  (mark_wr_en || init_busy_reg),
+      .wr_addr(init_busy_reg ? init_set_reg : mark_wr_set),
+      .wr_data(init_busy_reg ? {WAYS{1'b0}} : {WAYS{mark_wr_fatal}}),
+      .wr_mask(init_busy_reg ? {WAYS{1'b1}} : ({{(WAYS - 1) {1'b0}}, 1'b1} << mark_wr_way))
+  );
+
   // Compare raw tags while SECDED checks them
   wire [ WAYS*DATA_W-1:0] corrected;
   wire [        WAYS-1:0] way_single;
@@ -149,6 +175,8 @@ module bbl_tag_array #(
       assign way_valid[way] = entry[TAG_W];
       assign way_tag[way*TAG_W+:TAG_W] = entry[TAG_W-1:0];
       assign way_hit[way] = entry[TAG_W] && (entry[TAG_W-1:0] == cmp_tag);
+      assign way_retired[way] = !entry[TAG_W] && (entry[TAG_W-1:0] == {TAG_W{1'b1}});
+      assign way_fatal[way] = entry[TAG_W] && mark_rd_data[way];
 
       bbl_secded_dec #(
           .DATA_W(DATA_W)

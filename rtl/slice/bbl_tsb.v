@@ -51,6 +51,7 @@ module bbl_tsb #(
     input wire [   WB_SLOT_W-1:0] s4_tsb_wb_slot,
     input wire [ `BBL_MASK_W-1:0] s4_tsb_write_mask,
     input wire                    s4_tsb_rvk_class_cpu,
+    input wire                    s4_tsb_copy_victim,
     input wire                    s4_tsb_retire,
     input wire [       IDX_W-1:0] s4_tsb_retire_idx,
 
@@ -184,6 +185,7 @@ module bbl_tsb #(
   reg  [   ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
   reg  [             ENTRIES-1:0] rvk_cpu_reg;
+  reg  [             ENTRIES-1:0] copy_victim_reg;
   reg  [      ENTRIES*KIND_W-1:0] kind_reg;
   reg  [  ENTRIES*`BBL_MSG_W-1:0] type_reg;
   reg  [ENTRIES*`BBL_AGENT_W-1:0] src_reg;
@@ -459,6 +461,7 @@ module bbl_tsb #(
       .ent_line      (line_reg),
       .ent_victim    (victim_reg),
       .ent_has_victim(has_victim_reg),
+      .ent_copy      (copy_victim_reg),
       .ent_write_mask(write_mask_reg),
       .ent_wb_slot   (wb_slot_reg),
       .dec           (sink_dec),
@@ -690,6 +693,7 @@ module bbl_tsb #(
       wb_slot_reg[s4_tsb_idx*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
       write_mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_write_mask;
       rvk_cpu_reg[s4_tsb_idx] <= s4_tsb_rvk_class_cpu;
+      copy_victim_reg[s4_tsb_idx] <= s4_tsb_copy_victim;
       kind_reg[s4_tsb_idx*KIND_W+:KIND_W] <= s4_tsb_kind;
       type_reg[s4_tsb_idx*`BBL_MSG_W+:`BBL_MSG_W] <= s4_tsb_type;
       src_reg[s4_tsb_idx*`BBL_AGENT_W+:`BBL_AGENT_W] <= s4_tsb_src;

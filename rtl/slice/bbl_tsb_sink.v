@@ -20,6 +20,7 @@ module bbl_tsb_sink #(
     input  wire [     ENTRIES*LINE_W-1:0] ent_line,
     input  wire [     ENTRIES*LINE_W-1:0] ent_victim,
     input  wire [            ENTRIES-1:0] ent_has_victim,
+    input  wire [            ENTRIES-1:0] ent_copy,
     input  wire [ENTRIES*`BBL_MASK_W-1:0] ent_write_mask,
     input  wire [  ENTRIES*WB_SLOT_W-1:0] ent_wb_slot,
     output wire [            ENTRIES-1:0] dec,
@@ -63,6 +64,7 @@ module bbl_tsb_sink #(
   wire [     LINE_W-1:0] sel_line;
   wire [     LINE_W-1:0] sel_victim;
   wire                   sel_has_victim;
+  wire                   sel_copy;
   wire [`BBL_MASK_W-1:0] sel_write_mask;
   wire [  WB_SLOT_W-1:0] sel_wb_slot;
 
@@ -71,6 +73,7 @@ module bbl_tsb_sink #(
   assign sel_line       = ent_line[idx*LINE_W+:LINE_W];
   assign sel_victim     = ent_victim[idx*LINE_W+:LINE_W];
   assign sel_has_victim = ent_has_victim[idx];
+  assign sel_copy       = ent_copy[idx];
   assign sel_write_mask = ent_write_mask[idx*`BBL_MASK_W+:`BBL_MASK_W];
   assign sel_wb_slot    = ent_wb_slot[idx*WB_SLOT_W+:WB_SLOT_W];
 
@@ -128,7 +131,7 @@ module bbl_tsb_sink #(
       wbd_valid_reg <= 1'b0;
       err_reg       <= 1'b0;
     end else begin
-      wr_en_reg     <= accept && is_rvk && !to_victim;
+      wr_en_reg     <= accept && is_rvk && (!to_victim || sel_copy);
       dec_valid_reg <= accept && last_half;
       wbd_valid_reg <= accept && is_rvk && to_victim;
       err_reg       <= rsp_valid && !accept;
@@ -155,7 +158,8 @@ module bbl_tsb_sink #(
     end
   endgenerate
 
-  // Merge revoked words of the line into the payload
+  // Merge revoked words of the line into the payload. A flushed line keeps
+  // a copy of its recalled words there as well.
   assign pay_wr_en     = wr_en_reg;
   assign pay_wr_idx    = idx_reg;
   assign pay_wr_half   = half_reg;

@@ -32,6 +32,7 @@ module bbl_wb_buffer #(
     input  wire                       wb_ready,
     input  wire [         SLOT_W-1:0] wb_ready_slot,
     output wire                       wb_slot_free,
+    output wire [          SLOTS-1:0] wb_slot_live,
 
     // Address lookup for a fetch
     input  wire                        lookup_valid,
@@ -231,6 +232,7 @@ module bbl_wb_buffer #(
   assign lookup_slot  = lookup_new ? alloc_idx : lookup_idx;
   assign free         = |freeable;
   assign wb_slot_free = free;
+  assign wb_slot_live = live_reg;
 
   // Issue handshakes
   assign aw_open      = !awvalid_reg || m_axi_awready;
