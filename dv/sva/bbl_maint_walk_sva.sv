@@ -45,8 +45,7 @@ module bbl_maint_walk_sva #(
   entries_bound :
   assert property (@(posedge clk) disable iff (rst) entries <= COUNT_W'(ENTRIES));
   entries_no_underflow :
-  assert property (@(posedge clk) disable iff (rst)
-      entry_retire && !entry_alloc |-> entries != '0);
+  assert property (@(posedge clk) disable iff (rst) entry_retire && !entry_alloc |-> entries != '0);
 
 endmodule
 

@@ -8,7 +8,8 @@ module bbl_tsb_sva #(
     parameter int LINE_W  = 34,
     parameter int SET_W   = 9,
     parameter int COUNT_W = 5,
-    parameter int KIND_W  = 3
+    parameter int KIND_W  = 3,
+    parameter int MSG_W   = `BBL_MSG_W
 ) (
     input logic                        clk,
     input logic                        rst,
@@ -21,7 +22,7 @@ module bbl_tsb_sva #(
     input logic [   ENTRIES*SET_W-1:0] set_reg,
     input logic [  ENTRIES*LINE_W-1:0] victim_reg,
     input logic [         ENTRIES-1:0] has_victim_reg,
-    input logic [ENTRIES*`BBL_MSG_W-1:0] type_reg,
+    input logic [   ENTRIES*MSG_W-1:0] type_reg,
     input logic [         ENTRIES-1:0] sink_dec,
     input logic [         ENTRIES-1:0] count_zero,
     input logic                        sink_wr_en,
@@ -72,6 +73,10 @@ module bbl_tsb_sva #(
     return victim_reg[entry*LINE_W+:LINE_W];
   endfunction
 
+  function automatic logic walk_of(input int entry);
+    return type_reg[entry*MSG_W+:MSG_W] == `BBL_MSG_MAINT;
+  endfunction
+
   logic [ENTRIES-1:0] waiting;
   logic [ENTRIES-1:0] ready;
 
@@ -101,8 +106,7 @@ module bbl_tsb_sva #(
     for (int first = 0; first < ENTRIES; first++) begin
       if (state_of(first) == ST_OWNER) begin
         // A maintenance entry evicts its own line
-        if (has_victim_reg[first] && victim_of(first) == line_of(first) &&
-            type_reg[first*`BBL_MSG_W+:`BBL_MSG_W] != `BBL_MSG_MAINT)
+        if (has_victim_reg[first] && victim_of(first) == line_of(first) && !walk_of(first))
           owner_conflict = 1'b1;
         /*verilator unroll_disable*/
         for (int second = first + 1; second < ENTRIES; second++) begin

@@ -301,8 +301,10 @@ module bbl_dir_pipe #(
     s4_op_reg <= s3_op_reg;
   end
 
-  // Fatal directory lines and maintenance walk
+  // Fatal directory lines and maintenance walk. A walk pass is told apart from
+  // an illegal request of the same type by its internal class.
   localparam [`BBL_DIR_W-1:0] FATAL_ENTRY = {1'b1, {(`BBL_DIR_W - 1) {1'b0}}};
+  localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
 
   wire               s1_maint;
   wire               s1_walk;
@@ -473,7 +475,8 @@ module bbl_dir_pipe #(
 
   // Maintenance: a walk pass takes the lowest wanted way from the start way
   // in its way field, in place of a victim
-  assign s1_maint = (s1_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
+  assign s1_maint = (s1_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
+      (s1_op_reg[O_CLASS+:`BBL_CLASS_W] == INTERNAL_CLASS);
   assign s1_walk = s1_maint && (s1_kind != OP_DONE);
   assign s1_victim_way = s1_walk ? pick_way : victim_way;
 
@@ -580,6 +583,7 @@ module bbl_dir_pipe #(
   wire s2_walk;
 
   assign s2_walk = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
+      (s2_op_reg[O_CLASS+:`BBL_CLASS_W] == INTERNAL_CLASS) &&
       (s2_op_reg[O_KIND+:KIND_W] != OP_DONE);
 
   assign s2_dir_live = s2_valid_reg && !s2_fix_reg &&
@@ -665,7 +669,8 @@ module bbl_dir_pipe #(
   wire                    p_rsp_poison_all;
   wire                    s3_maint;
 
-  assign s3_maint = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
+  assign s3_maint = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
+      (s3_op_reg[O_CLASS+:`BBL_CLASS_W] == INTERNAL_CLASS);
 
   bbl_protocol #(
       .KIND_W (KIND_W),
@@ -1105,7 +1110,8 @@ module bbl_dir_pipe #(
   end
 
   assign s4_redo = s4_fix_reg || s4_dir_fatal_reg;
-  assign s4_maint = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT);
+  assign s4_maint = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
+      (s4_op_reg[O_CLASS+:`BBL_CLASS_W] == INTERNAL_CLASS);
   assign s4_walk = s4_maint && (s4_kind != OP_DONE);
 
   // Set the mark with the fatal entry, and clear it when a way is dropped
