@@ -113,7 +113,7 @@ kind           code  meaning
 ``OP_REQ``     0     new request from an ingress class slot
 ``OP_WAKE``    1     replay of a TSB waiter
 ``OP_DONE``    2     TSB entry whose responses and fill are complete
-``OP_MAINT``   3     maintenance lookup (later)
+``OP_MAINT``   3     pass of a maintenance walk over one set
 ``OP_SCRUB``   4     scrub of a corrected word (later)
 ``OP_AMO``     5     write pass of an atomic, four cycles after its read
 =============  ====  ==========================================================
@@ -213,13 +213,17 @@ when the slot is freed.
 S0 selects one operation per cycle. The write pass of an atomic comes first,
 then replays, then TSB completions and wakeups,
 then fills (none today: fills go to the TSB payload directly), then
-maintenance, then the weighted deficit arbiter over the three class heads. A
+maintenance passes, which share the TSB candidate and are offered only while
+the TSB offers nothing, then the weighted deficit arbiter over the three class
+heads. A
 candidate is not eligible while an older operation to the same set is in S1
 to S4 (``pipe_set_busy``). A class head is not eligible while its class has no
 TSB entry under quota, the forward queue has no free slot, the response link
 of its requester has fewer than two free flits, or the write-back buffer has
-no free slot. Internal operations reserve the response flits and forward slot
-only; DONE and WAKE already hold their entry.
+no free slot. Internal operations reserve the response flits and forward slot,
+and a WAKE or a maintenance pass also a write-back slot. DONE and WAKE already
+hold their entry, and a maintenance pass takes one of the entries kept for the
+slice itself.
 
 ``bbl_ingress`` ports toward the pipeline and TSB:
 
@@ -579,6 +583,90 @@ The TSB sends ``wb_ready`` two cycles after the last ``wbd_*`` and at least
 one cycle after the victim, so a read of a complete slot never meets a write
 of its row. Bound assertions check both rules.
 
+Maintenance walk (``bbl_maint_walk``)
+-------------------------------------
+
+Each slice has one walker. A ``maint_start`` pulse loads the operation and the
+last line, and the walker steps through the lines homed at the slice from the
+first one at or after ``maint_base``, four line addresses at a time, so that it
+meets each set once with the lowest tag of the range in that set. It stops
+after ``SETS`` sets or at the first line past ``maint_last``. For the set in
+hand it keeps the first and last tag of the range in two registers
+(``tag_first``, ``tag_last``), written one cycle before the set's first pass
+so that the tag compares in S1 start at flops.
+
+A pass is an ``OP_MAINT`` operation with type ``BBL_MSG_MAINT``, class 3,
+requester 0, the set in its address, the operation (FLUSH 1, INVALIDATE 2) in
+its ``amo`` field and a start way in its ``way`` field. It enters ingress on
+the TSB candidate in any cycle that the TSB offers no DONE or WAKE, and it
+reserves a forward slot, two response flits on link 0 and a write-back slot
+like a WAKE. The walker has one pass in flight and at most two TSB entries,
+which leaves two of the four internal entries for other internal operations.
+
+In S1 the pass takes, in place of a victim, the lowest way at or above its
+start way that is valid with a tag inside ``tag_first`` to ``tag_last``. A
+FLUSH skips fatal lines. An INVALIDATE also takes every retired way of the
+set, whatever its address. Ways with an uncorrectable tag are left to the tag
+retirement, which replays the pass. The directory is read at the chosen way,
+and S3 decides with the entry:
+
+========================================  ===================================================
+way                                       action
+========================================  ===================================================
+none left in the set                      the walker moves to the next set
+held by a TSB owner                       the pass waits in a TSB entry on that line and is
+                                          replayed as a WAKE when the holder retires
+retired, or a fatal line (INVALIDATE)     the tag is cleared and the fatal mark dropped, with
+                                          no message and no write-back
+Valid and clean                           FLUSH leaves it, INVALIDATE clears the tag
+dirty, Shared or Owned                    handled as a victim: FwdInv to every sharer,
+                                          FwdRvkO split by owner, the line to a write-back
+                                          slot (written when dirty or owned), and an owner
+                                          entry whose line and victim are both this line
+========================================  ===================================================
+
+The DONE of that entry finishes the line. An INVALIDATE clears the tag. A FLUSH
+writes the directory entry Valid, clean, with no sharers or owners, and stores
+the recalled words, because the sink writes the recalled words of a FLUSH entry
+(``copy_victim``) into the TSB payload as well as into the write-back slot. A
+request to the line waits behind the entry from the first pass to the DONE,
+as it would behind a victim.
+
+Every pass reports in S4 to the walker (``maint_report_*``): whether a way was
+found, whether the pass went to sleep in the TSB, and the way. The walker then
+issues the next pass at the following way, moves to the next set, or waits for
+the WAKE's report. When the last set is done it waits until its entries have
+retired and until every write-back slot that was live at the start or was
+taken by the walk has been freed (``wb_slot_live`` from the write-back
+buffer). Only then does it clear ``maint_busy`` and pulse ``maint_done``, so
+that the flushed words are in memory when software sees ``DONE``.
+
+A pass that is replayed after a tag correction or a fatal directory entry
+sends no report, and its replay reports in its place.
+
+Fatal lines and retired ways
+----------------------------
+
+An uncorrectable directory entry is found in S2 for the hit line or the
+victim. S4 then writes the entry back correctly encoded with only its
+``FATAL`` bit set, sets the way's bit in the fatal mark RAM, and replays the
+operation. The mark RAM (``SETS`` x ``WAYS`` bits with a bit write mask, beside
+the NRU bits in ``bbl_tag_array``) is read with the tags in S0, because the
+victim is chosen in S1, before the directory is read. A way is fatal while its
+mark is set and its tag is valid.
+
+An uncorrectable tag is found in S1. S4 writes the reserved entry, valid 0
+with every tag bit set, correctly encoded over the way, through the port that
+writes corrected tags, and the operation is replayed. A way is retired while
+its tag holds that entry. The reset walk and a cleared way hold tag 0, so the
+two never meet.
+
+Fatal and retired ways are left out of victim choice. A retired way never hits
+because its valid bit is clear. A hit on a fatal line is answered with the
+usual response type for the request's mask, with the data taken from the line
+data and every word poisoned (``rsp_poison_all``). Writes are dropped, a ReqWB
+gets FwdWBAck, and no forward is sent. Each error is therefore logged once.
+
 Register-side ports of the slice
 --------------------------------
 
@@ -618,9 +706,7 @@ port                     dir  meaning
 ``count_hit``            out  the line was present at that pass
 =======================  ===  ==================================================
 
-The walk is not built yet: the slice answers every ``maint_start`` with
-``maint_done`` in the next cycle and keeps ``maint_busy`` low. The
-per-class counters live in ``bbl_class_counters`` beside the error log. They
+The per-class counters live in ``bbl_class_counters`` beside the error log. They
 take the S4 events above and the headers of the slice's own forward and
 response injection links. A forward message is counted on its first flit,
 and a response message is counted as an error once, on its first poisoned

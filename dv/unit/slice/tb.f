@@ -13,6 +13,7 @@ rtl/slice/bbl_ingress.v
 rtl/slice/bbl_tag_array.v
 rtl/slice/bbl_dir_array.v
 rtl/slice/bbl_victim_select.v
+rtl/slice/bbl_maint_pick.v
 rtl/slice/bbl_protocol.v
 rtl/slice/bbl_dir_pipe.v
 rtl/slice/bbl_tsb_age.v
@@ -26,6 +27,7 @@ rtl/slice/bbl_datapath.v
 rtl/slice/bbl_read_tracker.v
 rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v
+rtl/slice/bbl_maint_walk.v
 rtl/slice/bbl_slice.v
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
@@ -35,6 +37,7 @@ dv/sva/bbl_ingress_sva.sv
 dv/sva/bbl_dir_pipe_sva.sv
 dv/sva/bbl_inject_sva.sv
 dv/sva/bbl_tsb_sva.sv
+dv/sva/bbl_maint_walk_sva.sv
 dv/sva/bbl_fwd_engine_sva.sv
 dv/sva/bbl_mem_unit_sva.sv
 dv/unit/slice/slice_axi_mem.sv

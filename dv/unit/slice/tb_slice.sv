@@ -113,6 +113,10 @@ module tb_slice;
   logic [            `BBL_INJ_BIT_W-1:0] inject_bit = '0;
   logic [           `BBL_WORD_IDX_W-1:0] inject_word = '0;
   logic                                  inject_applied;
+  logic                                  maint_start = 1'b0;
+  logic [           `BBL_MAINT_OP_W-1:0] maint_op = `BBL_MAINT_NONE;
+  logic [          `BBL_LINE_ADDR_W-1:0] maint_base = '0;
+  logic [          `BBL_LINE_ADDR_W-1:0] maint_last = '0;
   logic                                  maint_busy;
   logic                                  maint_done;
   logic [                     SET_W-1:0] tag_err_set;
@@ -139,10 +143,10 @@ module tb_slice;
       .inject_bit       (inject_bit),
       .inject_word      (inject_word),
       .inject_applied   (inject_applied),
-      .maint_start      (1'b0),
-      .maint_op         (2'd0),
-      .maint_base       ('0),
-      .maint_last       ('0),
+      .maint_start      (maint_start),
+      .maint_op         (maint_op),
+      .maint_base       (maint_base),
+      .maint_last       (maint_last),
       .maint_busy       (maint_busy),
       .maint_done       (maint_done),
       .tag_err_set      (tag_err_set),
@@ -289,6 +293,7 @@ module tb_slice;
   // Error events that a clean run never sees
   bit expect_ecc = 1'b0;
   bit expect_inject = 1'b0;
+  bit expect_maint = 1'b0;
   int tag_ce_seen = 0;
   int dir_ce_seen = 0;
 
@@ -298,7 +303,7 @@ module tb_slice;
       if (dir_ce_pulse) dir_ce_seen++;
       if ((!expect_ecc && !expect_inject && (tag_ce_pulse || dir_ce_pulse)) ||
           (!expect_inject && (tag_ue_pulse || dir_ue_pulse || data_ce_pulse || data_ue_pulse)) ||
-          sink_err_pulse || axi_err_valid || maint_busy || maint_done) begin
+          sink_err_pulse || axi_err_valid || (!expect_maint && (maint_busy || maint_done))) begin
         check(1'b0, "unexpected error event");
       end
     end
@@ -2305,6 +2310,336 @@ module tb_slice;
     wait_quiet();
   endtask
 
+  // Maintenance walks
+  int maint_done_seen = 0;
+  int maint_busy_cycles = 0;
+  int tag_ue_seen = 0;
+  int walk_sets_seen = 0;
+  int walk_lines_seen = 0;
+
+  // Count the walk's passes: one ends each set, and one handles each line
+  always @(posedge clk) begin
+    if (!rst && dut.maint_report_valid) begin
+      if (!dut.maint_report_found) walk_sets_seen++;
+      else if (!dut.maint_report_sleep) walk_lines_seen++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (maint_done) maint_done_seen++;
+      if (maint_busy) maint_busy_cycles++;
+      if (tag_ue_pulse) tag_ue_seen++;
+    end
+  end
+
+  int sets_before;
+  int lines_before;
+
+  task automatic start_walk(logic [1:0] op, line_t first, line_t last);
+    @(negedge clk);
+    sets_before  = walk_sets_seen;
+    lines_before = walk_lines_seen;
+    maint_op    = op;
+    maint_base  = first;
+    maint_last  = last;
+    maint_start = 1'b1;
+    @(negedge clk);
+    maint_start = 1'b0;
+  endtask
+
+  task automatic wait_walk(int done_before, string what, int limit = 20000);
+    int waited;
+    waited = 0;
+    while ((maint_done_seen == done_before) && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    check(maint_done_seen == done_before + 1, {what, ": walk ends with one DONE pulse"});
+    check(!maint_busy, {what, ": BUSY low after DONE"});
+    $display("  %s: walk ended after %0d cycles", what, waited);
+  endtask
+
+  task automatic check_visits(int sets, int lines, string what);
+    check((walk_sets_seen - sets_before == sets) && (walk_lines_seen - lines_before == lines),
+          $sformatf(
+          "%s: %0d sets and %0d lines visited, expected %0d and %0d",
+          what,
+          walk_sets_seen - sets_before,
+          walk_lines_seen - lines_before,
+          sets,
+          lines
+          ));
+  endtask
+
+  // Memory already holds the line's latest value, with no further wait
+  function automatic bit in_memory(line_t line);
+    return axi_mem.mem.exists(line) && (axi_mem.mem[line] == golden_line(line));
+  endfunction
+
+  task automatic test_maint_walk();
+    line_t first;
+    line_t last;
+    line_t shared_line;
+    line_t clean_line;
+    line_t dirty_line;
+    line_t owned_line;
+    line_t cpu_line;
+    line_t busy_line;
+    line_t outside[3];
+    int key;
+    int inv0;
+    int inv1;
+    int writes;
+    int done_before;
+    int busy_before;
+    int hits_before;
+    $display("test: FLUSH walk over sharers, owners, dirty lines and a line busy in the TSB");
+    expect_maint = 1'b1;
+    first = line_of(300, 2);
+    last = line_of(305, 6);
+    shared_line = line_of(300, 2);
+    clean_line = line_of(305, 2);
+    dirty_line = line_of(301, 3);
+    owned_line = line_of(302, 4);
+    cpu_line = line_of(303, 5);
+    busy_line = line_of(304, 6);
+    outside[0] = line_of(300, 1);
+    outside[1] = line_of(305, 7);
+    outside[2] = line_of(310, 9);
+
+    // Lines in every state inside the range, and dirty lines just outside it
+    expect_read(0, `BBL_REQ_S, shared_line, 16'hFFFF, "CPU0 shares the first line");
+    expect_read(1, `BBL_REQ_S, shared_line, 16'hFFFF, "CPU1 shares the first line");
+    expect_read(4, `BBL_REQ_V, clean_line, 16'hFFFF, "clean line in the same set");
+    key = issue(5, `BBL_REQ_WT, dirty_line, 16'h00F0, random_line());
+    wait_done(key);
+    expect_read(12, `BBL_REQ_O, owned_line, 16'h000F, "ACC12 owns words 0-3");
+    store(12, owned_line, 16'h000F);
+    expect_read(13, `BBL_REQ_O, owned_line, 16'h0100, "ACC13 owns word 8");
+    store(13, owned_line, 16'h0100);
+    expect_read(1, `BBL_REQ_ODATA, cpu_line, 16'hFFFF, "CPU1 owns a whole line");
+    store(1, cpu_line, 16'h0F0F);
+    for (int index = 0; index < 3; index++) begin
+      key = issue(6, `BBL_REQ_WT, outside[index], 16'h0001, random_line());
+      wait_done(key);
+    end
+    expect_read(14, `BBL_REQ_O, busy_line, 16'h0001, "ACC14 owns word 0 of the busy line");
+    store(14, busy_line, 16'h0001);
+    wait_quiet();
+
+    // A write-through waits for ACC14's revoke, so its entry holds the line
+    hold_fwd[14] = 1'b1;
+    key = issue(7, `BBL_REQ_WT, busy_line, 16'h0003, random_line());
+    repeat (30) @(posedge clk);
+    inv0 = inv_seen[0];
+    inv1 = inv_seen[1];
+    writes = axi_mem.write_count;
+    done_before = maint_done_seen;
+    busy_before = maint_busy_cycles;
+    start_walk(`BBL_MAINT_FLUSH, first, last);
+    repeat (600) @(posedge clk);
+    check(maint_busy && (maint_done_seen == done_before), "walk waits for the busy line");
+    check(!requests[key].done, "write-through still waits for its revoke");
+    hold_fwd[14] = 1'b0;
+    wait_done(key);
+    wait_walk(done_before, "FLUSH");
+    check_visits(SETS, 6, "FLUSH");
+    check(maint_busy_cycles > busy_before + 600, "BUSY held while the walk ran");
+
+    // Every line of the range is in memory at DONE, and nothing outside it
+    check(in_memory(dirty_line), "FLUSH wrote the dirty line");
+    check(in_memory(owned_line), "FLUSH wrote the recalled words of two owners");
+    check(in_memory(cpu_line), "FLUSH wrote the CPU owner's line");
+    check(in_memory(busy_line), "FLUSH wrote the busy line after its write-through");
+    for (int index = 0; index < 3; index++) begin
+      check(!in_memory(outside[index]), $sformatf(
+            "dirty line %h outside the range kept", outside[index]));
+    end
+    check(axi_mem.write_count == writes + 4, $sformatf(
+          "FLUSH wrote four lines (%0d)", axi_mem.write_count - writes));
+    check(inv_seen[0] == inv0 + 1 && inv_seen[1] == inv1 + 1, "both sharers invalidated");
+    check((owned_by(12, owned_line) | owned_by(13, owned_line) | owned_by(1, cpu_line) | owned_by(
+          14, busy_line)) == 16'h0, "every owner recalled");
+    wait_quiet();
+
+    // Flushed lines stay Valid and hold the recalled words
+    hits_before = hits_seen[8];
+    expect_read(8, `BBL_REQ_V, owned_line, 16'hFFFF, "read the flushed owned line");
+    expect_read(8, `BBL_REQ_V, cpu_line, 16'hFFFF, "read the flushed CPU line");
+    expect_read(8, `BBL_REQ_V, dirty_line, 16'hFFFF, "read the flushed dirty line");
+    expect_read(8, `BBL_REQ_V, shared_line, 16'hFFFF, "read the flushed shared line");
+    wait_quiet();
+    check(hits_seen[8] == hits_before + 4, "flushed lines still hit");
+
+    $display("test: INVALIDATE walk drops the range and writes dirty and owned lines");
+    key = issue(5, `BBL_REQ_WT, dirty_line, 16'h0F00, random_line());
+    wait_done(key);
+    expect_read(12, `BBL_REQ_O, owned_line, 16'h00F0, "ACC12 owns words 4-7 again");
+    store(12, owned_line, 16'h00F0);
+    expect_read(0, `BBL_REQ_S, shared_line, 16'hFFFF, "CPU0 shares the first line again");
+    wait_quiet();
+    inv0 = inv_seen[0];
+    writes = axi_mem.write_count;
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_INVALIDATE, first, last);
+    wait_walk(done_before, "INVALIDATE");
+    check_visits(SETS, 6, "INVALIDATE");
+    check(in_memory(dirty_line) && in_memory(owned_line), "INVALIDATE wrote dirty and owned lines");
+    check(axi_mem.write_count == writes + 2, $sformatf(
+          "INVALIDATE wrote two lines (%0d)", axi_mem.write_count - writes));
+    check(inv_seen[0] == inv0 + 1, "sharer invalidated");
+    check(owned_by(12, owned_line) == 16'h0, "owner recalled");
+    wait_quiet();
+    hits_before = hits_seen[9];
+    expect_read(9, `BBL_REQ_V, dirty_line, 16'hFFFF, "read the invalidated dirty line");
+    expect_read(9, `BBL_REQ_V, owned_line, 16'hFFFF, "read the invalidated owned line");
+    expect_read(9, `BBL_REQ_V, clean_line, 16'hFFFF, "read the invalidated clean line");
+    expect_read(9, `BBL_REQ_V, outside[1], 16'hFFFF, "read a line outside the range");
+    wait_quiet();
+    check(hits_seen[9] == hits_before + 1, "only the line outside the range still hits");
+
+    $display("test: walk of a range that no line of this slice holds");
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_FLUSH, line_of(400, 0) | line_t'(1), line_of(400, 0) | line_t'(3));
+    wait_walk(done_before, "empty range");
+    check_visits(0, 0, "empty range");
+    expect_maint = 1'b0;
+  endtask
+
+  task automatic test_fatal_line();
+    line_t line;
+    line_t other;
+    data_t memory;
+    int key;
+    int seen_before;
+    int inv0;
+    int writes;
+    int done_before;
+    $display("test: uncorrectable directory entry makes a fatal line");
+    expect_inject = 1'b1;
+    expect_maint  = 1'b1;
+    use_way(10);
+    line = line_of(320, 8);
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill the line in way 10");
+    wait_quiet();
+    arm_injection(`BBL_ARRAY_DIR, 1'b1, 30, 0);
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "CPU0 shares it through a double injection");
+    wait_quiet();
+    check(!inject_armed, "directory injection applied");
+
+    // Every later request gets its usual answer with every word poisoned
+    seen_before = dir_ue_seen;
+    inv0 = inv_seen[0];
+    key = issue(6, `BBL_REQ_V, line, 16'hFFFF);
+    wait_done(key);
+    check(requests[key].poisoned == 16'hFFFF && !requests[key].got_err, $sformatf(
+          "ReqV of the fatal line poisoned %h", requests[key].poisoned));
+    check(dir_ue_seen == seen_before + 1 && last_dir_way == 4'd10 && last_dir_addr == line,
+          "fatal entry reported once at its way and line");
+    key = issue(7, `BBL_REQ_WT, line, 16'h0001, random_line());
+    wait_done(key);
+    check(!requests[key].got_err, "write to the fatal line is acknowledged");
+    key = issue(1, `BBL_REQ_S, line, 16'hFFFF);
+    wait_done(key);
+    check(requests[key].poisoned == 16'hFFFF, "ReqS of the fatal line poisoned");
+    key = issue(8, `BBL_REQ_V, line, 16'h0001);
+    wait_done(key);
+    check(requests[key].poisoned == 16'h0001, "the dropped write reads back poisoned");
+    wait_quiet();
+    check(inv_seen[0] == inv0, "no sharer of the fatal line invalidated");
+    check(dir_ue_seen == seen_before + 1, "fatal entry not reported again");
+
+    // Misses in the set never take the fatal way
+    ways_cu = 16'h0C00;
+    for (int index = 0; index < 4; index++) begin
+      other = line_of(321 + index, 8);
+      expect_read(4 + index, `BBL_REQ_V, other, 16'hFFFF, "miss beside the fatal line");
+    end
+    key = issue(9, `BBL_REQ_V, line, 16'h0F00);
+    wait_done(key);
+    check(requests[key].poisoned == 16'h0F00, "fatal line kept its way");
+    wait_quiet();
+
+    // INVALIDATE drops it without a write-back; memory's copy comes back
+    writes = axi_mem.write_count;
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_INVALIDATE, line, line);
+    wait_walk(done_before, "INVALIDATE of a fatal line");
+    check_visits(1, 1, "INVALIDATE of a fatal line");
+    check(axi_mem.write_count == writes, "fatal line not written back");
+    memory = axi_mem.line_value(line);
+    golden[line] = memory;
+    golden_poison[line] = 16'h0;
+    held.delete(line);
+    key = issue(10, `BBL_REQ_V, line, 16'hFFFF);
+    wait_done(key);
+    check(requests[key].poisoned == 16'h0, "line read from memory after INVALIDATE");
+    wait_quiet();
+    ways_cpu = 16'hFFFF;
+    ways_cu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+    expect_inject = 1'b0;
+    expect_maint = 1'b0;
+  endtask
+
+  task automatic test_retired_way();
+    line_t line_a;
+    line_t line_b;
+    int seen_before;
+    int hits_before;
+    int done_before;
+    $display("test: uncorrectable tag retires its way until INVALIDATE returns it");
+    expect_inject = 1'b1;
+    expect_maint = 1'b1;
+    line_a = line_of(330, 12);
+    line_b = line_of(331, 12);
+    use_way(5);
+    arm_injection(`BBL_ARRAY_TAG, 1'b1, 3, 5);
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill through a double tag injection");
+    wait_quiet();
+    check(!inject_armed, "tag injection applied");
+
+    // The line misses and comes from memory; two lines share the one way left
+    ways_cu = 16'h0060;
+    seen_before = tag_ue_seen;
+    hits_before = hits_seen[5];
+    expect_read(5, `BBL_REQ_V, line_a, 16'hFFFF, "lookup meets the bad tag");
+    expect_read(5, `BBL_REQ_V, line_b, 16'hFFFF, "second line in the set");
+    expect_read(5, `BBL_REQ_V, line_a, 16'hFFFF, "first line again");
+    expect_read(5, `BBL_REQ_V, line_b, 16'hFFFF, "second line again");
+    wait_quiet();
+    check(tag_ue_seen == seen_before + 1 && last_tag_set == 4'd12 && last_tag_way == 4'd5,
+          $sformatf(
+          "bad tag reported once at set %0d way %0d (%0d reports)",
+          last_tag_set,
+          last_tag_way,
+          tag_ue_seen - seen_before
+          ));
+    check(hits_seen[5] == hits_before, "retired way never hits and never takes a line");
+
+    // INVALIDATE over a range that only meets the set returns the way
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_INVALIDATE, line_of(340, 12), line_of(340, 12));
+    wait_walk(done_before, "INVALIDATE of a set with a retired way");
+    check_visits(1, 1, "INVALIDATE of a set with a retired way");
+    hits_before = hits_seen[6];
+    expect_read(6, `BBL_REQ_V, line_a, 16'hFFFF, "first line after INVALIDATE");
+    expect_read(6, `BBL_REQ_V, line_b, 16'hFFFF, "second line after INVALIDATE");
+    expect_read(6, `BBL_REQ_V, line_a, 16'hFFFF, "first line hits");
+    expect_read(6, `BBL_REQ_V, line_b, 16'hFFFF, "second line hits");
+    wait_quiet();
+    check(hits_seen[6] == hits_before + 3, $sformatf(
+          "both lines fit the set again (%0d hits)", hits_seen[6] - hits_before));
+    check(tag_ue_seen == seen_before + 1, "returned way reads clean");
+    ways_cpu = 16'hFFFF;
+    ways_cu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+    expect_inject = 1'b0;
+    expect_maint = 1'b0;
+  endtask
+
   // Main sequence
   initial begin
     int seed;
@@ -2345,6 +2680,9 @@ module tb_slice;
     test_class_share();
     test_reset_in_traffic();
     test_error_injection();
+    test_maint_walk();
+    test_fatal_line();
+    test_retired_way();
 
     $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
              cycle, issued, responses_seen, fwd_seen.sum());

@@ -41,12 +41,13 @@ encodings.
 | APB register block: class map, weights, quotas, way masks, error log with set and way, error and illegal-request counters, interrupt causes and enables | built |
 | Error injection into the tag, directory and data arrays of each slice (`ERR_INJECT`) | built |
 | Per-class counters of lookups, hits, misses, forwards, retries and errors, with freeze and clear | built |
-| Maintenance registers (`MAINT_*`) and the slice's walk ports | built; the walk itself is not |
+| Maintenance registers (`MAINT_*`) and a walker per slice that flushes or invalidates a line range under traffic | built |
 | `bbl_mesi_tu`: MESI translation with the Invalid-to-Shared fix, deferred owner forwards, write-back window, quiesce, poison in both directions | built |
 | `bbl_acc_cache`: word-owning cache with write-coalescing buffer, epoch self-invalidation with background sweep, retry escalation, configuration word | built |
 | `bbl_acc_cache`: owner prediction from the configuration word (FwdReqV and FwdWTfwd on the forward injection link), ReqWTfwd with re-send and escalation to ReqWT, `CTRL.FLUSH`, write errors in `STATUS.WRITE_ERROR` and on the next fence | built |
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
-| Maintenance walk, scrub of corrected words, fatal directory lines and retired tag ways | not built |
+| Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
+| Scrub of corrected words | not built |
 
 ## Contents
 
@@ -148,8 +149,8 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 
 | issue | reason |
 | --- | --- |
-| Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
-| An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
+| The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
+| The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
 | Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
