@@ -402,10 +402,19 @@ module bbl_regs #(
     inject_value[`BBL_INJ_WORD_MSB:`BBL_INJ_WORD_LSB] = inject_word_reg;
   end
 
-  // Disarm once the chosen slice applied the flip, unless a write arms again
-  // in the same cycle. The applied pulse comes back combinationally from the
-  // array write, so ARMED is low before the next write can match.
-  assign inject_done = inject_armed_reg && inject_applied[inject_slice_reg];
+  // Disarm once the chosen slice applied the flip. The slice registers its
+  // applied pulse and holds off a second flip meanwhile, so a pulse that meets
+  // an arming write of the cycle before belongs to the old injection.
+  reg inject_rearmed_reg;
+
+  assign inject_done = inject_armed_reg && inject_applied[inject_slice_reg] && !inject_rearmed_reg;
+
+  always @(posedge clk) begin
+    if (rst) inject_rearmed_reg <= 1'b0;
+    else
+      inject_rearmed_reg <= write && s_apb_pstrb[0] && s_apb_pwdata[`BBL_INJ_ARMED_BIT] &&
+          (s_apb_paddr == `BBL_REG_ERR_INJECT);
+  end
 
   always @(posedge clk) begin
     if (rst) begin

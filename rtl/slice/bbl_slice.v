@@ -146,7 +146,18 @@ module bbl_slice #(
   wire pipe_inject_applied;
   wire data_inject_applied;
 
-  assign inject_applied = pipe_inject_applied || data_inject_applied;
+  wire inject_enable;
+  reg  inject_applied_reg;
+
+  // Register the applied flag toward the register block, and hold off a
+  // second flip in the cycle before the disarm arrives
+  assign inject_enable  = inject_armed && !inject_applied_reg;
+  assign inject_applied = inject_applied_reg;
+
+  always @(posedge clk) begin
+    if (rst) inject_applied_reg <= 1'b0;
+    else inject_applied_reg <= pipe_inject_applied || data_inject_applied;
+  end
 
   // Ingress to pipe
   wire                               s0_valid;
@@ -452,8 +463,8 @@ module bbl_slice #(
   ) dir_pipe (
       .clk                 (clk),
       .rst                 (rst),
-      .inject_tag          (inject_armed && (inject_array == `BBL_ARRAY_TAG)),
-      .inject_dir          (inject_armed && (inject_array == `BBL_ARRAY_DIR)),
+      .inject_tag          (inject_enable && (inject_array == `BBL_ARRAY_TAG)),
+      .inject_dir          (inject_enable && (inject_array == `BBL_ARRAY_DIR)),
       .inject_double       (inject_double),
       .inject_bit          (inject_bit),
       .inject_way          (inject_word),
@@ -799,7 +810,7 @@ module bbl_slice #(
   ) datapath (
       .clk              (clk),
       .rst              (rst),
-      .inject_armed     (inject_armed && (inject_array == `BBL_ARRAY_DATA)),
+      .inject_armed     (inject_enable && (inject_array == `BBL_ARRAY_DATA)),
       .inject_double    (inject_double),
       .inject_bit       (inject_bit),
       .inject_word      (inject_word),
