@@ -129,6 +129,7 @@ module bbl_tsb_formal (
       .s4_tsb_wb_slot       (3'd0),
       .s4_tsb_write_mask    (16'd0),
       .s4_tsb_rvk_class_cpu (1'b0),
+      .s4_tsb_copy_victim   (1'b0),
       .s4_tsb_taken         (s4_tsb_taken),
       .s4_tsb_operand_valid (1'b0),
       .s4_tsb_operand       (64'd0),

@@ -166,6 +166,7 @@ module tb_tsb;
       .s4_tsb_wb_slot       (s4_tsb_wb_slot),
       .s4_tsb_write_mask    (s4_tsb_write_mask),
       .s4_tsb_rvk_class_cpu (s4_tsb_rvk_class_cpu),
+      .s4_tsb_copy_victim   (1'b0),
       .s4_tsb_taken         (s4_tsb_taken),
       .s4_tsb_operand_valid (s4_tsb_operand_valid),
       .s4_tsb_operand       (s4_tsb_operand),
