@@ -636,10 +636,11 @@ Every pass reports in S4 to the walker (``maint_report_*``): whether a way was
 found, whether the pass went to sleep in the TSB, and the way. The walker then
 issues the next pass at the following way, moves to the next set, or waits for
 the WAKE's report. When the last set is done it waits until its entries have
-retired and until every write-back slot that was live at the start or was
-taken by the walk has been freed (``wb_slot_live`` from the write-back
-buffer). Only then does it clear ``maint_busy`` and pulse ``maint_done``, so
-that the flushed words are in memory when software sees ``DONE``.
+retired and until every write-back slot that was live in that cycle has been
+freed (``wb_slot_live`` from the write-back buffer). This covers the walk's
+own write-backs and victims of the range that requests evicted during the
+walk. Only then does it clear ``maint_busy`` and pulse ``maint_done``, so that
+the flushed words are in memory when software sees ``DONE``.
 
 A pass that is replayed after a tag correction or a fatal directory entry
 sends no report, and its replay reports in its place.

@@ -184,16 +184,16 @@ module bbl_maint_walk #(
     end
   end
 
-  // Hold DONE until every write-back of the walk, and every one already
-  // waiting when it started, has left its slot
+  // Hold DONE until every write-back slot that is live as the walk ends has
+  // been freed. That covers the walk's own write-backs, those waiting when it
+  // started, and victims of the range that requests evicted during the walk.
   always @(posedge clk) begin
     if (rst) begin
       slots_reg <= {WB_SLOTS{1'b0}};
-    end else if ((state_reg == ST_IDLE) && maint_start) begin
-      slots_reg <= wb_slot_live;
+    end else if (state_reg == ST_DRAIN) begin
+      slots_reg <= slots_reg & wb_slot_live;
     end else begin
-      slots_reg <= (slots_reg & wb_slot_live) |
-          ({{(WB_SLOTS - 1) {1'b0}}, wb_alloc} << wb_alloc_idx);
+      slots_reg <= wb_slot_live | ({{(WB_SLOTS - 1) {1'b0}}, wb_alloc} << wb_alloc_idx);
     end
   end
 
