@@ -2500,6 +2500,16 @@ module tb_slice;
     wait_quiet();
     check(hits_seen[9] == hits_before + 1, "only the line outside the range still hits");
 
+    $display("test: FLUSH of one dirty line ends only once its write-back is in memory");
+    key = issue(5, `BBL_REQ_WT, outside[2], 16'h0F00, random_line());
+    wait_done(key);
+    wait_quiet();
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_FLUSH, outside[2], outside[2]);
+    wait_walk(done_before, "FLUSH of one line");
+    check_visits(1, 1, "FLUSH of one line");
+    check(in_memory(outside[2]), "line in memory at DONE");
+
     $display("test: walk of a range that no line of this slice holds");
     done_before = maint_done_seen;
     start_walk(`BBL_MAINT_FLUSH, line_of(400, 0) | line_t'(1), line_of(400, 0) | line_t'(3));

@@ -149,6 +149,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 
 | issue | reason |
 | --- | --- |
+| `error_tag_fatal` fails 11 checks, all on the tag error's log, cause and interrupt right after the fill that wrote the bad tag; it stays in `dv/known_failures.txt` | the test reads the log before any lookup has read that set, and an injected error is found at the next read of the entry |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
 | The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
