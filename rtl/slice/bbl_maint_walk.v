@@ -145,18 +145,21 @@ module bbl_maint_walk #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      done_reg  <= 1'b0;
+      state_reg     <= ST_IDLE;
+      done_reg      <= 1'b0;
+      line_reg      <= {LINE_W{1'b0}};
+      sets_left_reg <= {(SET_W + 1) {1'b0}};
+      way_reg       <= {WAY_W{1'b0}};
     end else begin
-      state_reg <= state_next;
-      done_reg  <= (state_reg == ST_DRAIN) && (state_next == ST_IDLE);
+      state_reg     <= state_next;
+      done_reg      <= (state_reg == ST_DRAIN) && (state_next == ST_IDLE);
+      line_reg      <= line_next;
+      sets_left_reg <= sets_left_next;
+      way_reg       <= way_next;
     end
   end
 
   always @(posedge clk) begin
-    line_reg      <= line_next;
-    sets_left_reg <= sets_left_next;
-    way_reg       <= way_next;
     if ((state_reg == ST_IDLE) && maint_start) begin
       code_reg <= maint_op;
       last_reg <= maint_last;
