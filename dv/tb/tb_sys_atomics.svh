@@ -891,19 +891,19 @@ task automatic test_drf_atomics();
   if (knob_home_atomics) require_sent(4, 11, `BBL_REQ_WTDATA);
 endtask
 
-// Tests of this file by name
+// Tests of this file by name, each forked as in the main dispatch
 task automatic run_atomics_test();
   case (test_name)
-    "amo_counter": test_amo_counter();
-    "amo_ops": test_amo_ops();
-    "amo_on_owned_word": test_amo_on_owned_word();
-    "amo_poison": test_amo_poison();
-    "amo_rate": test_amo_rate();
-    "wtfwd_former_owner": test_wtfwd_former_owner();
-    "wtfwd_in_writeback": test_wtfwd_in_writeback();
-    "release_during_predicted_write": test_release_during_predicted_write();
-    "predicted_read_pending_owner": test_predicted_read_pending_owner();
-    "drf_atomics": test_drf_atomics();
+    "amo_counter": fork test_amo_counter(); join
+    "amo_ops": fork test_amo_ops(); join
+    "amo_on_owned_word": fork test_amo_on_owned_word(); join
+    "amo_poison": fork test_amo_poison(); join
+    "amo_rate": fork test_amo_rate(); join
+    "wtfwd_former_owner": fork test_wtfwd_former_owner(); join
+    "wtfwd_in_writeback": fork test_wtfwd_in_writeback(); join
+    "release_during_predicted_write": fork test_release_during_predicted_write(); join
+    "predicted_read_pending_owner": fork test_predicted_read_pending_owner(); join
+    "drf_atomics": fork test_drf_atomics(); join
     default: fail($sformatf("no test named %s", test_name));
   endcase
 endtask

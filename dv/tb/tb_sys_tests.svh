@@ -1066,8 +1066,12 @@ initial begin
   note($sformatf("test %s seed %0d sets %0d agents %h", test_name, seed, SETS, agent_mask));
   reset_all();
   check_llc_id();
+
+  // Run each test in a fork of its own, which Verilator emits as a separate
+  // coroutine. Called inline, every test and its helpers were compiled as one
+  // C++ function of 134 MB.
   case (test_name)
-    "drf_random": test_drf_random();
+    "drf_random": fork test_drf_random(); join
     "drf_stress": begin
       knob_noc_delay_max = '{12, 12, 12};
       knob_credit_delay_max = '{6, 6, 6};
@@ -1075,47 +1079,47 @@ initial begin
       knob_agent_ready_pct = 50;
       knob_axi_ready_pct = 40;
       knob_axi_lat_max = 120;
-      test_drf_random();
+      fork test_drf_random(); join
     end
-    "req_classes": test_req_classes();
-    "shared_invalidate": test_shared_invalidate();
-    "ownership_move": test_ownership_move();
-    "wb_race": test_wb_race();
-    "eviction": test_eviction();
-    "same_line": test_same_line();
-    "release_partial": test_release_partial();
-    "inv_in_is": test_inv_in_is();
-    "reqv_pending_owner": test_reqv_pending_owner();
-    "fwd_starvation": test_fwd_starvation();
-    "quota_flood": test_quota_flood();
-    "perf_latency": test_perf_latency();
-    "perf_throughput": test_perf_throughput();
-    "class_share": test_class_share();
-    "reader_progress": test_reader_progress();
-    "eviction_three_owners": test_eviction_three_owners();
-    "model_victim_during_hit": test_model_victim_during_hit();
-    "model_victim_exempt_sharer": test_model_victim_exempt_sharer();
-    "model_set_waiter_sleeps": test_model_set_waiter_sleeps();
-    "model_victim_waiter_sleeps": test_model_victim_waiter_sleeps();
-    "model_set_waiter_behind_line_waiter": test_model_set_waiter_behind_line_waiter();
-    "model_inv_during_upgrade": test_model_inv_during_upgrade();
-    "model_inv_in_writeback_window": test_model_inv_in_writeback_window();
-    "model_wb_copy_predicted_read": test_model_wb_copy_predicted_read();
-    "model_amo_on_owned_word": test_model_amo_on_owned_word();
-    "model_wtfwd_during_writeback": test_model_wtfwd_during_writeback();
-    "reset_agents": test_reset_agents();
-    "reset_llc": test_reset_llc();
-    "illegal_requests": test_illegal();
-    "registers": test_registers();
-    "axi_error": test_axi_error();
-    "error_single": test_error_single();
-    "error_scrub": test_error_scrub();
-    "error_double_owned": test_error_double_owned();
-    "error_tag_fatal": test_error_tag_fatal();
-    "scrub_race": test_scrub_race();
-    "flush_under_traffic": test_flush_under_traffic();
-    "counters": test_counters();
-    "poison_mesi": test_poison_mesi();
+    "req_classes": fork test_req_classes(); join
+    "shared_invalidate": fork test_shared_invalidate(); join
+    "ownership_move": fork test_ownership_move(); join
+    "wb_race": fork test_wb_race(); join
+    "eviction": fork test_eviction(); join
+    "same_line": fork test_same_line(); join
+    "release_partial": fork test_release_partial(); join
+    "inv_in_is": fork test_inv_in_is(); join
+    "reqv_pending_owner": fork test_reqv_pending_owner(); join
+    "fwd_starvation": fork test_fwd_starvation(); join
+    "quota_flood": fork test_quota_flood(); join
+    "perf_latency": fork test_perf_latency(); join
+    "perf_throughput": fork test_perf_throughput(); join
+    "class_share": fork test_class_share(); join
+    "reader_progress": fork test_reader_progress(); join
+    "eviction_three_owners": fork test_eviction_three_owners(); join
+    "model_victim_during_hit": fork test_model_victim_during_hit(); join
+    "model_victim_exempt_sharer": fork test_model_victim_exempt_sharer(); join
+    "model_set_waiter_sleeps": fork test_model_set_waiter_sleeps(); join
+    "model_victim_waiter_sleeps": fork test_model_victim_waiter_sleeps(); join
+    "model_set_waiter_behind_line_waiter": fork test_model_set_waiter_behind_line_waiter(); join
+    "model_inv_during_upgrade": fork test_model_inv_during_upgrade(); join
+    "model_inv_in_writeback_window": fork test_model_inv_in_writeback_window(); join
+    "model_wb_copy_predicted_read": fork test_model_wb_copy_predicted_read(); join
+    "model_amo_on_owned_word": fork test_model_amo_on_owned_word(); join
+    "model_wtfwd_during_writeback": fork test_model_wtfwd_during_writeback(); join
+    "reset_agents": fork test_reset_agents(); join
+    "reset_llc": fork test_reset_llc(); join
+    "illegal_requests": fork test_illegal(); join
+    "registers": fork test_registers(); join
+    "axi_error": fork test_axi_error(); join
+    "error_single": fork test_error_single(); join
+    "error_scrub": fork test_error_scrub(); join
+    "error_double_owned": fork test_error_double_owned(); join
+    "error_tag_fatal": fork test_error_tag_fatal(); join
+    "scrub_race": fork test_scrub_race(); join
+    "flush_under_traffic": fork test_flush_under_traffic(); join
+    "counters": fork test_counters(); join
+    "poison_mesi": fork test_poison_mesi(); join
     default: run_atomics_test();
   endcase
   drain_and_check();
