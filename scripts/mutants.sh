@@ -106,18 +106,19 @@ PY
 
   # Build and run in the copy; its compiler cache is shared, so only changed files compile
   echo "mutant: $id ($file:$line, $test)"
+  local start=$SECONDS
   if (cd "$dir" && STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1); then
     if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv && prove_equivalent "$id" "$dir" "$file"; then
-      echo "equivalent: $id ($file:$line, proved by eqy)" | tee "$dir/result"
+      echo "equivalent: $id ($file:$line, proved by eqy, $((SECONDS - start)) s)" | tee "$dir/result"
       return
     fi
-    echo "SURVIVED: $id ($file:$line, $test)" | tee "$dir/result"
+    echo "SURVIVED: $id ($file:$line, $test, $((SECONDS - start)) s)" | tee "$dir/result"
   elif grep -q "^FAIL: " "$dir/mutant.log"; then
-    echo "killed: $id ($file:$line by $test)" | tee "$dir/result"
+    echo "killed: $id ($file:$line by $test, $((SECONDS - start)) s)" | tee "$dir/result"
   elif grep -q "^TIMEOUT: " "$dir/mutant.log"; then
     echo "timed out: $id ($file:$line, $test ran past $mutant_timeout s)" | tee "$dir/result"
   else
-    echo "no build: $id ($file:$line)" | tee "$dir/result"
+    echo "no build: $id ($file:$line, $((SECONDS - start)) s)" | tee "$dir/result"
   fi
 }
 
@@ -138,12 +139,11 @@ report_rows() {
   local filter=$1 ids id
   ids=$(list_rows "$filter")
   [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
-  local rows=0 killed=0 equivalent=0 survived=0 waived=0 known=0 missing=0
+  local rows=0 killed=0 equivalent=0 survived=0 waived=0 known=0 timed=0 timed_known=0
   for id in $ids; do
     rows=$((rows + 1))
     if [ ! -f "$work/$id/result" ]; then
       echo "mutants: $id has no result"
-      missing=$((missing + 1))
       continue
     fi
     case $(cat "$work/$id/result") in
@@ -154,10 +154,17 @@ report_rows() {
         grep -q "^$id"$'\t' dv/mutants/waived.tsv && waived=$((waived + 1))
         grep -q "^mutant/$id " dv/known_failures.txt && known=$((known + 1))
         ;;
+      "timed out"*)
+        timed=$((timed + 1))
+        grep -q "^mutant/$id " dv/known_failures.txt && timed_known=$((timed_known + 1))
+        ;;
     esac
   done
-  echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $((rows - killed - equivalent - survived)) did not build, timed out, are gone or did not run"
-  [ "$((survived - waived - known))" -eq 0 ] && [ "$((killed + equivalent + survived))" -eq "$rows" ]
+  local other=$((rows - killed - equivalent - survived - timed))
+  echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $timed timed out ($timed_known listed in dv/known_failures.txt), $other did not build, are gone or did not run"
+
+  # A time-out is never a kill; it passes only when listed with its reason
+  [ "$((survived - waived - known))" -eq 0 ] && [ "$((timed - timed_known))" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
 case "${1:-}" in
