@@ -54,7 +54,7 @@ package bbl_ref_pkg;
   int wb_race_count = 0;
   int nack_count = 0;
 
-  // Per-class events of each slice, counted at its ports as the counters define them
+  // Per-class counters of each slice as the model counts them
   longint class_events[SLICES][3][`BBL_CNT_EVENTS];
   bit poison_held[2*SLICES];
 
@@ -463,22 +463,31 @@ package bbl_ref_pkg;
     end
 
     // Forward messages of the home, by the class of the original requester
-    if (plane == PLANE_FWD && port < SLICES && (hdr.half == 0 || hdr.mask[7:0] == 0))
-      class_events[port][class_of(int'(hdr.req))][`BBL_CNT_FORWARDS]++;
+    if (plane == PLANE_FWD && port < SLICES && (hdr.half == 0 || hdr.mask[7:0] == 0)) begin
+      count_event(port, map_class(int'(hdr.req)), `BBL_CNT_FORWARDS);
+      home_message(track_key(int'(hdr.req), hdr.txn), hdr, 0);
+    end
 
     // RspErr and response messages carrying a poisoned word, by the class of the receiver
     if (plane == PLANE_RSP && port < 2 * SLICES && hdr.dst < AGENTS) begin
-      int cls = class_of(int'(hdr.dst));
+      int cls = map_class(int'(hdr.dst));
       bit poisoned = flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] != 0;
+      if (hdr.half == 0 || hdr.mask[7:0] == 0) home_message(track_key(int'(hdr.dst), hdr.txn), hdr, 1);
       if (hdr.mtype == `BBL_RSP_ERR) begin
-        class_events[port/2][cls][`BBL_CNT_ERRORS]++;
+        count_event(port / 2, cls, `BBL_CNT_ERRORS);
       end else if (has_data(hdr.mtype) && msg_flits(hdr) == 2 && hdr.half == 0) begin
         poison_held[port] = poisoned;
       end else if (has_data(hdr.mtype)) begin
-        if (poisoned || poison_held[port]) class_events[port/2][cls][`BBL_CNT_ERRORS]++;
+        if (poisoned || poison_held[port]) count_event(port / 2, cls, `BBL_CNT_ERRORS);
         poison_held[port] = 0;
       end
     end
+
+    // Acks and revoked data that the home waits for
+    if (plane == PLANE_RSP && agent >= 0 && hdr.dst >= AGENTS &&
+        (hdr.mtype == `BBL_RSP_INV_ACK || hdr.mtype == `BBL_RSP_RVK_O) &&
+        (hdr.half == 0 || hdr.mask[7:0] == 0))
+      home_answer(agent, hdr);
 
     // Latency at the slice response port
     if (plane == PLANE_RSP && agent < 0) begin
@@ -497,7 +506,7 @@ package bbl_ref_pkg;
     if (verbose) note($sformatf("deliver p%0d port %0d %s", plane, port, hdr_text(hdr)));
     if (plane == PLANE_REQ) begin
       slice_req_count[port]++;
-      class_events[port][class_of(int'(hdr.src))][`BBL_CNT_LOOKUPS]++;
+      home_request(port, hdr);
       class_req_count[port][class_of(int'(hdr.src))]++;
       if (lat_enable) lat_start[track_key(int'(hdr.src), hdr.txn)] = cycle;
     end
@@ -522,6 +531,309 @@ package bbl_ref_pkg;
       endcase
       if (hdr.mtype == `BBL_RSP_O || hdr.mtype == `BBL_RSP_ODATA) own_gain(port, hdr);
     end
+  endfunction
+
+  // Per-class counters of the slices, counted from what the ports show
+
+  // Register state the counters depend on, taken from APB writes
+  logic [31:0] reg_class_map = `BBL_CLASS_MAP_RESET;
+  logic [15:0] reg_ways[3] = '{16'hFFFF, 16'hFFFF, 16'hFFFF};
+  bit counters_frozen = 0;
+  int set_bits = 6;
+
+  // Lookups whose hit or miss the model cannot tell, and requests it could not settle
+  longint undecided[SLICES][3];
+  int unsettled_count = 0;
+
+  // Line presence at the home: absent unless listed
+  localparam byte LINE_FILLING = 1;
+  localparam byte LINE_PRESENT = 2;
+  byte home_line[laddr_t];
+  int fill_record[laddr_t];
+  int set_fills[int];
+  bit set_uncertain[int];
+  bit slice_uncertain[SLICES];
+
+  // One legal request at its home, from its first pass to its last message
+  typedef struct {
+    int         agent;
+    int         cls;
+    logic [4:0] mtype;
+    laddr_t     addr;
+    longint     delivered;
+    bit         frozen;
+    bit         holder;
+    longint     first_home;
+    longint     last_home;
+    int         answers_due;
+    longint     last_answer;
+  } home_req_t;
+
+  home_req_t home_reqs[int];
+  int line_reqs[laddr_t][$];
+  int open_req[int];
+  int answer_wait[longint][$];
+  int next_req_id = 0;
+
+  function automatic int map_class(int agent);
+    logic [1:0] code = reg_class_map[2*agent+:2];
+    return code == `BBL_CLASS_ACC || code == 2'd3 ? 2 : int'(code);
+  endfunction
+
+  function automatic int set_key(laddr_t line);
+    return int'(line & laddr_t'((1 << (set_bits + `BBL_SLICE_W)) - 1));
+  endfunction
+
+  function automatic longint answer_key(int agent, laddr_t line);
+    return (longint'(line) << 4) | longint'(agent);
+  endfunction
+
+  function automatic void count_event(int s, int cls, int index);
+    if (counters_frozen) return;
+    if (class_events[s][cls][index] < 64'hFFFF_FFFF) class_events[s][cls][index]++;
+  endfunction
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] data,
+                                              logic [3:0] strb);
+    logic [31:0] value = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
+  // Legality as the slice judges it, from the header and the class map
+  function automatic bit request_legal(int s, hdr_t hdr);
+    int cls = map_class(int'(hdr.src));
+    bit line_request = hdr.mtype == `BBL_REQ_S ||
+        (cls == 0 && (hdr.mtype == `BBL_REQ_ODATA || hdr.mtype == `BBL_REQ_WB));
+    bit allowed;
+    if (!is_request(hdr.mtype) || hdr.mask == 0) return 0;
+    if (line_request && hdr.mask != 16'hFFFF) return 0;
+    case (hdr.mtype)
+      `BBL_REQ_V: allowed = cls != 0;
+      `BBL_REQ_S: allowed = cls != 2;
+      `BBL_REQ_WT, `BBL_REQ_WTFWD: allowed = cls != 0;
+      `BBL_REQ_WTDATA: allowed = cls == 1;
+      `BBL_REQ_O: allowed = cls == 2;
+      default: allowed = cls != 1;
+    endcase
+    if (!allowed || home_of(hdr.addr) != s) return 0;
+    if (hdr.mtype == `BBL_REQ_WTDATA) begin
+      bit pair = 0;
+      for (int k = 0; k < 8; k++) if (hdr.mask == mask_t'(3 << (2 * k))) pair = 1;
+      if (popcount16(hdr.mask) != 1 && !pair) return 0;
+      if (hdr.amo > 4'd8) return 0;
+    end
+    return 1;
+  endfunction
+
+  // A request reaches its home slice
+  function automatic void home_request(int s, hdr_t hdr);
+    int key = track_key(int'(hdr.src), hdr.txn);
+    laddr_t line = hdr.addr;
+    int set_id = set_key(line);
+    bit uncertain = slice_uncertain[s] || set_uncertain.exists(set_id);
+    home_req_t entry;
+    int id;
+    if (!request_legal(s, hdr)) begin
+      open_req.delete(key);
+      return;
+    end
+    void'(settle_line(line, 0));
+    entry.agent = int'(hdr.src);
+    entry.cls = map_class(entry.agent);
+    entry.mtype = hdr.mtype;
+    entry.addr = line;
+    entry.delivered = cycle;
+    entry.frozen = counters_frozen;
+    entry.holder = hdr.mtype == `BBL_REQ_WTDATA;
+    entry.first_home = -1;
+    entry.last_home = -1;
+    entry.answers_due = 0;
+    entry.last_answer = -1;
+    count_event(s, entry.cls, `BBL_CNT_LOOKUPS);
+
+    // Hit or miss by the line's presence at its first pass
+    if (home_line.exists(line) && home_line[line] == LINE_PRESENT) begin
+      if (uncertain) undecided[s][entry.cls]++;
+      else count_event(s, entry.cls, `BBL_CNT_HITS);
+    end else begin
+      count_event(s, entry.cls, `BBL_CNT_MISSES);
+      if (!home_line.exists(line) && hdr.mtype != `BBL_REQ_WB) begin
+        entry.holder = 1;
+        home_line[line] = LINE_FILLING;
+        fill_record[line] = next_req_id;
+        if (!set_fills.exists(set_id)) set_fills[set_id] = 0;
+        if (set_fills[set_id] >= 16 || reg_ways[entry.cls] != 16'hFFFF && reg_ways[entry.cls] != 0)
+          set_uncertain[set_id] = 1;
+        set_fills[set_id]++;
+      end
+    end
+
+    id = next_req_id++;
+    home_reqs[id] = entry;
+    line_reqs[line].push_back(id);
+    open_req[key] = id;
+  endfunction
+
+  // The home sends a forward or response that belongs to a request
+  function automatic void home_message(int key, hdr_t hdr, bit response);
+    int id;
+    if (!open_req.exists(key)) return;
+    id = open_req[key];
+    if (!home_reqs.exists(id)) return;
+    if (home_reqs[id].first_home < 0) home_reqs[id].first_home = cycle;
+    home_reqs[id].last_home = cycle;
+    if (response && fill_record.exists(home_reqs[id].addr) &&
+        fill_record[home_reqs[id].addr] == id) begin
+      home_line[home_reqs[id].addr] = LINE_PRESENT;
+      fill_record.delete(home_reqs[id].addr);
+    end
+    if (response) return;
+
+    // Forwards whose answers the home waits for
+    case (hdr.mtype)
+      `BBL_FWD_INV, `BBL_FWD_RVK_O, `BBL_FWD_REQ_S: begin
+        home_reqs[id].holder = 1;
+        home_reqs[id].answers_due++;
+        answer_wait[answer_key(int'(hdr.dst), hdr.addr)].push_back(id);
+      end
+      `BBL_FWD_REQ_O, `BBL_FWD_REQ_ODATA: begin
+        bit keeps_other = 0;
+        for (int w = 0; w < 16; w++)
+          if (!hdr.mask[w] && owner_of({hdr.addr, 4'(w)}) == int'(hdr.dst)) keeps_other = 1;
+        if (int'(hdr.dst) < AGENTS && map_class(int'(hdr.dst)) == 0 && keeps_other) begin
+          home_reqs[id].holder = 1;
+          home_reqs[id].answers_due++;
+          answer_wait[answer_key(int'(hdr.dst), hdr.addr)].push_back(id);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // An agent answers the home
+  function automatic void home_answer(int agent, hdr_t hdr);
+    longint key = answer_key(agent, hdr.addr);
+    int id;
+    if (!answer_wait.exists(key) || answer_wait[key].size() == 0) return;
+    id = answer_wait[key].pop_front();
+    if (answer_wait[key].size() == 0) answer_wait.delete(key);
+    if (!home_reqs.exists(id)) return;
+    home_reqs[id].answers_due--;
+    home_reqs[id].last_answer = cycle;
+  endfunction
+
+  function automatic bit home_req_done(int id);
+    laddr_t line = home_reqs[id].addr;
+    if (fill_record.exists(line) && fill_record[line] == id) return 0;
+    return home_reqs[id].first_home >= 0 && home_reqs[id].answers_due <= 0;
+  endfunction
+
+  function automatic longint hold_end(int id);
+    return home_reqs[id].last_answer > home_reqs[id].last_home ? home_reqs[id].last_answer :
+        home_reqs[id].last_home;
+  endfunction
+
+  // Once every request on a line is done, a request waited if an earlier one held the line or
+  // still waited when it arrived; each waiter is replayed once
+  function automatic bit settle_line(laddr_t line, bit report);
+    int ids[$];
+    bit waited[$];
+    if (!line_reqs.exists(line)) return 1;
+    ids = line_reqs[line];
+    foreach (ids[i]) if (!home_req_done(ids[i])) begin
+      if (report)
+        note($sformatf(
+             "model: agent %0d %s line %h from cycle %0d is not done (%0d answers due)",
+             home_reqs[ids[i]].agent,
+             type_name(
+                 home_reqs[ids[i]].mtype
+             ),
+             line,
+             home_reqs[ids[i]].delivered,
+             home_reqs[ids[i]].answers_due
+             ));
+      return 0;
+    end
+    foreach (ids[i]) begin
+      home_req_t entry = home_reqs[ids[i]];
+      bit waits = 0;
+      for (int j = 0; j < i; j++) begin
+        if (home_reqs[ids[j]].holder && entry.delivered < hold_end(ids[j])) waits = 1;
+        if (waited[j] && entry.delivered < home_reqs[ids[j]].first_home) waits = 1;
+      end
+      waited.push_back(waits);
+      if (waits && !entry.frozen && class_events[home_of(line)][entry.cls][`BBL_CNT_RETRIES] <
+          64'hFFFF_FFFF)
+        class_events[home_of(line)][entry.cls][`BBL_CNT_RETRIES]++;
+    end
+    foreach (ids[i]) home_reqs.delete(ids[i]);
+    line_reqs.delete(line);
+    return 1;
+  endfunction
+
+  // Settle every line; returns the requests left open
+  function automatic int settle_counts(bit report = 1);
+    laddr_t lines[$];
+    int left = 0;
+    foreach (line_reqs[line]) lines.push_back(line);
+    foreach (lines[i]) if (!settle_line(lines[i], report)) left += line_reqs[lines[i]].size();
+    unsettled_count = left;
+    return left;
+  endfunction
+
+  // Register writes that change what is counted or where lines are
+  function automatic void on_apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    case (addr)
+      `BBL_REG_CLASS_MAP: reg_class_map = merge_bytes(reg_class_map, data, strb);
+      `BBL_REG_WAYS_CPU: reg_ways[0] = merge_bytes({16'b0, reg_ways[0]}, data, strb) & 32'hFFFF;
+      `BBL_REG_WAYS_CU: reg_ways[1] = merge_bytes({16'b0, reg_ways[1]}, data, strb) & 32'hFFFF;
+      `BBL_REG_WAYS_ACC: reg_ways[2] = merge_bytes({16'b0, reg_ways[2]}, data, strb) & 32'hFFFF;
+      `BBL_REG_CNT_CTRL: begin
+        value = merge_bytes({31'b0, counters_frozen}, data, strb);
+        if (value[`BBL_CNT_CLEAR_BIT]) begin
+          void'(settle_counts(0));
+          foreach (class_events[s, c, k]) class_events[s][c][k] = 0;
+        end
+        counters_frozen = value[`BBL_CNT_FREEZE_BIT];
+      end
+
+      // A tag or directory error can retire a way or mark a line fatal
+      `BBL_REG_ERR_INJECT: begin
+        value = merge_bytes(32'b0, data, strb);
+        if (value[`BBL_INJ_ARMED_BIT] && (value[`BBL_INJ_ARRAY_MSB:`BBL_INJ_ARRAY_LSB] ==
+                                          `BBL_ARRAY_TAG || value[`BBL_INJ_ARRAY_MSB:
+                                          `BBL_INJ_ARRAY_LSB] == `BBL_ARRAY_DIR))
+          slice_uncertain[value[`BBL_INJ_SLICE_MSB:`BBL_INJ_SLICE_LSB]] = 1;
+      end
+      `BBL_REG_MAINT_CMD: begin
+        value = merge_bytes(32'b0, data, strb);
+        if (value[1:0] == `BBL_MAINT_INVALIDATE)
+          for (int s = 0; s < SLICES; s++)
+            if (value[`BBL_MAINT_SLICES_LSB+s]) slice_uncertain[s] = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Everything the counters depend on starts again with a reset of the LLC
+  function automatic void home_reset();
+    foreach (class_events[s, c, k]) class_events[s][c][k] = 0;
+    foreach (undecided[s, c]) undecided[s][c] = 0;
+    reg_class_map = `BBL_CLASS_MAP_RESET;
+    reg_ways = '{16'hFFFF, 16'hFFFF, 16'hFFFF};
+    counters_frozen = 0;
+    home_line.delete();
+    fill_record.delete();
+    set_fills.delete();
+    set_uncertain.delete();
+    foreach (slice_uncertain[s]) slice_uncertain[s] = 0;
+    home_reqs.delete();
+    line_reqs.delete();
+    open_req.delete();
+    answer_wait.delete();
+    for (int p = 0; p < 2 * SLICES; p++) poison_held[p] = 0;
   endfunction
 
   // Progress bound of reads and owner-predicted writes

@@ -584,6 +584,15 @@ module tb_sys;
   // Request watchdog at the agent ports
   always @(posedge clk) if (cycle % 64 == 0) bbl_ref_pkg::watchdog();
 
+  // Register writes and resets that the model's counters follow
+  initial bbl_ref_pkg::set_bits = SET_BITS;
+
+  always @(posedge clk) begin
+    if (llc_rst) bbl_ref_pkg::home_reset();
+    else if (apb_psel && apb_penable && apb_pready && apb_pwrite)
+      bbl_ref_pkg::on_apb_write(apb_paddr, apb_pwdata, apb_pstrb);
+  end
+
   `include "tb_sys_tests.svh"
   `include "tb_sys_progress.svh"
   `include "tb_sys_errors.svh"

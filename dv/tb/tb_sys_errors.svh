@@ -405,6 +405,11 @@ task automatic test_error_double_owned();
   run_round();
   set_class_ways(2, 16'hFFFF);
   check_injection_used("word 13 of the owned line");
+  begin
+    int owned = 0;
+    for (int w = 0; w < 16; w++) if (bbl_ref_pkg::owner_of({line, 4'(w)}) >= 0) owned++;
+    note($sformatf("line %h: %0d words owned by acc12 to acc14 before the reads", line, owned));
+  end
   for (int w = 0; w < 12; w++)
     check(bbl_ref_pkg::owner_of({line, 4'(w)}) == 12 + w / 4, $sformatf(
           "word %0d of line %h is owned by %0d, expected %0d",
@@ -708,8 +713,15 @@ task automatic flush_acc(int index);
   logic [31:0] value;
   int reads = 0;
   int owned = 0;
-  foreach (bbl_ref_pkg::owner[waddr]) if (bbl_ref_pkg::owner[waddr] == 12 + index) owned++;
+  int write_backs;
+  bit owned_lines[laddr_t];
+  foreach (bbl_ref_pkg::owner[waddr])
+    if (bbl_ref_pkg::owner[waddr] == 12 + index) begin
+      owned++;
+      owned_lines[waddr[37:4]] = 1;
+    end
   flushed_words += owned;
+  write_backs = bbl_ref_pkg::sent_count[12+index][`BBL_REQ_WB];
   acc_read(index, `BBL_ACC_REG_CTRL, value);
   value[`BBL_ACC_CTRL_FLUSH_BIT] = 1'b1;
   acc_write(index, `BBL_ACC_REG_CTRL, value);
@@ -722,8 +734,18 @@ task automatic flush_acc(int index);
   foreach (bbl_ref_pkg::owner[waddr])
     if (bbl_ref_pkg::owner[waddr] == 12 + index)
       fail($sformatf("acc%0d still owns word %h after CTRL.FLUSH", 12 + index, {waddr, 2'b00}));
+  write_backs = bbl_ref_pkg::sent_count[12+index][`BBL_REQ_WB] - write_backs;
   note($sformatf(
-       "acc%0d flushed %0d owned words, CTRL.FLUSH read %0d times", 12 + index, owned, reads));
+       "acc%0d flushed %0d owned words of %0d lines with %0d ReqWB, CTRL.FLUSH read %0d times",
+       12 + index,
+       owned,
+       owned_lines.size(),
+       write_backs,
+       reads
+       ));
+  check(write_backs >= owned_lines.size(), $sformatf(
+        "acc%0d sent %0d ReqWB for %0d lines with owned words", 12 + index, write_backs,
+        owned_lines.size()));
 endtask
 
 // A write-back answered with RspErr sets WRITE_ERROR and fails the next fence only
@@ -796,14 +818,22 @@ task automatic check_write_back_error();
   clear_errors(wrong_slice);
 endtask
 
-// Per-class counters against the reference model's count of the same events
-longint counter_before[SLICES][3][`BBL_CNT_EVENTS];
+// Per-class counters against the reference model's own count
 longint counter_now[SLICES][3][`BBL_CNT_EVENTS];
-longint event_before[SLICES][3][`BBL_CNT_EVENTS];
-int expect_misses[SLICES][3];
-int miss_slack[SLICES][3];
-int expect_retries[SLICES][3];
-int illegal_sent[SLICES][3];
+longint model_before[SLICES][3][`BBL_CNT_EVENTS];
+longint model_moved[`BBL_CNT_EVENTS];
+longint requests_before[SLICES][3];
+
+function automatic string counter_name(int index);
+  case (index)
+    0: return "LOOKUPS";
+    1: return "HITS";
+    2: return "MISSES";
+    3: return "FORWARDS";
+    4: return "RETRIES";
+    default: return "ERRORS";
+  endcase
+endfunction
 
 task automatic read_counters();
   logic [31:0] value;
@@ -815,92 +845,46 @@ task automatic read_counters();
   end
 endtask
 
-task automatic counter_phase_start();
-  read_counters();
-  counter_before = counter_now;
-  event_before = bbl_ref_pkg::class_events;
-  for (int s = 0; s < SLICES; s++)
-  for (int c = 0; c < 3; c++) begin
-    expect_misses[s][c] = 0;
-    miss_slack[s][c] = 0;
-    expect_retries[s][c] = 0;
-    illegal_sent[s][c] = 0;
-  end
-endtask
+function automatic void counter_mark();
+  model_before = bbl_ref_pkg::class_events;
+  requests_before = bbl_ref_pkg::class_req_count;
+endfunction
 
-task automatic counter_phase_check(string phase, bit frozen);
+function automatic longint requests_since_mark();
+  longint total = 0;
+  foreach (requests_before[s, c])
+    total += bbl_ref_pkg::class_req_count[s][c] - requests_before[s][c];
+  return total;
+endfunction
+
+// Compare every counter of every slice and class with the model at a quiet point
+task automatic check_counters(string phase);
   string names[3] = '{"CPU", "CU", "ACC"};
+  int left = bbl_ref_pkg::settle_counts();
+  check(left == 0, $sformatf(
+        "%s: %0d requests are still open in the model at a quiet point", phase, left));
   read_counters();
   for (int s = 0; s < SLICES; s++)
   for (int c = 0; c < 3; c++) begin
-    longint seen[`BBL_CNT_EVENTS];
-    longint events[`BBL_CNT_EVENTS];
-    longint lookups;
     string where = $sformatf("%s: slice %0d %s", phase, s, names[c]);
+    string text = "";
     bit moved = 0;
     for (int k = 0; k < `BBL_CNT_EVENTS; k++) begin
-      seen[k]   = counter_now[s][c][k] - counter_before[s][c][k];
-      events[k] = bbl_ref_pkg::class_events[s][c][k] - event_before[s][c][k];
-      if (seen[k] != 0 || events[k] != 0) moved = 1;
+      longint model = bbl_ref_pkg::class_events[s][c][k];
+      longint delta = model - model_before[s][c][k];
+      if (delta > 0) model_moved[k] += delta;
+      if (delta != 0 || counter_now[s][c][k] != model) moved = 1;
+      text = {text, $sformatf(" %s %0d/%0d", counter_name(k), counter_now[s][c][k], model)};
+      check(counter_now[s][c][k] == model, $sformatf(
+            "%s: %s reads %0d, the model counted %0d", where, counter_name(k), counter_now[s][c][k],
+            model));
     end
-    lookups = events[`BBL_CNT_LOOKUPS] - illegal_sent[s][c];
-    if (verbose || moved)
-      note($sformatf(
-           "%s: lookups %0d/%0d hits %0d misses %0d/%0d forwards %0d/%0d retries %0d/%0d errors %0d/%0d",
-           where,
-           seen[`BBL_CNT_LOOKUPS],
-           frozen ? 0 : lookups,
-           seen[`BBL_CNT_HITS],
-           seen[`BBL_CNT_MISSES],
-           frozen ? 0 : expect_misses[s][c],
-           seen[`BBL_CNT_FORWARDS],
-           frozen ? 0 : events[`BBL_CNT_FORWARDS],
-           seen[`BBL_CNT_RETRIES],
-           frozen ? 0 : expect_retries[s][c],
-           seen[`BBL_CNT_ERRORS],
-           frozen ? 0 : events[`BBL_CNT_ERRORS]
-           ));
-    if (frozen) begin
-      for (int k = 0; k < `BBL_CNT_EVENTS; k++)
-        check(seen[k] == 0, $sformatf(
-              "%s: counter %0d moved by %0d while frozen", where, k, seen[k]));
-      continue;
-    end
-    check(seen[`BBL_CNT_LOOKUPS] == lookups, $sformatf(
-          "%s: LOOKUPS rose by %0d, expected %0d", where, seen[`BBL_CNT_LOOKUPS], lookups));
-    check(seen[`BBL_CNT_MISSES] >= expect_misses[s][c] &&
-              seen[`BBL_CNT_MISSES] <= expect_misses[s][c] + miss_slack[s][c], $sformatf(
-          "%s: MISSES rose by %0d, expected %0d to %0d",
-          where,
-          seen[`BBL_CNT_MISSES],
-          expect_misses[s][c],
-          expect_misses[s][c] + miss_slack[s][c]
-          ));
-    check(seen[`BBL_CNT_HITS] == lookups - seen[`BBL_CNT_MISSES], $sformatf(
-          "%s: HITS rose by %0d, expected LOOKUPS less MISSES, %0d",
-          where,
-          seen[`BBL_CNT_HITS],
-          lookups - seen[`BBL_CNT_MISSES]
-          ));
-    check(seen[`BBL_CNT_FORWARDS] == events[`BBL_CNT_FORWARDS], $sformatf(
-          "%s: FORWARDS rose by %0d, the home sent %0d",
-          where,
-          seen[`BBL_CNT_FORWARDS],
-          events[`BBL_CNT_FORWARDS]
-          ));
-    check(seen[`BBL_CNT_RETRIES] == expect_retries[s][c], $sformatf(
-          "%s: RETRIES rose by %0d, expected %0d",
-          where,
-          seen[`BBL_CNT_RETRIES],
-          expect_retries[s][c]
-          ));
-    check(seen[`BBL_CNT_ERRORS] == events[`BBL_CNT_ERRORS], $sformatf(
-          "%s: ERRORS rose by %0d, the home sent %0d",
-          where,
-          seen[`BBL_CNT_ERRORS],
-          events[`BBL_CNT_ERRORS]
-          ));
+    if (verbose || moved) note({where, ":", text});
+    check(bbl_ref_pkg::undecided[s][c] == 0, $sformatf(
+          "%s: the model cannot tell hit or miss for %0d lookups", where,
+          bbl_ref_pkg::undecided[s][c]));
   end
+  counter_mark();
 endtask
 
 function automatic int agent_of_class(int cls, int index);
@@ -932,6 +916,7 @@ task automatic test_counters();
   laddr_t others[$];
   int next_set[SLICES] = '{0, 0, 0, 0};
   int turn = 0;
+  int nacks_before;
   logic [31:0] value;
   logic [3:0] code;
   longint illegal_before;
@@ -941,15 +926,16 @@ task automatic test_counters();
   for (int i = 0; i < 4; i++) acc_config[i] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
   set_active(16'hFFFF);
   configure_accs();
+  foreach (model_moved[k]) model_moved[k] = 0;
 
   // Counters are zero out of reset
   read_counters();
   foreach (counter_now[s, c, k])
     check(counter_now[s][c][k] == 0, $sformatf(
           "slice %0d class %0d counter %0d reads %0d after reset", s, c, k, counter_now[s][c][k]));
+  counter_mark();
 
   // First touch of every line misses; each line has a set of its own
-  counter_phase_start();
   for (int s = 0; s < SLICES; s++)
   for (int c = 0; c < 3; c++) begin
     int count = 1 + (s + 2 * c) % 3;
@@ -959,13 +945,11 @@ task automatic test_counters();
       all_lines.push_back(line);
       add_load(agent_of_class(c, turn++), byte_addr(line, 0));
     end
-    expect_misses[s][c] = count;
   end
   run_round();
-  counter_phase_check("first touch", 0);
+  check_counters("first touch");
 
   // Writes from every class to Shared and Valid lines: hits and invalidations
-  counter_phase_start();
   for (int s = 0; s < SLICES; s++)
   for (int c = 0; c < 3; c++)
   for (int k = 0; k < lines[s][c].size(); k++) begin
@@ -977,43 +961,59 @@ task automatic test_counters();
     else others.push_back(line);
   end
   run_round();
-  counter_phase_check("writes", 0);
+  check_counters("writes");
 
   // Reads of lines that CPUs own go to the owner; other lines are read by CPUs
-  counter_phase_start();
   foreach (cpu_written[i]) add_load(agent_of_class(1, turn++), byte_addr(cpu_written[i], 9));
   foreach (others[i]) add_load(agent_of_class(0, turn++), byte_addr(others[i], 10));
   run_round();
-  counter_phase_check("reads of owned lines", 0);
+  check_counters("reads of owned lines");
 
   // The L2s write back their modified lines
-  counter_phase_start();
   for (int a = 0; a < 4; a++) add(a, make_op(OP_FLUSH));
   run_round();
-  counter_phase_check("write-backs", 0);
+  check_counters("write-backs");
 
-  // Two agents of one class miss on one line together: the later one waits and is replayed once
-  counter_phase_start();
+  // Two agents of one class miss on one line together, so the later one waits
   for (int s = 0; s < SLICES; s++)
   for (int c = 0; c < 3; c++) begin
     laddr_t line = make_line(s, next_set[s]++, 4000);
     add_load(agent_of_class(c, 2 * s), byte_addr(line, 0));
     add_load(agent_of_class(c, 2 * s + 1), byte_addr(line, 1));
-    expect_misses[s][c] = 1;
-    miss_slack[s][c] = 1;
-    expect_retries[s][c] = 1;
     all_lines.push_back(line);
   end
   run_round();
-  counter_phase_check("waiting misses", 0);
+  check_counters("waiting misses");
+
+  // A write-through waits behind an invalidation of the same line
+  for (int s = 0; s < SLICES; s++) begin
+    laddr_t line = lines[s][0][0];
+    add_store(agent_of_class(2, s), byte_addr(line, 12), 32'(rng_next(prog_rng)));
+    add_store(agent_of_class(1, s), byte_addr(line, 13), 32'(rng_next(prog_rng)));
+  end
+  run_round();
+  check_counters("writes behind a held line");
+
+  // A read nacked by its predicted owner is sent again to the home as a new lookup
+  acc_config[0] = pred_cfg(1, `BBL_ACFG_RTYPE_V, 1, 13, 1, `BBL_ACFG_WTYPE_WT, 0, 0);
+  configure_accs();
+  nacks_before = bbl_ref_pkg::got_count[12][`BBL_RSP_NACK];
+  for (int s = 0; s < SLICES; s++) add_load(12, byte_addr(lines[s][1][0], 14));
+  run_round();
+  note($sformatf("acc12 reads after a predicted owner: %0d RspNack",
+                 bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before));
+  check(bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before == SLICES, $sformatf(
+        "acc12 got %0d RspNack from its predicted owner for %0d reads",
+        bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before, SLICES));
+  check_counters("nacked reads");
+  acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
+  configure_accs();
 
   // RspErr and poisoned answers count as errors; the illegal request is no lookup
-  counter_phase_start();
   g_cu[4].u_cu.expect_errors = 1;
   g_cu[4].u_cu.send_raw(`BBL_REQ_V, make_line(0, 2, 4100), 16'h0001, AGENTS + 1, 0, code);
   g_cu[4].u_cu.expect_errors = 0;
   check(code == `BBL_ERR_HOME, $sformatf("ReqV to the wrong slice answered with code %0d", code));
-  illegal_sent[1][1] = 1;
   begin
     laddr_t cu_line = make_line(2, next_set[2]++, 4000);
     laddr_t acc_line = make_line(3, next_set[3]++, 4000);
@@ -1029,43 +1029,33 @@ task automatic test_counters();
     add_load(5, byte_addr(cu_line, 0), VAR_FULL);
     add_load(13, byte_addr(acc_line, 8));
     add_load(2, byte_addr(cpu_line, 0));
-    expect_misses[2][1] = 1;
-    expect_misses[3][2] = 1;
-    expect_misses[0][0] = 1;
     run_round();
     axi_read_error.delete();
   end
-  counter_phase_check("errors", 0);
+  check_counters("errors");
   for (int s = 0; s < SLICES; s++) clear_errors(s);
 
   // Nothing moves while FREEZE is set
   flush_l2s();
+  check_counters("L2 flush");
   u_llc_apb.write(`BBL_REG_CNT_CTRL, 32'h1);
   u_llc_apb.read(`BBL_REG_CNT_CTRL, value);
   check(value == 32'h1, $sformatf("CNT_CTRL reads %h with FREEZE written", value));
-  counter_phase_start();
   touch_lines(all_lines, 0, turn, 1);
   turn += 5;
   run_round();
   touch_lines(all_lines, 1, turn, 0);
   turn += 5;
   run_round();
-  counter_phase_check("frozen", 1);
-  begin
-    longint frozen_requests = 0;
-    for (int s = 0; s < SLICES; s++)
-    for (int c = 0; c < 3; c++)
-      frozen_requests += bbl_ref_pkg::class_events[s][c][`BBL_CNT_LOOKUPS] -
-          event_before[s][c][`BBL_CNT_LOOKUPS];
-    require_event("requests delivered while the counters were frozen", int'(frozen_requests));
-  end
+  require_event("requests delivered while the counters were frozen", int'(requests_since_mark()));
+  check_counters("frozen");
 
   // CLEAR works while FREEZE is set and leaves the error and illegal counts alone
   read_count(1, `BBL_SREG_ILLEGAL_COUNT, illegal_before);
   u_llc_apb.write(`BBL_REG_CNT_CTRL, 32'h3);
   u_llc_apb.read(`BBL_REG_CNT_CTRL, value);
   check(value == 32'h1, $sformatf("CNT_CTRL reads %h after CLEAR with FREEZE", value));
-  read_counters();
+  check_counters("CLEAR while frozen");
   foreach (counter_now[s, c, k])
     check(counter_now[s][c][k] == 0, $sformatf(
           "slice %0d class %0d counter %0d reads %0d after CLEAR while frozen",
@@ -1081,26 +1071,29 @@ task automatic test_counters();
 
   // Counting resumes after FREEZE
   flush_l2s();
-  counter_phase_start();
   touch_lines(all_lines, 2, turn, 1);
   turn += 5;
   run_round();
-  counter_phase_check("after FREEZE", 0);
+  check_counters("after FREEZE");
 
   // CLEAR zeroes every counter and reads as zero
   u_llc_apb.write(`BBL_REG_CNT_CTRL, 32'h2);
   u_llc_apb.read(`BBL_REG_CNT_CTRL, value);
   check(value == 32'h0, $sformatf("CNT_CTRL reads %h after CLEAR", value));
-  read_counters();
+  check_counters("CLEAR");
   foreach (counter_now[s, c, k])
     check(counter_now[s][c][k] == 0, $sformatf(
           "slice %0d class %0d counter %0d reads %0d after CLEAR", s, c, k, counter_now[s][c][k]));
   flush_l2s();
-  counter_phase_start();
   touch_lines(all_lines, 1, turn, 0);
   turn += 5;
   run_round();
-  counter_phase_check("after CLEAR", 0);
+  check_counters("after CLEAR");
+
+  // Every counter must have moved for the comparison to mean anything
+  for (int k = 0; k < `BBL_CNT_EVENTS; k++)
+    require_event($sformatf("%s counted by the model over the test", counter_name(k)),
+                  int'(model_moved[k]));
 endtask
 
 // Poison given to a MESI cluster and given back by PutM or a forward answer

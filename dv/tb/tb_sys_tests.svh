@@ -789,6 +789,13 @@ task automatic reset_one(int agent);
     check(!agent_fwd_rx_ready[agent], $sformatf(
           "agent %0d keeps forward rx_ready high while quiesced", agent));
   end
+
+  // Check that an accelerator owns nothing once its flush is done
+  if (agent >= 12) begin
+    int owned = 0;
+    foreach (bbl_ref_pkg::owner[waddr]) if (bbl_ref_pkg::owner[waddr] == agent) owned++;
+    check(owned == 0, $sformatf("acc%0d owns %0d words when its reset starts", agent, owned));
+  end
   set_agent_reset(agent, 1);
   repeat (10) @(posedge clk);
   at_point[agent] = 0;
