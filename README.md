@@ -151,7 +151,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
 | An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
-| The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
+| The system tests `error_scrub`, `scrub_race`, `error_tag_fatal` and `flush_under_traffic` fail and are listed in `dv/known_failures.txt` | the scrub, the fatal and retired marks and the maintenance walk that they check are not built yet |
 | Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
 | `ERR_INJECT` is disarmed by a combinational `inject_applied` from the array write of the armed slice, one path from `bbl_regs` into a slice and back | not timed, like the rest of the full-size `bbl_llc` |
 | The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
