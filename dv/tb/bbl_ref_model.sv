@@ -67,6 +67,16 @@ package bbl_ref_pkg;
   bit store_log_on = 0;
   stored_t store_log[waddr_t][$];
 
+  // Last value released to the home for each word while the log is on: write-throughs
+  // acknowledged by the home, write-backs acknowledged with FwdWBAck and revoked words
+  logic [31:0] released[waddr_t];
+  line_t write_data[int];
+  mask_t write_back_owned[int];
+
+  function automatic void release_words(laddr_t line, mask_t words, line_t data);
+    for (int w = 0; w < 16; w++) if (words[w]) released[{line, 4'(w)}] = data[w*32+:32];
+  endfunction
+
   function automatic int track_key(int agent, logic [4:0] txn);
     return agent * 32 + int'(txn);
   endfunction
@@ -442,6 +452,28 @@ package bbl_ref_pkg;
 
     if (agent >= 0 && (hdr.half == 0 || hdr.mask[7:0] == 0)) sent_count[agent][hdr.mtype]++;
 
+    // Keep the data of writes until the home acknowledges them
+    if (plane == PLANE_REQ && store_log_on) begin
+      int key = track_key(agent, hdr.txn);
+      write_data[key] = flit[`BBL_REQ_DATA_LSB+:512];
+      write_back_owned[key] = '0;
+      for (int w = 0; w < 16; w++)
+        if (hdr.mask[w] && owner_of({hdr.addr, 4'(w)}) == agent) write_back_owned[key][w] = 1'b1;
+    end
+    if (store_log_on && plane == PLANE_RSP && port < 2 * SLICES && hdr.mtype == `BBL_RSP_WT &&
+        write_data.exists(track_key(int'(hdr.dst), hdr.txn)))
+      release_words(hdr.addr, hdr.mask, write_data[track_key(int'(hdr.dst), hdr.txn)]);
+    if (store_log_on && plane == PLANE_FWD && port < SLICES && hdr.mtype == `BBL_FWD_WB_ACK &&
+        write_data.exists(track_key(int'(hdr.dst), hdr.txn)))
+      release_words(hdr.addr, hdr.mask & write_back_owned[track_key(int'(hdr.dst), hdr.txn)],
+                    write_data[track_key(int'(hdr.dst), hdr.txn)]);
+    if (store_log_on && plane == PLANE_RSP && agent >= 0 && hdr.dst >= AGENTS &&
+        hdr.mtype == `BBL_RSP_RVK_O) begin
+      line_t data = '0;
+      data[hdr.half*256+:256] = flit[`BBL_FLIT_DATA_LSB+:256];
+      release_words(hdr.addr, flit_words(hdr), data);
+    end
+
     // Requests and predicted forwards open a track
     if (plane == PLANE_REQ) begin
       track_open(agent, flit[`BBL_HDR_W-1:0]);
@@ -738,10 +770,12 @@ package bbl_ref_pkg;
   // still waited when it arrived; each waiter is replayed once
   function automatic bit settle_line(laddr_t line, bit report);
     int ids[$];
-    bit waited[$];
+    longint blocked_until = -1;
     if (!line_reqs.exists(line)) return 1;
     ids = line_reqs[line];
-    foreach (ids[i]) if (!home_req_done(ids[i])) begin
+
+    // Look from the newest request, which is the one most often still open
+    for (int i = ids.size() - 1; i >= 0; i--) if (!home_req_done(ids[i])) begin
       if (report)
         note($sformatf(
              "model: agent %0d %s line %h from cycle %0d is not done (%0d answers due)",
@@ -757,12 +791,9 @@ package bbl_ref_pkg;
     end
     foreach (ids[i]) begin
       home_req_t entry = home_reqs[ids[i]];
-      bit waits = 0;
-      for (int j = 0; j < i; j++) begin
-        if (home_reqs[ids[j]].holder && entry.delivered < hold_end(ids[j])) waits = 1;
-        if (waited[j] && entry.delivered < home_reqs[ids[j]].first_home) waits = 1;
-      end
-      waited.push_back(waits);
+      bit waits = entry.delivered < blocked_until;
+      if (entry.holder && hold_end(ids[i]) > blocked_until) blocked_until = hold_end(ids[i]);
+      if (waits && entry.first_home > blocked_until) blocked_until = entry.first_home;
       if (waits && !entry.frozen && class_events[home_of(line)][entry.cls][`BBL_CNT_RETRIES] <
           64'hFFFF_FFFF)
         class_events[home_of(line)][entry.cls][`BBL_CNT_RETRIES]++;

@@ -735,17 +735,16 @@ task automatic flush_acc(int index);
     if (bbl_ref_pkg::owner[waddr] == 12 + index)
       fail($sformatf("acc%0d still owns word %h after CTRL.FLUSH", 12 + index, {waddr, 2'b00}));
   write_backs = bbl_ref_pkg::sent_count[12+index][`BBL_REQ_WB] - write_backs;
+
+  // Other agents can take owned lines during the flush, so the ReqWB count is only logged
   note($sformatf(
-       "acc%0d flushed %0d owned words of %0d lines with %0d ReqWB, CTRL.FLUSH read %0d times",
+       "acc%0d flushed %0d owned words in %0d lines with %0d ReqWB, CTRL.FLUSH read %0d times",
        12 + index,
        owned,
        owned_lines.size(),
        write_backs,
        reads
        ));
-  check(write_backs >= owned_lines.size(), $sformatf(
-        "acc%0d sent %0d ReqWB for %0d lines with owned words", 12 + index, write_backs,
-        owned_lines.size()));
 endtask
 
 // A write-back answered with RspErr sets WRITE_ERROR and fails the next fence only
@@ -1160,8 +1159,10 @@ endtask
 // Slice flush and invalidate under random traffic on all sixteen agents
 task automatic walk_and_check(logic [1:0] op, int s, laddr_t first, laddr_t last, int phase);
   logic [31:0] snapshot[waddr_t];
+  logic [31:0] released[waddr_t];
   int start_phase;
   int checked = 0;
+  int exact = 0;
   int wrong = 0;
   wait (barrier_phase >= phase);
   start_phase = bbl_ref_pkg::phase;
@@ -1170,16 +1171,28 @@ task automatic walk_and_check(logic [1:0] op, int s, laddr_t first, laddr_t last
     for (int w = 0; w < 16; w++)
       snapshot[{used_lines[i], 4'(w)}] = bbl_ref_pkg::committed_value({used_lines[i], 4'(w)});
   repeat (20 + rng_below(prog_rng, 200)) @(posedge clk);
+  released = bbl_ref_pkg::released;
   maint_walk(op, 1 << s, first, last, 200000);
 
-  // Memory holds the value released before the walk or a later one
+  // Memory holds the last value released before the walk or a value stored after it
   foreach (snapshot[waddr]) begin
     line_t memory = ddr_read(waddr[37:4]);
     logic [31:0] value = memory[waddr[3:0]*32+:32];
-    bit ok = value == snapshot[waddr];
+    bit ok;
+    int later = -1;
     bbl_ref_pkg::stored_t stores[$];
     if (bbl_ref_pkg::store_log.exists(waddr)) stores = bbl_ref_pkg::store_log[waddr];
-    foreach (stores[j]) if (stores[j].phase >= start_phase && stores[j].value == value) ok = 1;
+    if (released.exists(waddr))
+      for (int j = stores.size() - 1; j >= 0 && later < 0; j--)
+        if (stores[j].value == released[waddr]) later = j + 1;
+    if (later >= 0) begin
+      exact++;
+      ok = value == released[waddr];
+      for (int j = later; j < stores.size(); j++) if (stores[j].value == value) ok = 1;
+    end else begin
+      ok = value == snapshot[waddr];
+      foreach (stores[j]) if (stores[j].phase >= start_phase && stores[j].value == value) ok = 1;
+    end
     checked++;
     if (!ok) begin
       wrong++;
@@ -1190,16 +1203,17 @@ task automatic walk_and_check(logic [1:0] op, int s, laddr_t first, laddr_t last
              bbl_ref_pkg::word_text(
                  waddr
              ),
-             snapshot[waddr]
+             later >= 0 ? released[waddr] : snapshot[waddr]
              ));
     end
   end
   note($sformatf(
-       "%s walk from phase %0d: %0d words of slice %0d checked in memory, %0d wrong",
+       "%s walk from phase %0d: %0d words of slice %0d checked in memory, %0d of them against a release seen at the ports, %0d wrong",
        op == `BBL_MAINT_FLUSH ? "FLUSH" : "INVALIDATE",
        start_phase,
        checked,
        s,
+       exact,
        wrong
        ));
   check(wrong == 0, "memory lost words released before the walk");
@@ -1216,6 +1230,7 @@ task automatic test_flush_under_traffic();
   configure_accs();
   gen_drf();
   bbl_ref_pkg::store_log_on = 1;
+  bbl_ref_pkg::released.delete();
   fork
     run_programs();
     begin
