@@ -28,12 +28,7 @@ module bbl_cu_bfm
     output logic [`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
     output logic                        m_rsp_tx_ready,
     input  logic                        m_rsp_credit,
-    input  logic                        m_rsp_rx_ready,
-    output logic                        m_fwd_valid,
-    output logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
-    output logic                        m_fwd_tx_ready,
-    input  logic                        m_fwd_credit,
-    input  logic                        m_fwd_rx_ready
+    input  logic                        m_rsp_rx_ready
 );
 
   localparam int KIND_READ = 0;
@@ -94,18 +89,6 @@ module bbl_cu_bfm
       .m_tx_ready(m_rsp_tx_ready),
       .m_credit  (m_rsp_credit),
       .m_rx_ready(m_rsp_rx_ready)
-  );
-
-  bbl_tb_link_tx #(
-      .WIDTH(`BBL_HALF_FLIT_W)
-  ) u_fwd_tx (
-      .clk       (clk),
-      .rst       (rst),
-      .m_valid   (m_fwd_valid),
-      .m_flit    (m_fwd_flit),
-      .m_tx_ready(m_fwd_tx_ready),
-      .m_credit  (m_fwd_credit),
-      .m_rx_ready(m_fwd_rx_ready)
   );
 
   bbl_tb_link_rx #(
@@ -191,11 +174,10 @@ module bbl_cu_bfm
     return -1;
   endfunction
 
-  // Build and queue one request, or an owner-predicted forward when an owner is named
+  // Build and queue one request
   function automatic void send_request(int t, logic [4:0] mtype, laddr_t line, mask_t mask,
-                                       line_t data, logic [3:0] amo, int owner = -1);
+                                       line_t data, logic [3:0] amo);
     msg_t msg;
-    half_flit_t flits[$];
     msg.hdr.mtype = mtype;
     msg.hdr.src = 5'(AGENT);
     msg.hdr.dst = 5'(AGENTS + home_of(line));
@@ -221,13 +203,7 @@ module bbl_cu_bfm
     txns[t].start = cycle;
     txns[t].inv_seen = 0;
     txns[t].reported = 0;
-    if (owner >= 0) begin
-      msg.hdr.dst = 5'(owner);
-      split_msg(msg, flits);
-      foreach (flits[i]) u_fwd_tx.push(flits[i]);
-    end else begin
-      u_req_tx.push(make_req_flit(msg));
-    end
+    u_req_tx.push(make_req_flit(msg));
   endfunction
 
   function automatic void send_answer(logic [4:0] mtype, hdr_t fwd, mask_t mask, int dst);
@@ -309,9 +285,6 @@ module bbl_cu_bfm
     txns[t].retries = 0;
     if (op.variant == VAR_SHARED) begin
       send_request(t, `BBL_REQ_S, line, '1, '0, '0);
-    end else if (op.variant == VAR_PREDICT) begin
-      send_request(t, `BBL_FWD_REQ_V, line, mask_t'(1) << word_of(op.addr), '0, '0,
-                   int'(op.data_hi[3:0]));
     end else begin
       mask_t mask = mask_t'(1) << word_of(op.addr);
       if (op.variant == VAR_FULL || rng_pct(rng, 30)) mask = '1;
@@ -342,20 +315,6 @@ module bbl_cu_bfm
     // Fills skip this word until its write has been sent
     cache_wseq[waddr_of(op.addr)]  = 64'h7FFF_FFFF_FFFF_FFFF;
     own_epoch[waddr_of(op.addr)]   = epoch;
-
-    // Owner prediction sends the word straight to the predicted owner
-    if (op.variant == VAR_PREDICT) begin
-      int t;
-      line_t data = '0;
-      flush_wcb();
-      wait_txn_slot(t);
-      txns[t].kind = KIND_WRITE;
-      txns[t].retries = 0;
-      data[w*32+:32] = op.data;
-      send_request(t, `BBL_FWD_WTFWD, line, mask_t'(1) << w, data, '0, int'(op.data_hi[3:0]));
-      cache_wseq[waddr_of(op.addr)] = txns[t].seq;
-      return;
-    end
     if (wcb_valid && wcb_line != line) flush_wcb();
     if (!wcb_valid) begin
       wcb_valid = 1;
@@ -498,7 +457,6 @@ module bbl_cu_bfm
 
   function automatic void retry_write(int t);
     int retry = alloc_txn();
-    logic [4:0] again = (txns[t].mtype == `BBL_FWD_WTFWD) ? `BBL_REQ_WTFWD : txns[t].mtype;
     mask_t resend = txns[t].nacked;
     if (retry < 0) begin
       fail($sformatf("cu%0d: no txn free to retry write to line %h", AGENT, txns[t].line));
@@ -513,7 +471,7 @@ module bbl_cu_bfm
     if (resend == 0) return;
     txns[retry].kind = KIND_WRITE;
     txns[retry].retries = txns[t].retries + 1;
-    send_request(retry, (txns[retry].retries >= knob_retry_limit) ? `BBL_REQ_WT : again,
+    send_request(retry, (txns[retry].retries >= knob_retry_limit) ? `BBL_REQ_WT : txns[t].mtype,
                  txns[t].line, resend, txns[t].wdata, '0);
     for (int w = 0; w < 16; w++)
     if (resend[w]) cache_wseq[{txns[t].line, 4'(w)}] = txns[retry].seq;

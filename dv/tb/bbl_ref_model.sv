@@ -980,13 +980,13 @@ package bbl_ref_pkg;
     end
   endfunction
 
-  // Owner prediction goes only to another accelerator of the reset class map
+  // Owner prediction goes from an accelerator only to another accelerator of the reset class map
   function automatic void check_predicted_forward(int agent, hdr_t hdr);
     int target = int'(hdr.dst);
     logic [31:0] reset_map = `BBL_CLASS_MAP_RESET;
     bit ok = (hdr.mtype == `BBL_FWD_REQ_V || hdr.mtype == `BBL_FWD_WTFWD) && target < AGENTS &&
-        target != agent && reset_map[2*target+:2] == `BBL_CLASS_ACC && int'(hdr.req) == agent &&
-        hdr.htxn == 0;
+        target != agent && reset_map[2*agent+:2] == `BBL_CLASS_ACC &&
+        reset_map[2*target+:2] == `BBL_CLASS_ACC && int'(hdr.req) == agent && hdr.htxn == 0;
     if (ok) pass();
     else fail($sformatf("agent %0d sends a predicted forward that breaks the rules: %s", agent,
                         hdr_text(hdr)));

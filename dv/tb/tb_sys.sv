@@ -415,8 +415,12 @@ module tb_sys;
     );
   end
 
-  // Compute units
+  // Compute units, which never predict owners and so keep their forward injection link down
   for (genvar a = 4; a < 12; a++) begin : g_cu
+    assign agent_fwdi_valid[a] = 1'b0;
+    assign agent_fwdi_flit[a*HALF_W+:HALF_W] = '0;
+    assign agent_fwdi_tx_ready[a] = 1'b0;
+
     bbl_cu_bfm #(
         .AGENT(a)
     ) u_cu (
@@ -441,12 +445,7 @@ module tb_sys;
         .m_rsp_flit    (agent_rspi_flit[a*HALF_W+:HALF_W]),
         .m_rsp_tx_ready(agent_rspi_tx_ready[a]),
         .m_rsp_credit  (agent_rspi_credit[a]),
-        .m_rsp_rx_ready(agent_rspi_rx_ready[a]),
-        .m_fwd_valid   (agent_fwdi_valid[a]),
-        .m_fwd_flit    (agent_fwdi_flit[a*HALF_W+:HALF_W]),
-        .m_fwd_tx_ready(agent_fwdi_tx_ready[a]),
-        .m_fwd_credit  (agent_fwdi_credit[a]),
-        .m_fwd_rx_ready(agent_fwdi_rx_ready[a])
+        .m_rsp_rx_ready(agent_rspi_rx_ready[a])
     );
   end
 

@@ -7,9 +7,11 @@ bit wtdata_timing = 0;
 int wtdata_slice = 0;
 int predicted_wtfwd_seen = 0;
 int home_wtfwd_seen = 0;
-int wtfwd_in_writeback = 0;
+int home_wtfwd_in_writeback = 0;
+int predicted_wtfwd_in_writeback = 0;
 int predicted_reqv_seen = 0;
 int predicted_reqv_pending = 0;
+int acc14_fences = 0;
 int fence_meets_write = 0;
 bit release_line[laddr_t];
 int outstanding_samples[$];
@@ -106,7 +108,10 @@ always @(posedge clk) begin
       if (first && hdr.mtype == `BBL_FWD_WTFWD) begin
         if (predicted) predicted_wtfwd_seen++;
         else home_wtfwd_seen++;
-        if (open_track(a, hdr.addr, hdr.mask, `BBL_REQ_WB)) wtfwd_in_writeback++;
+        if (open_track(a, hdr.addr, hdr.mask, `BBL_REQ_WB)) begin
+          if (predicted) predicted_wtfwd_in_writeback++;
+          else home_wtfwd_in_writeback++;
+        end
       end
       if (first && predicted && hdr.mtype == `BBL_FWD_REQ_V) begin
         predicted_reqv_seen++;
@@ -123,14 +128,12 @@ always @(posedge clk) begin
   end
 end
 
-// A release of accelerator 14 that meets its own write to a watched line
+// A release of accelerator 14 that meets its own predicted write to a watched line
 always @(posedge clk) begin
   if (g_acc[14].dp_valid && g_acc[14].dp_ready && g_acc[14].dp_op == `BBL_DP_FENCE) begin
     automatic bit met = 0;
-    foreach (release_line[line])
-    if (open_track(14, line, '1, `BBL_FWD_WTFWD) || open_track(14, line, '1, `BBL_REQ_WTFWD) ||
-        open_track(14, line, '1, `BBL_REQ_WT))
-      met = 1;
+    acc14_fences++;
+    foreach (release_line[line]) if (open_track(14, line, '1, `BBL_FWD_WTFWD)) met = 1;
     if (met) fence_meets_write++;
   end
 end
@@ -679,12 +682,16 @@ task automatic test_wtfwd_in_writeback();
   join
   require_sent(12, 13, `BBL_REQ_WB);
   require_event("FwdWTfwd delivered to an accelerator with a ReqWB open for its words",
-                wtfwd_in_writeback);
+                home_wtfwd_in_writeback + predicted_wtfwd_in_writeback);
   require_event("RspNack from accelerators 12 and 13", sent_by(12, 13, `BBL_RSP_NACK));
 endtask
 
 // A release flushes a partly coalesced line while a predicted write to it is in flight
 task automatic test_release_during_predicted_write();
+  int rounds = 12;
+  int hold_cycles[12];
+  int met_before;
+  int met_rounds = 0;
   knob_wtfwd = 1;
   acc_config = '{
       pred_cfg(0, `BBL_ACFG_RTYPE_V, 0, 0, 1, `BBL_ACFG_WTYPE_O, 0, 0),
@@ -694,11 +701,11 @@ task automatic test_release_during_predicted_write();
   };
   show_acc_configs();
   configure_accs();
-  set_plane(PLANE_FWD, 30, 2, 10);
   set_plane(PLANE_RSP, 12, 2, 10);
-  for (int round = 0; round < 12; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     laddr_t line = make_line(round % 4, 12 + round, 3000);
     release_line[line] = 1;
+    hold_cycles[round] = rng_below(prog_rng, 60);
     store_words(12, line, 16'h00FF);
     all_end_phase();
 
@@ -716,10 +723,45 @@ task automatic test_release_during_predicted_write();
     all_end_phase();
   end
   add_final_reads();
-  run_programs();
+  fork
+    run_programs();
+
+    // Keep the predicted writes of ACC14 to ACC12 in the forward plane until its release is taken
+    for (int round = 0; round < rounds; round++) begin
+      int fences;
+      int waited = 0;
+      wait (barrier_phase == 3 * round + 1);
+      fences = acc14_fences;
+      met_before = fence_meets_write;
+      u_noc.u_fwd.hold_pair[12][SLICES+14] = 1;
+      while (acc14_fences == fences && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (hold_cycles[round]) @(posedge clk);
+      u_noc.u_fwd.hold_pair[12][SLICES+14] = 0;
+      note($sformatf(
+           "round %0d: predicted writes to ACC12 held for %0d cycles, release taken %0s, met the write of line %h %0d times",
+           round,
+           waited + hold_cycles[round],
+           acc14_fences == fences ? "never" : "while held",
+           make_line(round % 4, 12 + round, 3000),
+           fence_meets_write - met_before
+           ));
+      if (fence_meets_write > met_before) met_rounds++;
+    end
+  join
   require_event("predicted FwdWTfwd", predicted_wtfwd_seen);
-  require_event("releases of accelerator 14 that met its write to the same line in flight",
-                fence_meets_write);
+  note($sformatf(
+       "releases of accelerator 14 that met its predicted write to the same line in flight: %0d in %0d of %0d rounds",
+       fence_meets_write,
+       met_rounds,
+       rounds
+       ));
+  check(met_rounds == rounds, $sformatf(
+        "the release met the predicted write in flight in only %0d of %0d rounds", met_rounds,
+        rounds));
+  require_event("predicted writes of ACC14 re-sent as ReqWTfwd", sent_by(14, 14, `BBL_REQ_WTFWD));
 endtask
 
 // An owner-predicted FwdReqV reaches an owner whose data has not arrived
@@ -759,6 +801,185 @@ task automatic test_predicted_read_pending_owner();
                  bbl_ref_pkg::progress_longest[14], limit));
   check(bbl_ref_pkg::progress_longest[14] <= limit,
         "a predicted read was nacked more often than the retry limit before it escalated");
+endtask
+
+// Accelerator cache flush started through CTRL.FLUSH, and its end
+task automatic start_acc_flush(int index);
+  logic [31:0] value;
+  acc_read(index, `BBL_ACC_REG_CTRL, value);
+  value[`BBL_ACC_CTRL_FLUSH_BIT] = 1'b1;
+  acc_write(index, `BBL_ACC_REG_CTRL, value);
+endtask
+
+task automatic wait_acc_flush(int index);
+  logic [31:0] value;
+  int reads = 0;
+  do begin
+    acc_read(index, `BBL_ACC_REG_CTRL, value);
+    reads++;
+  end while (value[`BBL_ACC_CTRL_FLUSH_BIT] && reads < 1000);
+  check(!value[`BBL_ACC_CTRL_FLUSH_BIT], $sformatf(
+        "acc%0d CTRL.FLUSH still reads 1 after %0d reads", 12 + index, reads));
+endtask
+
+// Wait until an agent has sent one more message of a type
+task automatic wait_sent(int agent, logic [4:0] mtype, int earlier);
+  int waited = 0;
+  while (bbl_ref_pkg::sent_count[agent][mtype] == earlier && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(waited < 3000, $sformatf("agent %0d sent no %s within 3000 cycles", agent, type_name(mtype)
+        ));
+endtask
+
+// model_wb_copy_predicted_read: an owner-predicted FwdReqV in the write-back window is nacked.
+// Only accelerator caches predict, and only toward accelerators, so ACC13 takes the place of
+// the message model's CPU0 and ACC14 predicts it.
+task automatic test_model_wb_copy_predicted_read();
+  int home_answered = 0;
+  int predicted_nacked = 0;
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      pred_cfg(1, `BBL_ACFG_RTYPE_V, 1, 13, 1, `BBL_ACFG_WTYPE_WT, 0, 0),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  show_acc_configs();
+  configure_accs();
+  quiet_noc();
+  for (int round = 0; round < 4; round++) begin
+    int home = round;
+    laddr_t line_x = make_line(round, 28, 8500 + round);
+    int answers;
+    int nacks;
+    int refused;
+    bit ok;
+
+    // ACC13 owns words 0 and 1 and writes them back, the ReqWB held in the request link
+    store_words(13, line_x, 16'h0003);
+    run_stage(16'h2000);
+    u_noc.u_req.hold_pair[home][13] = 1;
+    start_acc_flush(1);
+    wait_queued(0, home, 13, `BBL_REQ_WB);
+
+    // Answer a FwdReqV from the home in the window from the copy
+    answers = bbl_ref_pkg::sent_count[13][`BBL_RSP_V];
+    nacks = bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK];
+    load_words(5, line_x, 16'h0002);
+    run_stage(16'h0020);
+    note($sformatf(
+         "round %0d: FwdReqV from the home in the window: ACC13 sent %0d RspV, %0d RspNack",
+         round,
+         bbl_ref_pkg::sent_count[13][`BBL_RSP_V] - answers,
+         bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK] - nacks
+         ));
+    ok = bbl_ref_pkg::sent_count[13][`BBL_RSP_V] > answers &&
+        bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK] == nacks;
+    if (ok) home_answered++;
+    check(ok, $sformatf(
+          "round %0d: a FwdReqV from the home in the write-back window was not answered from the copy",
+          round));
+    u_noc.u_req.hold_pair[home][13] = 0;
+    wait_acc_flush(1);
+
+    // ACC13 owns the words again and writes them back, the FwdWBAck held in the forward link
+    store_words(13, line_x, 16'h0003);
+    run_stage(16'h2000);
+    u_noc.u_fwd.hold_pair[13][home] = 1;
+    start_acc_flush(1);
+    wait_queued(1, 13, home, `BBL_FWD_WB_ACK);
+
+    // CU4 writes word 0 at the home, then ACC14 reads it predicting ACC13 as owner
+    store_words(4, line_x, 16'h0001);
+    run_stage(16'h0010);
+    answers = bbl_ref_pkg::sent_count[13][`BBL_RSP_V];
+    nacks = bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK];
+    refused = bbl_ref_pkg::got_count[14][`BBL_RSP_NACK];
+    load_words(14, line_x, 16'h0001);
+    run_stage(16'h4000);
+    note($sformatf(
+         "round %0d: predicted FwdReqV in the window: ACC13 sent %0d RspV, %0d RspNack",
+         round,
+         bbl_ref_pkg::sent_count[13][`BBL_RSP_V] - answers,
+         bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK] - nacks
+         ));
+    ok = bbl_ref_pkg::sent_count[13][`BBL_RSP_NACK] > nacks &&
+        bbl_ref_pkg::sent_count[13][`BBL_RSP_V] == answers &&
+        bbl_ref_pkg::got_count[14][`BBL_RSP_NACK] > refused;
+    if (ok) predicted_nacked++;
+    check(ok, $sformatf(
+          "round %0d: an owner-predicted FwdReqV in the write-back window was not nacked", round));
+    u_noc.u_fwd.hold_pair[13][home] = 0;
+    wait_acc_flush(1);
+  end
+  note($sformatf("FwdReqV from the home answered from the copy in %0d of 4 rounds", home_answered));
+  note($sformatf("predicted FwdReqV nacked in the window in %0d of 4 rounds", predicted_nacked));
+  require_event("predicted FwdReqV from ACC14 to ACC13", sent_by(14, 14, `BBL_FWD_REQ_V));
+  run_final_reads();
+endtask
+
+// model_wtfwd_during_writeback: a forwarded write-through in the write-back window is nacked.
+// ACC14 predicts ACC12 as owner in place of the message model's compute unit, which never
+// predicts.
+task automatic test_model_wtfwd_during_writeback();
+  string names[3] = '{"home FwdWTfwd, ReqWB held", "predicted FwdWTfwd, ReqWB held",
+                      "predicted FwdWTfwd, FwdWBAck held"};
+  int nacked[3] = '{0, 0, 0};
+  int delivered[3] = '{0, 0, 0};
+  acc_config = '{
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_O),
+      pred_cfg(0, `BBL_ACFG_RTYPE_V, 0, 0, 1, `BBL_ACFG_WTYPE_WTFWD, 1, 12),
+      acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT)
+  };
+  show_acc_configs();
+  configure_accs();
+  quiet_noc();
+  for (int round = 0; round < 4; round++) begin
+    int home = round;
+    for (int kind = 0; kind < 3; kind++) begin
+      laddr_t line_x = make_line(home, 44 + kind, 8700 + round);
+      int writer = (kind == 0) ? 4 : 14;
+      int nacks;
+      int seen;
+
+      // ACC12 owns word 1 and writes it back
+      store_words(12, line_x, 16'h0002);
+      run_stage(16'h1000);
+      if (kind == 2) u_noc.u_fwd.hold_pair[12][home] = 1;
+      else u_noc.u_req.hold_pair[home][12] = 1;
+      start_acc_flush(0);
+      if (kind == 2) wait_queued(1, 12, home, `BBL_FWD_WB_ACK);
+      else wait_queued(0, home, 12, `BBL_REQ_WB);
+
+      // Write word 1 by ReqWTfwd from CU4 or by prediction from ACC14
+      nacks = bbl_ref_pkg::sent_count[12][`BBL_RSP_NACK];
+      seen = (kind == 0) ? home_wtfwd_in_writeback : predicted_wtfwd_in_writeback;
+      store_words(writer, line_x, 16'h0002, (kind == 0) ? VAR_WTFWD : VAR_PLAIN);
+      fork
+        run_stage(1 << writer);
+        if (kind != 2) begin
+          wait_sent(12, `BBL_RSP_NACK, nacks);
+          u_noc.u_req.hold_pair[home][12] = 0;
+        end
+      join
+      u_noc.u_fwd.hold_pair[12][home] = 0;
+      wait_acc_flush(0);
+      seen = ((kind == 0) ? home_wtfwd_in_writeback : predicted_wtfwd_in_writeback) - seen;
+      nacks = bbl_ref_pkg::sent_count[12][`BBL_RSP_NACK] - nacks;
+      note($sformatf("round %0d, %s: %0d FwdWTfwd reached the window, ACC12 sent %0d RspNack",
+                     round, names[kind], seen, nacks));
+      if (seen > 0) delivered[kind]++;
+      if (seen > 0 && nacks > 0) nacked[kind]++;
+      check(seen > 0 && nacks > 0, $sformatf(
+            "round %0d, %s: no FwdWTfwd in the write-back window was nacked", round, names[kind]));
+    end
+  end
+  for (int kind = 0; kind < 3; kind++)
+  note($sformatf("%s: reached the window in %0d of 4 rounds, nacked in %0d", names[kind],
+                 delivered[kind], nacked[kind]));
+  run_final_reads();
 endtask
 
 // Random prediction fields on top of a random configuration
