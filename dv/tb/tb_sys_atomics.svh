@@ -11,8 +11,8 @@ int home_wtfwd_in_writeback = 0;
 int predicted_wtfwd_in_writeback = 0;
 int predicted_reqv_seen = 0;
 int predicted_reqv_pending = 0;
-int acc14_fences = 0;
-int fence_meets_write = 0;
+int acc14_releases = 0;
+int flush_meets_write = 0;
 bit release_line[laddr_t];
 int outstanding_samples[$];
 int sample_from = 0;
@@ -128,13 +128,35 @@ always @(posedge clk) begin
   end
 end
 
-// A release of accelerator 14 that meets its own predicted write to a watched line
+// A predicted write of this agent to the line, other than the given txn, that is still open
+function automatic bit other_write_open(int agent, laddr_t line, logic [4:0] txn);
+  foreach (bbl_ref_pkg::tracks[key]) begin
+    if (bbl_ref_pkg::tracks[key].agent == agent && bbl_ref_pkg::tracks[key].addr == line &&
+        bbl_ref_pkg::tracks[key].mtype == `BBL_FWD_WTFWD && key % 32 != int'(txn) &&
+        (bbl_ref_pkg::tracks[key].mask & ~bbl_ref_pkg::tracks[key].covered) != 0)
+      return 1;
+  end
+  return 0;
+endfunction
+
+function automatic bit acc14_release_open();
+  foreach (g_acc[14].u_drv.inflight[i])
+  if (g_acc[14].u_drv.inflight[i].op.kind == OP_RELEASE) return 1;
+  return 0;
+endfunction
+
+// Releases of accelerator 14, and its release flushes of a watched line that meet an earlier
+// predicted write to the line in flight
 always @(posedge clk) begin
-  if (g_acc[14].dp_valid && g_acc[14].dp_ready && g_acc[14].dp_op == `BBL_DP_FENCE) begin
-    automatic bit met = 0;
-    acc14_fences++;
-    foreach (release_line[line]) if (open_track(14, line, '1, `BBL_FWD_WTFWD)) met = 1;
-    if (met) fence_meets_write++;
+  if (g_acc[14].dp_valid && g_acc[14].dp_ready && g_acc[14].dp_op == `BBL_DP_FENCE &&
+      g_acc[14].dp_pred[1])
+    acc14_releases++;
+  if (agent_fwdi_valid[14]) begin
+    automatic hdr_t hdr = unpack_hdr(agent_fwdi_flit[14*HALF_W+:`BBL_HDR_W]);
+    if (hdr.mtype == `BBL_FWD_WTFWD && (hdr.half == 0 || hdr.mask[7:0] == 0) &&
+        release_line.exists(hdr.addr) && acc14_release_open() &&
+        other_write_open(14, hdr.addr, hdr.txn))
+      flush_meets_write++;
   end
 end
 
@@ -681,6 +703,8 @@ task automatic test_wtfwd_in_writeback();
     end
   join
   require_sent(12, 13, `BBL_REQ_WB);
+  note($sformatf("FwdWTfwd in a write-back window: %0d from the home, %0d predicted",
+                 home_wtfwd_in_writeback, predicted_wtfwd_in_writeback));
   require_event("FwdWTfwd delivered to an accelerator with a ReqWB open for its words",
                 home_wtfwd_in_writeback + predicted_wtfwd_in_writeback);
   require_event("RspNack from accelerators 12 and 13", sent_by(12, 13, `BBL_RSP_NACK));
@@ -690,7 +714,6 @@ endtask
 task automatic test_release_during_predicted_write();
   int rounds = 12;
   int hold_cycles[12];
-  int met_before;
   int met_rounds = 0;
   knob_wtfwd = 1;
   acc_config = '{
@@ -705,16 +728,16 @@ task automatic test_release_during_predicted_write();
   for (int round = 0; round < rounds; round++) begin
     laddr_t line = make_line(round % 4, 12 + round, 3000);
     release_line[line] = 1;
-    hold_cycles[round] = rng_below(prog_rng, 60);
+    hold_cycles[round] = 20 + rng_below(prog_rng, 60);
     store_words(12, line, 16'h00FF);
     all_end_phase();
 
-    // Fifteen more lines walk the buffer's write-out pointer over every entry
+    // A first release writes out part of the line, predicted to ACC12
     store_words(14, line, 16'h0307);
-    for (int k = 0; k < 15; k++) store_words(14, make_line(k % 4, 40 + k, 3001 + round), 16'h0001);
-    add_idle(14, rng_below(prog_rng, 16));
+    add_fence(14);
 
-    // Part of the line again, word 0 written twice, then the release
+    // Part of the line again, word 0 written twice, then a second release
+    add_idle(14, rng_below(prog_rng, 8));
     store_words(14, line, 16'h0411);
     add_idle(14, rng_below(prog_rng, 8));
     add_fence(14);
@@ -726,40 +749,41 @@ task automatic test_release_during_predicted_write();
   fork
     run_programs();
 
-    // Keep the predicted writes of ACC14 to ACC12 in the forward plane until its release is taken
+    // Hold the predicted writes of ACC14 to ACC12 in the forward plane until both releases are taken
     for (int round = 0; round < rounds; round++) begin
-      int fences;
+      int releases;
+      int met;
       int waited = 0;
       wait (barrier_phase == 3 * round + 1);
-      fences = acc14_fences;
-      met_before = fence_meets_write;
+      releases = acc14_releases;
+      met = flush_meets_write;
       u_noc.u_fwd.hold_pair[12][SLICES+14] = 1;
-      while (acc14_fences == fences && waited < 4000) begin
+      while (acc14_releases < releases + 2 && waited < 2000) begin
         @(posedge clk);
         waited++;
       end
       repeat (hold_cycles[round]) @(posedge clk);
       u_noc.u_fwd.hold_pair[12][SLICES+14] = 0;
       note($sformatf(
-           "round %0d: predicted writes to ACC12 held for %0d cycles, release taken %0s, met the write of line %h %0d times",
+           "round %0d: predicted writes to ACC12 held for %0d cycles, %0d of 2 releases taken, %0d release flushes of line %h met its earlier write in flight",
            round,
            waited + hold_cycles[round],
-           acc14_fences == fences ? "never" : "while held",
-           make_line(round % 4, 12 + round, 3000),
-           fence_meets_write - met_before
+           acc14_releases - releases,
+           flush_meets_write - met,
+           make_line(round % 4, 12 + round, 3000)
            ));
-      if (fence_meets_write > met_before) met_rounds++;
+      if (flush_meets_write > met) met_rounds++;
     end
   join
   require_event("predicted FwdWTfwd", predicted_wtfwd_seen);
   note($sformatf(
-       "releases of accelerator 14 that met its predicted write to the same line in flight: %0d in %0d of %0d rounds",
-       fence_meets_write,
+       "release flushes of accelerator 14 that met its predicted write to the same line in flight: %0d, in %0d of %0d rounds",
+       flush_meets_write,
        met_rounds,
        rounds
        ));
   check(met_rounds == rounds, $sformatf(
-        "the release met the predicted write in flight in only %0d of %0d rounds", met_rounds,
+        "a release flush met the predicted write in flight in only %0d of %0d rounds", met_rounds,
         rounds));
   require_event("predicted writes of ACC14 re-sent as ReqWTfwd", sent_by(14, 14, `BBL_REQ_WTFWD));
 endtask
