@@ -54,8 +54,9 @@ architecture and the specification.
      - An agent with a ReqWB outstanding nacks FwdWTfwd for those words.
      - ``make model`` (bbl_messages, old rule loses the write); system test
        ``wb_race``; the home's FwdWTfwd (words, data, ``htxn`` zero, never to
-       a CPU) in the slice unit test; directed test from
-       ``model_wtfwd_during_writeback.txt`` not written yet
+       a CPU) in the slice unit test; system tests ``wtfwd_in_writeback``
+       and ``model_wtfwd_during_writeback`` (home and predicted FwdWTfwd
+       nacked while the ReqWB or the FwdWBAck is held)
    * - R5
      - Two AMOADDs to one word in consecutive cycles both read the old value
        in S4 and both store old + 1. The same happens to a ReqWT that lands
@@ -66,8 +67,10 @@ architecture and the specification.
        only if the error remains.
      - ``make model`` (bbl_pipeline, atomics re-enter S0); slice unit test
        (eight back-to-back AMOADDs from one unit, and 32 racing AMOADDs from
-       eight units returning every old value once); scrub test not written
-       yet
+       eight units returning every old value once); system tests
+       ``amo_counter`` and ``drf_atomics``; the scrub half is left to
+       ``scrub_race``, which is listed in ``dv/known_failures.txt`` because
+       the scrub is not built
    * - R6
      - An agent unit is reset alone. The router keeps its old credits and gets
        the initial credits again, so it overruns the forward FIFO, while the
@@ -179,8 +182,8 @@ architecture and the specification.
        words are merged into the payload as the ALU's old value.
      - ``make model`` (bbl_messages); slice unit test (ACC12 owns word 3 =
        10 with 4 at home, and AMOADD 1 from CU4 returns 10 and leaves 11);
-       directed top-level test from ``model_amo_on_owned_word.txt`` not
-       written yet
+       system tests ``amo_on_owned_word`` (the same example) and
+       ``model_amo_on_owned_word``
    * - M1
      - CPU0 writes a line back, and the home accepts the ReqWB and then a
        newer write-through from CU4. An owner-predicted FwdReqV from ACC12
@@ -188,9 +191,11 @@ architecture and the specification.
        with the old value.
      - high
      - In the write-back window only a FwdReqV sent by the home is answered
-       from the copy. One sent by an agent is nacked.
-     - ``make model`` (bbl_messages); directed test from
-       ``model_wb_copy_predicted_read.txt`` not written yet
+       from the copy. One sent by an agent is nacked. A prediction that
+       names a CPU is never sent, so a legal sender reaches this case only
+       at an accelerator.
+     - ``make model`` (bbl_messages); system test
+       ``model_wb_copy_predicted_read`` (ACC14 predicts ACC13 in its window)
    * - M2
      - A request for line A waits behind a miss that holds A as its victim.
        The miss retires and wakes only the waiters on its own line, so the
