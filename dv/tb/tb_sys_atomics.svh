@@ -13,6 +13,7 @@ int predicted_reqv_seen = 0;
 int predicted_reqv_pending = 0;
 int acc14_releases = 0;
 int flush_meets_write = 0;
+int flush_meets_forward = 0;
 bit release_line[laddr_t];
 int outstanding_samples[$];
 int sample_from = 0;
@@ -128,11 +129,12 @@ always @(posedge clk) begin
   end
 end
 
-// A predicted write of this agent to the line, other than the given txn, that is still open
-function automatic bit other_write_open(int agent, laddr_t line, logic [4:0] txn);
+// A write of this agent to the line under another txn that is still open, as a predicted
+// FwdWTfwd or as the ReqWTfwd re-send of its nacked words
+function automatic bit other_write_open(int agent, laddr_t line, logic [4:0] txn, logic [4:0] mtype);
   foreach (bbl_ref_pkg::tracks[key]) begin
     if (bbl_ref_pkg::tracks[key].agent == agent && bbl_ref_pkg::tracks[key].addr == line &&
-        bbl_ref_pkg::tracks[key].mtype == `BBL_FWD_WTFWD && key % 32 != int'(txn) &&
+        bbl_ref_pkg::tracks[key].mtype == mtype && key % 32 != int'(txn) &&
         (bbl_ref_pkg::tracks[key].mask & ~bbl_ref_pkg::tracks[key].covered) != 0)
       return 1;
   end
@@ -146,7 +148,7 @@ function automatic bit acc14_release_open();
 endfunction
 
 // Releases of accelerator 14, and its release flushes of a watched line that meet an earlier
-// predicted write to the line in flight
+// predicted write to the line still in flight
 always @(posedge clk) begin
   if (g_acc[14].dp_valid && g_acc[14].dp_ready && g_acc[14].dp_op == `BBL_DP_FENCE &&
       g_acc[14].dp_pred[1])
@@ -154,9 +156,14 @@ always @(posedge clk) begin
   if (agent_fwdi_valid[14]) begin
     automatic hdr_t hdr = unpack_hdr(agent_fwdi_flit[14*HALF_W+:`BBL_HDR_W]);
     if (hdr.mtype == `BBL_FWD_WTFWD && (hdr.half == 0 || hdr.mask[7:0] == 0) &&
-        release_line.exists(hdr.addr) && acc14_release_open() &&
-        other_write_open(14, hdr.addr, hdr.txn))
-      flush_meets_write++;
+        release_line.exists(hdr.addr) && acc14_release_open()) begin
+      if (other_write_open(14, hdr.addr, hdr.txn, `BBL_FWD_WTFWD)) begin
+        flush_meets_write++;
+        flush_meets_forward++;
+      end else if (other_write_open(14, hdr.addr, hdr.txn, `BBL_REQ_WTFWD)) begin
+        flush_meets_write++;
+      end
+    end
   end
 end
 
@@ -726,20 +733,26 @@ task automatic test_release_during_predicted_write();
   configure_accs();
   set_plane(PLANE_RSP, 12, 2, 10);
   for (int round = 0; round < rounds; round++) begin
-    laddr_t line = make_line(round % 4, 12 + round, 3000);
+    int home = round % 4;
+    laddr_t line = make_line(home, 12 + round, 3000);
     release_line[line] = 1;
     hold_cycles[round] = 20 + rng_below(prog_rng, 60);
     store_words(12, line, 16'h00FF);
     all_end_phase();
 
-    // A first release writes out part of the line, predicted to ACC12
+    // Fifteen lines of the other slices walk the buffer's write-out pointer over every entry
     store_words(14, line, 16'h0307);
-    add_fence(14);
+    for (int k = 0; k < 15; k++)
+    store_words(14, make_line((home + 1 + k % 3) % 4, 40 + k, 3001 + round), 16'h0001);
+    add_idle(14, rng_below(prog_rng, 16));
 
-    // Part of the line again, word 0 written twice, then a second release
-    add_idle(14, rng_below(prog_rng, 8));
+    // Part of the line again, word 0 written twice, then the release
     store_words(14, line, 16'h0411);
     add_idle(14, rng_below(prog_rng, 8));
+    add_fence(14);
+
+    // A third part and a second release, which may be taken while the first is open
+    store_words(14, line, 16'h0800);
     add_fence(14);
     all_end_phase();
     load_words(4 + round % 8, line, 16'hFFFF);
@@ -749,43 +762,51 @@ task automatic test_release_during_predicted_write();
   fork
     run_programs();
 
-    // Hold the predicted writes of ACC14 to ACC12 in the forward plane until both releases are taken
+    // ACC12 owns words 0 to 7, so it nacks words 8 to 10 of each predicted write to the line.
+    // Hold their re-sends to the line's home, the only slice that ACC14 writes in this phase,
+    // until the first release has been taken.
     for (int round = 0; round < rounds; round++) begin
       int releases;
       int met;
+      int met_forward;
       int waited = 0;
+      int home = round % 4;
       wait (barrier_phase == 3 * round + 1);
       releases = acc14_releases;
       met = flush_meets_write;
-      u_noc.u_fwd.hold_pair[12][SLICES+14] = 1;
-      while (acc14_releases < releases + 2 && waited < 2000) begin
+      met_forward = flush_meets_forward;
+      u_noc.u_req.hold_pair[home][14] = 1;
+      while (acc14_releases == releases && waited < 4000) begin
         @(posedge clk);
         waited++;
       end
       repeat (hold_cycles[round]) @(posedge clk);
-      u_noc.u_fwd.hold_pair[12][SLICES+14] = 0;
+      u_noc.u_req.hold_pair[home][14] = 0;
       note($sformatf(
-           "round %0d: predicted writes to ACC12 held for %0d cycles, %0d of 2 releases taken, %0d release flushes of line %h met its earlier write in flight",
+           "round %0d: re-sends to slice %0d held for %0d cycles, release %0s, %0d release flushes of line %h met an earlier predicted write in flight (%0d before ACC12 answered it)",
            round,
+           home,
            waited + hold_cycles[round],
-           acc14_releases - releases,
+           acc14_releases == releases ? "never taken" : "taken while held",
            flush_meets_write - met,
-           make_line(round % 4, 12 + round, 3000)
+           make_line(home, 12 + round, 3000),
+           flush_meets_forward - met_forward
            ));
       if (flush_meets_write > met) met_rounds++;
     end
   join
   require_event("predicted FwdWTfwd", predicted_wtfwd_seen);
+  require_event("predicted writes of ACC14 re-sent as ReqWTfwd", sent_by(14, 14, `BBL_REQ_WTFWD));
   note($sformatf(
-       "release flushes of accelerator 14 that met its predicted write to the same line in flight: %0d, in %0d of %0d rounds",
+       "release flushes of accelerator 14 that met its predicted write to the same line in flight: %0d in %0d of %0d rounds, %0d of them before ACC12 answered the predicted write",
        flush_meets_write,
        met_rounds,
-       rounds
+       rounds,
+       flush_meets_forward
        ));
   check(met_rounds == rounds, $sformatf(
         "a release flush met the predicted write in flight in only %0d of %0d rounds", met_rounds,
         rounds));
-  require_event("predicted writes of ACC14 re-sent as ReqWTfwd", sent_by(14, 14, `BBL_REQ_WTFWD));
 endtask
 
 // An owner-predicted FwdReqV reaches an owner whose data has not arrived
