@@ -152,7 +152,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
-| Two system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share) and `release_during_predicted_write` (its reworked stimulus has not been run yet) | the arbiter's deficit counting is not reworked yet; the release test waits for a run |
+| The system tests `class_share` (shares outside 5% of the programmed share) and `release_during_predicted_write` (its reworked stimulus has not been run yet) are listed in `dv/known_failures.txt` | the arbiter's deficit counting is not reworked yet; the release test waits for a run |
 | The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
