@@ -153,8 +153,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
 | The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
-| The system tests `error_scrub`, `scrub_race`, `error_tag_fatal` and `flush_under_traffic` fail and are listed in `dv/known_failures.txt` | the scrub, the fatal and retired marks and the maintenance walk that they check are not built yet |
-| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
+| The tests listed in `dv/known_failures.txt` fail and do not fail CI | each line of that file gives its reason |
 | The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
