@@ -595,6 +595,10 @@ task automatic test_error_tag_fatal();
   wait_quiet();
   set_class_ways(1, 16'hFFFF);
   check_injection_used("tag of way 7");
+
+  // Look up the set once more, since the bad tag is found when it is next read
+  g_cu[4].u_cu.probe_read(make_line(3, 41, 3214), 16'h0001);
+  wait_quiet();
   check_err_log("uncorrectable tag", 3, `BBL_ARRAY_TAG, -1, 1, tag_line, -1, 7,
                 flip_syndrome(1, 1), entry);
   check(entry.ue >= ue_before + 1, $sformatf(
