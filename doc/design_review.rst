@@ -66,8 +66,9 @@ architecture and the specification.
        only if the error remains.
      - ``make model`` (bbl_pipeline, atomics re-enter S0); slice unit test
        (eight back-to-back AMOADDs from one unit, and 32 racing AMOADDs from
-       eight units returning every old value once); scrub test not written
-       yet
+       eight units returning every old value once); slice unit tests of a
+       scrub racing a ReqWT, a ReqWB and a ReqWTdata; system test
+       ``scrub_race``
    * - R6
      - An agent unit is reset alone. The router keeps its old credits and gets
        the initial credits again, so it overruns the forward FIFO, while the

@@ -924,6 +924,19 @@ its address logged. A word recalled from an owner keeps its own value and is
 never poisoned by an error in the home's stale copy. An uncorrectable tag or
 directory entry is logged as fatal and raises the FATAL cause.
 
+A data word corrected for a response is written back by a scrub, so
+``CE_COUNT`` counts a flipped bit once however often you read the word
+afterwards. Each slice queues up to four scrubs and carries them out one at a
+time, ahead of new requests. A scrub re-reads the word and writes it only if
+the error is still there, so a write, write-back or atomic that reaches the
+word first is never undone, and a request to the line waits while the scrub
+holds it. A scrub is dropped when the queue is full, when the line has left
+the slice or is held by a pending request, or when an agent owns the word by
+then, because the owner's copy will replace the home copy. The word is then
+corrected and counted again at its next read. When one read corrects several
+words of a line, only the lowest of them is scrubbed. Words read for a victim
+are not scrubbed.
+
 When a directory entry is uncorrectable, the line's tag is still known but
 its sharers and owners are not. The line stays in its way, marked fatal, and
 is never chosen as a victim. Every later request to it is answered with its

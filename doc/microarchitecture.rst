@@ -114,8 +114,9 @@ kind           code  meaning
 ``OP_WAKE``    1     replay of a TSB waiter
 ``OP_DONE``    2     TSB entry whose responses and fill are complete
 ``OP_MAINT``   3     maintenance lookup (later)
-``OP_SCRUB``   4     scrub of a corrected word (later)
-``OP_AMO``     5     write pass of an atomic, four cycles after its read
+``OP_SCRUB``   4     read pass of a scrub of a corrected data word
+``OP_AMO``     5     write pass of an atomic or a scrub, four cycles after its
+                     read
 =============  ====  ==========================================================
 
 Ingress registers its selection into S0, so an operation selected in cycle 1
@@ -160,13 +161,18 @@ and the write pass retires it. Revoked and filled words come from the TSB
 payload, the other words from the data array, and RspWTdata is sent by the read
 pass with the same words.
 
-While a legal atomic is in S3, the pipe asks ingress for the next S0 slot
-(``amo_slot_valid``), which ingress grants ahead of every other candidate. The
-slot is asked for before S3 decides, so a pass that waits, misses or sends
-forwards also gets one. Its write pass is dropped as it enters S1, because the
-pipe sees that the read pass in S4 did not read. A write pass takes the entry
-and way of its read pass as it enters S1, reserves nothing, sends no message
-and is never replayed, because the ALU result cannot wait. The set stays held
+While a pass that will read for a write pass is in S3, the pipe asks ingress
+for the next S0 slot (``amo_slot_valid``), which ingress grants ahead of every
+other candidate. The protocol decides in S3, which is too late to steer the
+selection in the same cycle, so S2 works out the same answer from the
+corrected directory entry and registers it. An atomic's first pass reads when
+it hits, no TSB entry holds its line, no other agent shares the line and no
+other agent owns a word of its mask. Its DONE always reads. A pass that
+waits, misses or sends forwards asks for no slot, so no S0 slot is lost. A
+bound assertion checks that the S2 answer equals the S3 decision. A write pass
+takes the entry, way and type of its read pass as it enters S1, reserves
+nothing, sends no message and is never replayed, because the ALU result
+cannot wait. The set stays held
 from the read pass until the write pass leaves S3, so a younger lookup of the
 line either waits in the TSB or reads the stored result.
 
@@ -199,6 +205,43 @@ eight AMOADDs outstanding to one word           one per 9.0 cycles  one per 24
 eight units, eight AMOADDs each, to 64 lines    0.495 per cycle     0.33
 ==============================================  ==================  ==========
 
+Scrub
+~~~~~
+
+When S5 corrects a single-bit error in a word that a response uses, the data
+path asks for a scrub of the lowest such word of the read (``scrub_req_*``,
+registered in S6). The scrub queue (``bbl_scrub``) keeps ``BBL_SCRUB_DEPTH``
+(4) requests of a line address and a word in a ``bbl_fifo``. A request that
+finds the queue full is dropped. Words read for a victim are not scrubbed,
+because the victim leaves its way.
+
+The queue offers its head to ingress on the TSB's candidate port while the TSB
+offers nothing, so a scrub goes ahead of new requests but behind every DONE
+and WAKE. It is an ``OP_SCRUB`` operation of the internal class (3) with type
+zero and a one-word mask. Only one scrub is in the pipeline at a time, and the
+queue offers the next one after ``scrub_end``, so a scrub needs only one of the
+four TSB entries kept for internal operations.
+
+The read pass reads when the line hits, no TSB entry holds the line or has it
+as its victim, and the word is not owned by an agent. It then allocates an
+owner entry taken, exactly as an atomic's read pass does, reads the data
+array, and asks for the write pass's S0 slot from S3. In S5 the data path
+keeps the corrected word and whether it still has a single-bit error. The
+write pass carries the scrub's type, so S3 decides ``scrub_write`` for it, and
+in S4 it writes the kept word, unpoisoned, under its mask and retires the
+entry. When the re-read found the word clean or uncorrectable, the data path
+leaves the array untouched. A read pass that does not read retires nothing,
+and its S4 releases the forward slot and response flits as any first pass
+does. ``scrub_end`` pulses in S4 of a dropped read pass and of every write
+pass.
+
+A scrub never loses an update. The set is held from the read pass until the
+write pass leaves S3, so nothing reaches the line between the re-read and
+the write. A write, write-back or atomic that reached the word before the
+re-read left a clean code word, which the scrub does not write. An atomic's
+read and write passes hold the set in the same way, so a scrub meets its old
+value or its result, never the window between them.
+
 Ingress (``bbl_ingress``)
 -------------------------
 
@@ -210,8 +253,8 @@ because its TSB entry retired. A ReqWTdata frees its slot in S4 of its first
 pass, where its operand moves into its TSB entry. The pool credit is returned
 when the slot is freed.
 
-S0 selects one operation per cycle. The write pass of an atomic comes first,
-then replays, then TSB completions and wakeups,
+S0 selects one operation per cycle. The write pass of an atomic or a scrub
+comes first, then replays, then TSB completions and wakeups, then scrubs,
 then fills (none today: fills go to the TSB payload directly), then
 maintenance, then the weighted deficit arbiter over the three class heads. A
 candidate is not eligible while an older operation to the same set is in S1
@@ -284,8 +327,9 @@ port                     dir  meaning
 ``tsb_match_owner``      in   an owner entry holds the line or its victim
 ``tsb_match_idx``        in   that entry (for the op's own entry check)
 ``s4_tsb_alloc``         out  S4 writes an entry (new owner or waiter)
-``s4_tsb_idx``           out  for WAKE/DONE the op's entry; for REQ the
-                              entry the TSB chose (``tsb_free_idx``)
+``s4_tsb_idx``           out  for WAKE/DONE the op's entry; for REQ and
+                              SCRUB the entry the TSB chose
+                              (``tsb_free_idx``)
 ``tsb_free_idx``         in   lowest free entry, valid when reserved
 ``s4_tsb_waiter``        out  1 waiter on a line, 0 owner
 ``s4_tsb_set_waiter``    out  waiter on a set with no free way
@@ -299,8 +343,8 @@ port                     dir  meaning
 ``tsb_pay_rd_idx``       out
 ``tsb_pay_rd_data``      in   512 bits, S4
 ``tsb_pay_rd_poison``    in   16 bits, S4
-``s4_tsb_taken``         out  the entry is allocated taken (an atomic that reads
-                              now), so it is never offered
+``s4_tsb_taken``         out  the entry is allocated taken (an atomic or a scrub
+                              that reads now), so it is never offered
 ``s4_tsb_operand_*``     out  operand pair (64) and its poison (2), written with
                               a fresh entry when ``_valid``
 ``tsb_operand_rd_*``     out  S3 reads an atomic's operand by entry, data in S4
@@ -350,6 +394,11 @@ port                     dir  meaning
 ``s4_amo_*``             out  code, ``wide``, ``odd``, ``pair`` (3), operand
                               pair and its poison
 ``s4_amo_write``         out  the array write takes the ALU result pair
+``s4_scrub_read``        out  this cycle's read is a scrub's re-read of the
+                              word named by ``s4_data_wmask``
+``s4_scrub_write``       out  the array write takes the word kept by the
+                              scrub's read pass, if it still had an error
+``scrub_end``            out  a scrub was dropped or wrote its word
 ``s4_line_data``         out  512 bits merged line written this cycle
 ``s4_line_poison``       out  16 bits
 ``s4_victim_valid``      out  this cycle's array read is a victim for
@@ -396,7 +445,7 @@ are offered to ingress as WAKE operations, oldest first. An owner entry whose
 handed to the memory unit (``wb_ready`` sent) is offered as a DONE operation,
 and DONE wins over WAKE. An entry allocated with ``s4_tsb_taken`` set, and the
 entry of an atomic whose DONE read its old value, stay taken and are never
-offered again. The atomic's write pass retires them.
+offered again. The write pass of the atomic or scrub retires them.
 
 The operands of atomics sit in a RAM of their own (32 entries of a word pair
 and two poison bits, behind ``bbl_ram_1r1w``) beside the payload RAM. An

@@ -23,6 +23,7 @@ rtl/slice/bbl_data_array.v
 rtl/slice/bbl_amo_alu.v
 rtl/slice/bbl_rsp_links.v
 rtl/slice/bbl_datapath.v
+rtl/slice/bbl_scrub.v
 rtl/slice/bbl_read_tracker.v
 rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v

@@ -21,12 +21,16 @@ module bbl_dir_pipe_sva #(
     input logic [SET_W-1:0] s3_set,
     input logic [SET_W-1:0] s4_set,
     input logic [ OP_W-1:0] s0_op,
-    input logic             s1_drop,
     input logic             s0_amo,
-    input logic             s4_amo_cand,
+    input logic             s4_reads_for_write,
     input logic             amo_slot_valid,
     input logic             amo_read,
     input logic             amo_write,
+    input logic             scrub_read,
+    input logic             scrub_write,
+    input logic             s3_decided,
+    input logic             s3_writes_later,
+    input logic             s3_reads_now,
     input logic [     15:0] data_wmask,
     input logic [     15:0] rsp_line_words,
     input logic [     15:0] rsp_mask,
@@ -52,7 +56,7 @@ module bbl_dir_pipe_sva #(
   // Stages advance every cycle
   s1_follows :
   assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (s1_valid == $past(
-      s0_valid && !s1_drop
+      s0_valid
   )) && (!s1_valid || (s1_op == $past(
       s0_op
   ))));
@@ -108,13 +112,23 @@ module bbl_dir_pipe_sva #(
       (data_en && data_we && rsp_valid && rsp_data && rsp_src_array) |->
       (rsp_mask & ~rsp_line_words & data_wmask) == 16'h0);
 
-  // The write pass of an atomic enters S0 in the cycle after it was asked
-  // for, beside its read pass in S4, and writes four cycles after the read
+  // A write pass enters S0 in the cycle after it was asked for, beside a
+  // read pass in S4 that did read, and writes four cycles after the read
   amo_slot_taken :
   assert property (@(posedge clk) disable iff (rst) amo_slot_valid |=> s0_valid && s0_amo);
 
   amo_beside_read :
-  assert property (@(posedge clk) disable iff (rst) s0_valid && s0_amo |-> s4_valid && s4_amo_cand);
+  assert property (@(posedge clk) disable iff (rst) s0_valid && s0_amo |-> s4_reads_for_write);
+
+  // The slot is asked for exactly when S3 decides to read for a write pass
+  slot_matches_decision :
+  assert property (@(posedge clk) disable iff (rst) s3_decided |-> s3_writes_later == s3_reads_now);
+
+  scrub_read_written :
+  assert property (@(posedge clk) disable iff (rst) scrub_read |-> ##4 scrub_write);
+
+  scrub_write_after_read :
+  assert property (@(posedge clk) disable iff (rst) scrub_write |-> $past(scrub_read, 4));
 
   amo_read_written :
   assert property (@(posedge clk) disable iff (rst) amo_read |-> ##4 amo_write);
@@ -130,43 +144,47 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .WAYS (WAYS),
     .OP_W (OP_W)
 ) dir_pipe_sva (
-    .clk           (clk),
-    .rst           (rst),
-    .s0_valid      (s0_valid),
-    .s0_set        (s0_set),
-    .s1_valid      (s1_valid_reg),
-    .s2_valid      (s2_valid_reg),
-    .s3_valid      (s3_valid_reg),
-    .s4_valid      (s4_valid_reg),
-    .s1_set        (s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-    .s2_set        (s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-    .s3_set        (s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-    .s4_set        (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-    .s0_op         (s1_op_in),
-    .s1_drop       (s1_drop),
-    .s0_amo        (s0_op_kind == `BBL_OP_AMO),
-    .s4_amo_cand   (s4_atomic && !s4_internal && s4_op_reg[O_ILLEGAL+:`BBL_AMO_W] == 0),
-    .amo_slot_valid(amo_slot_valid),
-    .amo_read      (s4_amo_read),
-    .amo_write     (s4_amo_write),
-    .data_wmask    (s4_data_wmask),
-    .rsp_line_words(s4_rsp_line_words),
-    .rsp_mask      (s4_rsp_mask),
-    .s1_op         (s1_op_reg),
-    .s2_op         (s2_op_reg),
-    .s3_op         (s3_op_reg),
-    .s4_op         (s4_op_reg),
-    .s1_miss       (!s1_hit && (s1_kind != OP_DONE) && (s1_kind != OP_AMO)),
-    .victim_found  (victim_found),
-    .victim_way    (victim_way),
-    .held_ways     (tsb_held_ways),
-    .allowed_ways  (allowed_ways),
-    .init_busy     (init_busy),
-    .tsb_alloc     (s4_tsb_alloc),
-    .tsb_retire    (s4_tsb_retire),
-    .data_en       (s4_data_en),
-    .data_we       (s4_data_we),
-    .rsp_valid     (s4_rsp_valid),
-    .rsp_src_array (s4_rsp_src_array),
-    .rsp_data      (s4_rsp_data)
+    .clk               (clk),
+    .rst               (rst),
+    .s0_valid          (s0_valid),
+    .s0_set            (s0_set),
+    .s1_valid          (s1_valid_reg),
+    .s2_valid          (s2_valid_reg),
+    .s3_valid          (s3_valid_reg),
+    .s4_valid          (s4_valid_reg),
+    .s1_set            (s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s2_set            (s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s3_set            (s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s4_set            (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
+    .s0_op             (s1_op_in),
+    .s0_amo            (s0_op_kind == `BBL_OP_AMO),
+    .s4_reads_for_write(s4_amo_read || s4_scrub_read),
+    .amo_slot_valid    (amo_slot_valid),
+    .amo_read          (s4_amo_read),
+    .amo_write         (s4_amo_write),
+    .scrub_read        (s4_scrub_read),
+    .scrub_write       (s4_scrub_write),
+    .s3_decided        (s3_valid_reg && !s3_fix_reg && (s3_op_reg[O_KIND+:KIND_W] != `BBL_OP_AMO)),
+    .s3_writes_later   (s3_writes_later_reg),
+    .s3_reads_now      (p_amo_read || p_scrub_read),
+    .data_wmask        (s4_data_wmask),
+    .rsp_line_words    (s4_rsp_line_words),
+    .rsp_mask          (s4_rsp_mask),
+    .s1_op             (s1_op_reg),
+    .s2_op             (s2_op_reg),
+    .s3_op             (s3_op_reg),
+    .s4_op             (s4_op_reg),
+    .s1_miss           (!s1_hit && (s1_kind != OP_DONE) && (s1_kind != OP_AMO)),
+    .victim_found      (victim_found),
+    .victim_way        (victim_way),
+    .held_ways         (tsb_held_ways),
+    .allowed_ways      (allowed_ways),
+    .init_busy         (init_busy),
+    .tsb_alloc         (s4_tsb_alloc),
+    .tsb_retire        (s4_tsb_retire),
+    .data_en           (s4_data_en),
+    .data_we           (s4_data_we),
+    .rsp_valid         (s4_rsp_valid),
+    .rsp_src_array     (s4_rsp_src_array),
+    .rsp_data          (s4_rsp_data)
 );

@@ -190,8 +190,8 @@ module bbl_tsb_sva #(
   assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc |->
       alloc_state == ST_FREE || offered_reg[s4_tsb_idx]);
 
-  // An entry taken at allocation belongs to an atomic between its read and
-  // its write, which owns the line and waits for nothing
+  // An entry taken at allocation belongs to an atomic or a scrub between its
+  // read and its write, which owns the line and waits for nothing
   taken_owner_idle :
   assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc && s4_tsb_taken |->
       !s4_tsb_waiter && s4_tsb_count == '0 && !s4_tsb_wait_mem && !s4_tsb_has_victim);

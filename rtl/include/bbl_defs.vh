@@ -320,6 +320,9 @@
 `define BBL_INGRESS_SLOT_W 3
 `define BBL_TSB_COUNT_W 5
 
+// Scrub queue entries
+`define BBL_SCRUB_DEPTH 4
+
 // MESI L2 channels of the translation unit
 `define BBL_L2_GETS 2'd0
 `define BBL_L2_GETM 2'd1

@@ -51,6 +51,10 @@ module bbl_datapath #(
     input wire [              1:0] s4_amo_operand_poison,
     input wire                     s4_amo_write,
 
+    // S4 scrub: re-read one word, then write it back if it is still corrected
+    input wire s4_scrub_read,
+    input wire s4_scrub_write,
+
     // S4 victim read
     input wire                  s4_victim_valid,
     input wire [`BBL_WORDS-1:0] s4_victim_mask,
@@ -80,7 +84,12 @@ module bbl_datapath #(
     output wire [   `BBL_LINE_ADDR_W-1:0] ecc_err_addr,
     output wire [    `BBL_WORD_IDX_W-1:0] ecc_err_word,
     output wire [`BBL_ECC_WORD_CHECK-1:0] ecc_err_syndrome,
-    output wire                           ecc_err_double
+    output wire                           ecc_err_double,
+
+    // Scrub of the lowest word corrected for a response
+    output wire                        scrub_req_valid,
+    output wire [`BBL_LINE_ADDR_W-1:0] scrub_req_addr,
+    output wire [ `BBL_WORD_IDX_W-1:0] scrub_req_word
 );
 
   localparam CHECK_W = `BBL_ECC_WORD_CHECK;
@@ -112,6 +121,11 @@ module bbl_datapath #(
     end
   endfunction
 
+  // Scrub word held from the read pass's S5
+  reg scrub_fix_reg;
+  reg [`BBL_WORD_W-1:0] scrub_word_reg;
+  wire array_en;
+
   // S4 array access. The write pass of an atomic stores the ALU result pair,
   // which leaves the ALU in the same cycle.
   wire [`BBL_LINE_W-1:0] array_data;
@@ -128,8 +142,13 @@ module bbl_datapath #(
   wire [2*`BBL_WORD_W-1:0] amo_result;
   wire [1:0] amo_result_poison;
 
-  assign write_data   = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result}} : s4_line_data;
-  assign write_poison = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result_poison}} : s4_line_poison;
+  assign write_data = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result}} :
+      s4_scrub_write ? {`BBL_WORDS{scrub_word_reg}} : s4_line_data;
+  assign write_poison = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result_poison}} :
+      s4_scrub_write ? {`BBL_WORDS{1'b0}} : s4_line_poison;
+
+  // Skip the scrub's write when its re-read found the word clean
+  assign array_en = s4_data_en && !(s4_scrub_write && !scrub_fix_reg);
 
   bbl_data_array #(
       .DEPTH (SETS * WAYS),
@@ -142,7 +161,7 @@ module bbl_datapath #(
       .inject_word   (inject_word),
       .inject_applied(inject_applied),
 
-      .en       (s4_data_en),
+      .en       (array_en),
       .we       (s4_data_we),
       .addr     (s4_data_addr),
       .wmask    (s4_data_wmask),
@@ -159,7 +178,7 @@ module bbl_datapath #(
   wire [`BBL_WORDS-1:0] s4_read_words;
   wire [`BBL_WORDS-1:0] s4_line_words;
 
-  assign s4_read_words = {`BBL_WORDS{s4_data_en}} & ~({`BBL_WORDS{s4_data_we}} & s4_data_wmask);
+  assign s4_read_words = {`BBL_WORDS{array_en}} & ~({`BBL_WORDS{s4_data_we}} & s4_data_wmask);
   assign s4_line_words = s4_rsp_src_array ? s4_rsp_line_words : {`BBL_WORDS{1'b1}};
 
   // S5 registers
@@ -450,5 +469,61 @@ module bbl_datapath #(
   assign ecc_err_word     = err_word_reg;
   assign ecc_err_syndrome = err_syndrome_reg;
   assign ecc_err_double   = err_double_reg;
+
+  // Hold the re-read word of a scrub for its write pass
+  reg                        s5_scrub_valid_reg;
+  reg  [     `BBL_WORDS-1:0] s5_scrub_mask_reg;
+  wire [`BBL_WORD_IDX_W-1:0] scrub_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_scrub_valid_reg <= 1'b0;
+      scrub_fix_reg <= 1'b0;
+    end else begin
+      s5_scrub_valid_reg <= s4_scrub_read;
+      if (s5_scrub_valid_reg) begin
+        scrub_fix_reg <= |(s5_scrub_mask_reg & array_single);
+      end
+    end
+  end
+
+  assign scrub_index = lowest_index(s5_scrub_mask_reg);
+
+  always @(posedge clk) begin
+    if (s4_scrub_read) begin
+      s5_scrub_mask_reg <= s4_data_wmask;
+    end
+    if (s5_scrub_valid_reg) begin
+      scrub_word_reg <= array_data[scrub_index*`BBL_WORD_W+:`BBL_WORD_W];
+    end
+  end
+
+  // Ask for a scrub of the lowest word corrected for a response. A victim
+  // leaves its way, so its words are not scrubbed.
+  wire [      `BBL_WORDS-1:0] scrub_words;
+  reg                         scrub_req_valid_reg;
+  reg  [`BBL_LINE_ADDR_W-1:0] scrub_req_addr_reg;
+  reg  [ `BBL_WORD_IDX_W-1:0] scrub_req_word_reg;
+
+  assign scrub_words = ce_words & ~{`BBL_WORDS{s5_victim_valid_reg}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scrub_req_valid_reg <= 1'b0;
+    end else begin
+      scrub_req_valid_reg <= |scrub_words;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|scrub_words) begin
+      scrub_req_addr_reg <= s5_line_addr_reg;
+      scrub_req_word_reg <= lowest_index(scrub_words);
+    end
+  end
+
+  assign scrub_req_valid = scrub_req_valid_reg;
+  assign scrub_req_addr  = scrub_req_addr_reg;
+  assign scrub_req_word  = scrub_req_word_reg;
 
 endmodule

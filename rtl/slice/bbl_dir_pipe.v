@@ -70,6 +70,11 @@ module bbl_dir_pipe #(
     output wire [`BBL_LINE_ADDR_W-1:0] amo_slot_addr,
     output wire [     `BBL_MASK_W-1:0] amo_slot_mask,
 
+    // Scrub passes in S4, and the end of a scrub
+    output wire s4_scrub_read,
+    output wire s4_scrub_write,
+    output wire scrub_end,
+
     // TSB lookup in S1
     output wire [`BBL_LINE_ADDR_W-1:0] s1_lookup_addr,
     output wire [           SET_W-1:0] s1_lookup_set,
@@ -219,6 +224,7 @@ module bbl_dir_pipe #(
   localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
   localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
   localparam [KIND_W-1:0] OP_AMO = `BBL_OP_AMO;
+  localparam [KIND_W-1:0] OP_SCRUB = `BBL_OP_SCRUB;
 
   // Operation layout
   localparam O_KIND = 0;
@@ -249,7 +255,6 @@ module bbl_dir_pipe #(
   reg                s4_valid_reg;
   wire    [OP_W-1:0] s0_op;
   wire    [OP_W-1:0] s1_op_in;
-  wire               s1_drop;
 
   assign s0_op = {
     s0_op_way,
@@ -274,7 +279,7 @@ module bbl_dir_pipe #(
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= s0_valid && !s1_drop;
+      s1_valid_reg <= s0_valid;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg;
@@ -508,6 +513,57 @@ module bbl_dir_pipe #(
   assign dir_err_addr = s2_hit_reg ? s2_op_reg[O_ADDR+:`BBL_LINE_ADDR_W] :
       {s2_victim_tag_reg, dir_err_set, slice_id};
 
+  // Decide in S2 whether the pass will read for a write pass, so that the
+  // write pass's S0 slot is asked for in S3 only when it will be used. This
+  // must agree with the protocol decision in S3.
+  wire [      KIND_W-1:0] s2_kind;
+  wire [ `BBL_MASK_W-1:0] s2_mask;
+  wire [`BBL_AGENT_W-1:0] s2_src;
+  wire [ `BBL_MASK_W-1:0] s2_owned;
+  wire [ `BBL_AGENTS-1:0] s2_sharers;
+  wire [ `BBL_AGENTS-1:0] s2_src_bit;
+  wire                    s2_shared;
+  reg  [ `BBL_MASK_W-1:0] s2_owned_other;
+  wire                    s2_atomic;
+  wire                    s2_waits;
+  wire                    s2_amo_reads;
+  wire                    s2_scrub_reads;
+  reg                     s3_writes_later_reg;
+
+  assign s2_kind = s2_op_reg[O_KIND+:KIND_W];
+  assign s2_mask = s2_op_reg[O_MASK+:`BBL_MASK_W];
+  assign s2_src = s2_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign s2_owned = dir_rd_entry[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB];
+  assign s2_sharers = dir_rd_entry[`BBL_DIR_SHARERS_MSB:`BBL_DIR_SHARERS_LSB];
+  assign s2_src_bit = {{(`BBL_AGENTS - 1) {1'b0}}, 1'b1} << s2_src;
+  assign s2_shared = (dir_rd_entry[`BBL_DIR_STATE_MSB:`BBL_DIR_STATE_LSB] == `BBL_LSTATE_S);
+
+  always @* begin
+    for (index = 0; index < `BBL_WORDS; index = index + 1) begin
+      s2_owned_other[index] = s2_owned[index] &&
+          (dir_rd_entry[`BBL_DIR_OWNERS_LSB+index*`BBL_AGENT_W+:`BBL_AGENT_W] != s2_src);
+    end
+  end
+
+  assign s2_atomic = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
+      (s2_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
+  assign s2_waits = (s2_kind == OP_REQ) ? s2_tsb_match_reg :
+      (s2_tsb_match_owner_reg && (s2_tsb_match_idx_reg != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
+  assign s2_amo_reads = s2_atomic && ((s2_kind == OP_DONE) ||
+      (((s2_kind == OP_REQ) || (s2_kind == OP_WAKE)) && s2_hit_reg && !s2_waits &&
+       !(s2_shared && ((s2_sharers & ~s2_src_bit) != {`BBL_AGENTS{1'b0}})) &&
+       ((s2_mask & s2_owned_other) == {`BBL_MASK_W{1'b0}})));
+  assign s2_scrub_reads = (s2_kind == OP_SCRUB) && s2_hit_reg && !s2_tsb_match_reg &&
+      ((s2_mask & ~s2_owned) != {`BBL_MASK_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_writes_later_reg <= 1'b0;
+    end else begin
+      s3_writes_later_reg <= s2_valid_reg && !s2_fix_reg && (s2_amo_reads || s2_scrub_reads);
+    end
+  end
+
   reg                      s3_hit_reg;
   reg [         WAY_W-1:0] s3_way_reg;
   reg                      s3_victim_found_reg;
@@ -574,6 +630,8 @@ module bbl_dir_pipe #(
   wire [ `BBL_MASK_W-1:0] p_rsp_line_words;
   wire                    p_amo_read;
   wire                    p_amo_write;
+  wire                    p_scrub_read;
+  wire                    p_scrub_write;
 
   bbl_protocol #(
       .KIND_W (KIND_W),
@@ -619,6 +677,8 @@ module bbl_dir_pipe #(
       .rsp_line_words (p_rsp_line_words),
       .amo_read       (p_amo_read),
       .amo_write      (p_amo_write),
+      .scrub_read     (p_scrub_read),
+      .scrub_write    (p_scrub_write),
       .fwd_valid      (p_fwd_valid),
       .fwd_kind       (p_fwd_kind),
       .fwd_type       (p_fwd_type),
@@ -643,12 +703,9 @@ module bbl_dir_pipe #(
       (s3_op_reg[O_KIND+:KIND_W] != OP_AMO);
   assign tsb_operand_rd_idx = s3_op_reg[O_TSB+:`BBL_TSB_IDX_W];
 
-  // Ask ingress for the S0 slot four cycles behind every pass of an atomic
-  // that may read, so that its write meets the ALU result in S4. The slot is
-  // taken before S3 decides, and a write pass whose read pass did not read
-  // is dropped when it leaves S0.
-  assign amo_slot_valid = s3_valid_reg && s3_atomic && !s3_fix_reg &&
-      (s3_op_reg[O_KIND+:KIND_W] != OP_AMO);
+  // Ask ingress for the S0 slot four cycles behind a pass that reads for a
+  // write pass, so that an atomic's write meets the ALU result in S4
+  assign amo_slot_valid = s3_writes_later_reg;
   assign amo_slot_addr = s3_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
   assign amo_slot_mask = s3_op_reg[O_MASK+:`BBL_MASK_W];
 
@@ -713,6 +770,8 @@ module bbl_dir_pipe #(
   reg [ `BBL_MASK_W-1:0] s4_rsp_line_words_reg;
   reg                    s4_amo_read_reg;
   reg                    s4_amo_write_reg;
+  reg                    s4_scrub_read_reg;
+  reg                    s4_scrub_write_reg;
   reg                    s4_amo_wide_reg;
   reg                    s4_amo_odd_reg;
   reg [             2:0] s4_amo_pair_reg;
@@ -759,6 +818,8 @@ module bbl_dir_pipe #(
     s4_rsp_line_words_reg <= p_rsp_line_words;
     s4_amo_read_reg       <= p_amo_read;
     s4_amo_write_reg      <= p_amo_write;
+    s4_scrub_read_reg     <= p_scrub_read;
+    s4_scrub_write_reg    <= p_scrub_write;
     s4_amo_wide_reg       <= s3_amo_wide;
     s4_amo_odd_reg        <= s3_amo_odd;
     s4_amo_pair_reg       <= s3_amo_pair;
@@ -787,13 +848,14 @@ module bbl_dir_pipe #(
   assign s4_victim_addr = {s4_victim_tag_reg, s4_set, slice_id};
   assign s4_act = s4_valid_reg && (!s4_fix_reg || (s4_kind == OP_AMO));
   assign s4_keep = s4_wait_line_reg || s4_wait_set_reg || s4_alloc_owner_reg;
-  assign s4_entry = (s4_kind == OP_REQ) ? tsb_free_idx : s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+  assign s4_entry = ((s4_kind == OP_REQ) || (s4_kind == OP_SCRUB)) ? tsb_free_idx :
+      s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
   assign s4_reserved_wb = (s4_kind == OP_REQ) || (s4_kind == OP_WAKE);
   assign s4_atomic = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA);
   assign s4_internal = (s4_kind == OP_AMO);
 
-  // Patch the write pass in S0 with the entry and way of its read pass here
-  assign s1_drop = s0_valid && (s0_op_kind == OP_AMO) && !(s4_act && s4_amo_read_reg);
+  // Patch the write pass in S0 with the entry, way and type of its read pass
+  // here. A scrub's write pass keeps the scrub's type.
   assign s1_op_in = (s0_op_kind == OP_AMO) ? {
     s4_way_reg,
     s0_op_illegal,
@@ -806,7 +868,7 @@ module bbl_dir_pipe #(
     s0_op_txn,
     s0_op_class,
     s0_op_src,
-    s0_op_type,
+    s4_op_reg[O_TYPE+:`BBL_MSG_W],
     s0_op_kind
   } : s0_op;
 
@@ -839,9 +901,9 @@ module bbl_dir_pipe #(
                                     ((s4_kind == OP_WAKE) && !s4_keep));
   assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
 
-  // An atomic reading now holds its entry until its write pass retires it.
-  // Its operand moves from the ingress payload into the entry.
-  assign s4_tsb_taken = s4_amo_read_reg;
+  // An atomic or scrub reading now holds its entry until its write pass
+  // retires it. An atomic's operand moves from the ingress payload into the entry.
+  assign s4_tsb_taken = s4_amo_read_reg || s4_scrub_read_reg;
   assign s4_tsb_operand_valid = s4_op_reg[O_HAS_SLOT] && s4_atomic;
   assign s4_tsb_operand = pay_rd_data[s4_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
   assign s4_tsb_operand_poison = pay_rd_poison[s4_amo_pair_reg*2+:2];
@@ -860,6 +922,12 @@ module bbl_dir_pipe #(
   assign s4_amo_operand_poison = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand_poison :
       tsb_operand_rd_poison;
   assign s4_amo_write = s4_act && s4_amo_write_reg;
+
+  // Scrub passes
+  assign s4_scrub_read = s4_act && s4_scrub_read_reg;
+  assign s4_scrub_write = s4_act && s4_scrub_write_reg;
+  assign scrub_end = s4_act &&
+      (((s4_kind == OP_SCRUB) && !s4_scrub_read_reg) || s4_scrub_write_reg);
 
   // Reservations and slots
   assign s4_rsp_data = (s4_rsp_type_reg == `BBL_RSP_V) || (s4_rsp_type_reg == `BBL_RSP_S) ||

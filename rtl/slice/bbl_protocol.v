@@ -55,6 +55,10 @@ module bbl_protocol #(
     output reg amo_read,
     output reg amo_write,
 
+    // Scrub: read the word now, or write it back corrected
+    output reg scrub_read,
+    output reg scrub_write,
+
     // Forward job
     output reg                    fwd_valid,
     output reg [             1:0] fwd_kind,
@@ -68,6 +72,7 @@ module bbl_protocol #(
   localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
   localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
   localparam [KIND_W-1:0] OP_AMO = `BBL_OP_AMO;
+  localparam [KIND_W-1:0] OP_SCRUB = `BBL_OP_SCRUB;
   localparam [1:0] FWD_MULTICAST = 2'd0;
   localparam [1:0] FWD_SPLIT = 2'd1;
   localparam [1:0] FWD_SINGLE = 2'd2;
@@ -242,6 +247,8 @@ module bbl_protocol #(
     rsp_line_words = {`BBL_MASK_W{1'b0}};
     amo_read = 1'b0;
     amo_write = 1'b0;
+    scrub_read = 1'b0;
+    scrub_write = 1'b0;
     fwd_valid = 1'b0;
     fwd_kind = FWD_MULTICAST;
     fwd_type = `BBL_FWD_INV;
@@ -259,11 +266,21 @@ module bbl_protocol #(
         (first_pass && tsb_match_owner && (tsb_match_idx != op_tsb));
 
     if (op_kind == OP_AMO) begin
-      // Store the ALU result. The read pass already wrote the directory.
-      amo_write  = 1'b1;
-      data_en    = 1'b1;
-      data_we    = 1'b1;
-      data_wmask = op_mask;
+      // Store the ALU result or the scrubbed word. The read pass already
+      // wrote the directory.
+      amo_write   = (op_type == `BBL_REQ_WTDATA);
+      scrub_write = (op_type != `BBL_REQ_WTDATA);
+      data_en     = 1'b1;
+      data_we     = 1'b1;
+      data_wmask  = op_mask;
+    end else if (op_kind == OP_SCRUB) begin
+      // Scrub a word that is still at home on a line that no entry holds
+      if (hit && !tsb_match && ((op_mask & ~dir_owned) != {`BBL_MASK_W{1'b0}})) begin
+        scrub_read  = 1'b1;
+        alloc_owner = 1'b1;
+        data_en     = 1'b1;
+        data_wmask  = op_mask;
+      end
     end else if (op_illegal != {`BBL_AMO_W{1'b0}}) begin
       rsp_valid = 1'b1;
       rsp_code  = op_illegal;

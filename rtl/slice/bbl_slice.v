@@ -184,6 +184,28 @@ module bbl_slice #(
   wire [                  WAY_W-1:0] tsb_op_way;
   wire                               tsb_op_ready;
 
+  // Scrub of corrected data words, and the operations offered to ingress
+  wire                               scrub_req_valid;
+  wire [       `BBL_LINE_ADDR_W-1:0] scrub_req_addr;
+  wire [        `BBL_WORD_IDX_W-1:0] scrub_req_word;
+  wire                               s4_scrub_read;
+  wire                               s4_scrub_write;
+  wire                               scrub_end;
+  wire                               int_op_valid;
+  wire [                 KIND_W-1:0] int_op_kind;
+  wire [             `BBL_MSG_W-1:0] int_op_type;
+  wire [           `BBL_AGENT_W-1:0] int_op_src;
+  wire [           `BBL_CLASS_W-1:0] int_op_class;
+  wire [             `BBL_TXN_W-1:0] int_op_txn;
+  wire [       `BBL_LINE_ADDR_W-1:0] int_op_addr;
+  wire [            `BBL_MASK_W-1:0] int_op_mask;
+  wire [             `BBL_AMO_W-1:0] int_op_amo;
+  wire [         `BBL_TSB_IDX_W-1:0] int_op_tsb;
+  wire [                 SLOT_W-1:0] int_op_slot;
+  wire                               int_op_has_slot;
+  wire [                  WAY_W-1:0] int_op_way;
+  wire                               int_op_ready;
+
   // Write pass of an atomic
   wire                               amo_slot_valid;
   wire [       `BBL_LINE_ADDR_W-1:0] amo_slot_addr;
@@ -386,20 +408,20 @@ module bbl_slice #(
       .s0_set            (s0_set),
       .cand_set          (cand_set),
       .pipe_set_busy_mask(pipe_set_busy_mask),
-      .tsb_op_valid      (tsb_op_valid),
-      .tsb_op_kind       (tsb_op_kind),
-      .tsb_op_type       (tsb_op_type),
-      .tsb_op_src        (tsb_op_src),
-      .tsb_op_class      (tsb_op_class),
-      .tsb_op_txn        (tsb_op_txn),
-      .tsb_op_addr       (tsb_op_addr),
-      .tsb_op_mask       (tsb_op_mask),
-      .tsb_op_amo        (tsb_op_amo),
-      .tsb_op_tsb        (tsb_op_tsb),
-      .tsb_op_slot       (tsb_op_slot),
-      .tsb_op_has_slot   (tsb_op_has_slot),
-      .tsb_op_way        (tsb_op_way),
-      .tsb_op_ready      (tsb_op_ready),
+      .tsb_op_valid      (int_op_valid),
+      .tsb_op_kind       (int_op_kind),
+      .tsb_op_type       (int_op_type),
+      .tsb_op_src        (int_op_src),
+      .tsb_op_class      (int_op_class),
+      .tsb_op_txn        (int_op_txn),
+      .tsb_op_addr       (int_op_addr),
+      .tsb_op_mask       (int_op_mask),
+      .tsb_op_amo        (int_op_amo),
+      .tsb_op_tsb        (int_op_tsb),
+      .tsb_op_slot       (int_op_slot),
+      .tsb_op_has_slot   (int_op_has_slot),
+      .tsb_op_way        (int_op_way),
+      .tsb_op_ready      (int_op_ready),
       .amo_slot_valid    (amo_slot_valid),
       .amo_slot_addr     (amo_slot_addr),
       .amo_slot_mask     (amo_slot_mask),
@@ -621,7 +643,55 @@ module bbl_slice #(
       .s4_amo_pair(s4_amo_pair),
       .s4_amo_operand(s4_amo_operand),
       .s4_amo_operand_poison(s4_amo_operand_poison),
-      .s4_amo_write(s4_amo_write)
+      .s4_amo_write(s4_amo_write),
+
+      // Scrub
+      .s4_scrub_read (s4_scrub_read),
+      .s4_scrub_write(s4_scrub_write),
+      .scrub_end     (scrub_end)
+  );
+
+  // Scrub queue, offered to ingress behind the TSB's completions and wakeups
+  bbl_scrub #(
+      .DEPTH (`BBL_SCRUB_DEPTH),
+      .KIND_W(KIND_W),
+      .SLOT_W(SLOT_W),
+      .WAY_W (WAY_W)
+  ) scrub (
+      .clk          (clk),
+      .rst          (rst),
+      .req_valid    (scrub_req_valid),
+      .req_addr     (scrub_req_addr),
+      .req_word     (scrub_req_word),
+      .scrub_end    (scrub_end),
+      .s_op_valid   (tsb_op_valid),
+      .s_op_kind    (tsb_op_kind),
+      .s_op_type    (tsb_op_type),
+      .s_op_src     (tsb_op_src),
+      .s_op_class   (tsb_op_class),
+      .s_op_txn     (tsb_op_txn),
+      .s_op_addr    (tsb_op_addr),
+      .s_op_mask    (tsb_op_mask),
+      .s_op_amo     (tsb_op_amo),
+      .s_op_tsb     (tsb_op_tsb),
+      .s_op_slot    (tsb_op_slot),
+      .s_op_has_slot(tsb_op_has_slot),
+      .s_op_way     (tsb_op_way),
+      .s_op_ready   (tsb_op_ready),
+      .m_op_valid   (int_op_valid),
+      .m_op_kind    (int_op_kind),
+      .m_op_type    (int_op_type),
+      .m_op_src     (int_op_src),
+      .m_op_class   (int_op_class),
+      .m_op_txn     (int_op_txn),
+      .m_op_addr    (int_op_addr),
+      .m_op_mask    (int_op_mask),
+      .m_op_amo     (int_op_amo),
+      .m_op_tsb     (int_op_tsb),
+      .m_op_slot    (int_op_slot),
+      .m_op_has_slot(int_op_has_slot),
+      .m_op_way     (int_op_way),
+      .m_op_ready   (int_op_ready)
   );
 
   // Response plane ejection, sunk by the TSB on arrival
@@ -853,7 +923,14 @@ module bbl_slice #(
       .s4_amo_pair(s4_amo_pair),
       .s4_amo_operand(s4_amo_operand),
       .s4_amo_operand_poison(s4_amo_operand_poison),
-      .s4_amo_write(s4_amo_write)
+      .s4_amo_write(s4_amo_write),
+
+      // Scrub
+      .s4_scrub_read  (s4_scrub_read),
+      .s4_scrub_write (s4_scrub_write),
+      .scrub_req_valid(scrub_req_valid),
+      .scrub_req_addr (scrub_req_addr),
+      .scrub_req_word (scrub_req_word)
   );
 
   // Victim and memory unit

@@ -128,6 +128,9 @@ module tb_datapath;
   logic [                    3:0] err_word;
   logic [`BBL_ECC_WORD_CHECK-1:0] err_syndrome;
   logic                           err_double;
+  logic                           scrub_req_valid;
+  logic [   `BBL_LINE_ADDR_W-1:0] scrub_req_addr;
+  logic [                    3:0] scrub_req_word;
 
   // Injection port, disarmed by its applied pulse as ERR_INJECT would be
   logic                           port_armed = 1'b0;
@@ -198,8 +201,26 @@ module tb_datapath;
       .ecc_err_addr         (err_addr),
       .ecc_err_word         (err_word),
       .ecc_err_syndrome     (err_syndrome),
-      .ecc_err_double       (err_double)
+      .ecc_err_double       (err_double),
+      .s4_scrub_read        (1'b0),
+      .s4_scrub_write       (1'b0),
+      .scrub_req_valid      (scrub_req_valid),
+      .scrub_req_addr       (scrub_req_addr),
+      .scrub_req_word       (scrub_req_word)
   );
+
+  // Count the scrubs asked for, and remember the last word named
+  int scrub_reqs = 0;
+  logic [`BBL_LINE_ADDR_W-1:0] last_scrub_addr;
+  logic [3:0] last_scrub_word;
+
+  always @(posedge clk) begin
+    if (!rst && scrub_req_valid) begin
+      scrub_reqs++;
+      last_scrub_addr = scrub_req_addr;
+      last_scrub_word = scrub_req_word;
+    end
+  end
 
   genvar link;
   generate
@@ -1057,6 +1078,7 @@ module tb_datapath;
     int  ce_before = ce_seen;
     int  ue_before = ue_seen;
     int  index = hot_index[5];
+    int  scrubs_before = scrub_reqs;
     op_t item;
 
     // One flip corrected, two flips poisoned, only in served words. Word 3 is
@@ -1068,7 +1090,16 @@ module tb_datapath;
     queued_ops.push_back(read_op(index, 16'h00FF, 7));
     wait_idle(100);
 
-    // A victim read counts its valid words only
+    // Each read that corrects word 3 asks for its scrub
+    $display("  scrubs asked for by two reads: %0d, last word %0d", scrub_reqs - scrubs_before,
+             last_scrub_word);
+    if (scrub_reqs - scrubs_before != 2 || last_scrub_word != 4'd3 ||
+        last_scrub_addr != 34'h1_2345_6789 + index) begin
+      fail("reads that corrected word 3 did not each ask for one scrub of it");
+    end
+    scrubs_before = scrub_reqs;
+
+    // A victim read counts its valid words only, and its words are not scrubbed
     item = read_op(index, 16'h0001, 8);
     item.rsp = 1'b0;
     item.victim = 1'b1;
@@ -1076,8 +1107,7 @@ module tb_datapath;
     item.victim_slot = 3'd5;
     queued_ops.push_back(item);
     wait_idle(100);
-
-    // Rewriting the words clears the errors
+    if (scrub_reqs != scrubs_before) fail("a victim read asked for a scrub");
     item = idle_op();
     item.en = 1'b1;
     item.we = 1'b1;

@@ -23,6 +23,7 @@ rtl/slice/bbl_data_array.v
 rtl/slice/bbl_amo_alu.v
 rtl/slice/bbl_rsp_links.v
 rtl/slice/bbl_datapath.v
+rtl/slice/bbl_scrub.v
 rtl/slice/bbl_read_tracker.v
 rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v
@@ -33,6 +34,7 @@ dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
 dv/sva/bbl_ingress_sva.sv
 dv/sva/bbl_dir_pipe_sva.sv
+dv/sva/bbl_scrub_sva.sv
 dv/sva/bbl_inject_sva.sv
 dv/sva/bbl_tsb_sva.sv
 dv/sva/bbl_fwd_engine_sva.sv

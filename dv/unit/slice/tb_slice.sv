@@ -2272,6 +2272,162 @@ module tb_slice;
     expect_inject = 1'b0;
   endtask
 
+  // Scrub passes seen in the slice
+  int scrub_reads_seen = 0;
+  int scrub_writes_seen = 0;
+  int scrub_drops_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.datapath.s4_scrub_read) scrub_reads_seen++;
+      if (dut.datapath.s4_scrub_write && dut.datapath.array_en) scrub_writes_seen++;
+      if (dut.scrub.req_valid && !dut.scrub.queue_ready) scrub_drops_seen++;
+    end
+  end
+
+  // Fill a line and store a single flip in one of its words
+  task automatic plant_single_error(line_t line, int word, int bit_index);
+    int key;
+    int applied;
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill a line for a scrub");
+    wait_quiet();
+    applied = inject_applied_seen;
+    arm_injection(`BBL_ARRAY_DATA, 1'b0, bit_index, word);
+    key = issue(5, `BBL_REQ_WT, line, 16'h1 << word, random_line());
+    wait_done(key);
+    wait_quiet();
+    check(inject_applied_seen == applied + 1 && !inject_armed, "single flip stored");
+  endtask
+
+  task automatic test_scrub_once();
+    line_t line;
+    int ce_before;
+    int writes_before;
+    $display("test: a corrected word is scrubbed once");
+    expect_inject = 1'b1;
+    line = line_of(220, 2);
+    plant_single_error(line, 3, 11);
+    ce_before = data_ce_words;
+    writes_before = scrub_writes_seen;
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read through the flip");
+    wait_quiet();
+    $display("  first read: %0d corrected, %0d scrub writes", data_ce_words - ce_before,
+             scrub_writes_seen - writes_before);
+    check(data_ce_words == ce_before + 1, "the first read corrects one word");
+    check(scrub_writes_seen == writes_before + 1, "the corrected word is written back once");
+    expect_read(7, `BBL_REQ_V, line, 16'hFFFF, "read after the scrub");
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "shared read after the scrub");
+    wait_quiet();
+    check(data_ce_words == ce_before + 1, "later reads find the word clean");
+    check(scrub_writes_seen == writes_before + 1, "a clean word is never written again");
+    expect_inject = 1'b0;
+  endtask
+
+  // Kinds of update that race the scrub of word 5
+  localparam RACE_WT = 0;
+  localparam RACE_WB = 1;
+  localparam RACE_AMO = 2;
+
+  task automatic scrub_race(int kind, string name);
+    line_t line;
+    int read_key;
+    int update_key;
+    int wrote = 0;
+    int clean = 0;
+    int skipped = 0;
+    int ce_before;
+    data_t operand;
+    $display("test: scrub racing a %s to the same word", name);
+    expect_inject = 1'b1;
+    for (int delay = 0; delay < 12; delay++) begin
+      int writes_before;
+      int reads_before;
+      line = line_of(230 + 16 * kind + delay, (delay + 5 * kind) % SETS);
+      plant_single_error(line, 5, (3 * delay + kind) % 39);
+      writes_before = scrub_writes_seen;
+      reads_before = scrub_reads_seen;
+      read_key = issue(6, `BBL_REQ_V, line, 16'hFFFF);
+      repeat (delay) @(posedge clk);
+      case (kind)
+        RACE_WT: update_key = issue(7, `BBL_REQ_WT, line, 16'h0020, random_line());
+        RACE_WB: begin
+          // The owner stores only after the read is answered, which may come from its copy
+          update_key = issue(12, `BBL_REQ_O, line, 16'h0020);
+          wait_done(update_key);
+          wait_done(read_key);
+          store(12, line, 16'h0020);
+          update_key = issue(12, `BBL_REQ_WB, line, 16'h0020, golden_line(line));
+        end
+        default: begin
+          operand = random_line();
+          update_key = issue(7, `BBL_REQ_WTDATA, line, 16'h0020, operand, `BBL_AMO_ADD);
+        end
+      endcase
+      wait_done(read_key);
+      wait_done(update_key);
+      wait_quiet();
+      if (scrub_writes_seen != writes_before) wrote++;
+      else if (scrub_reads_seen != reads_before) clean++;
+      else skipped++;
+
+      // Later reads see the update and find no error
+      ce_before = data_ce_words;
+      expect_read(8, `BBL_REQ_V, line, 16'hFFFF, {"read after the ", name});
+      wait_quiet();
+      check(data_ce_words == ce_before, $sformatf(
+            "delay %0d: the word is clean after the %s and the scrub", delay, name));
+    end
+    $display("  scrub wrote in %0d rounds, re-read a clean word in %0d, was dropped in %0d",
+             wrote, clean, skipped);
+    check(wrote + clean + skipped == 12, "every round accounted for");
+    expect_inject = 1'b0;
+  endtask
+
+  task automatic test_scrub_queue_full();
+    line_t lines[8];
+    int keys[$];
+    int ce_before;
+    int writes_before;
+    int drops_before;
+    int written;
+    $display("test: scrub queue full");
+    expect_inject = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      lines[index] = line_of(300 + index, index + 4);
+      plant_single_error(lines[index], index, 5 + index);
+    end
+    ce_before = data_ce_words;
+    writes_before = scrub_writes_seen;
+    drops_before = scrub_drops_seen;
+    for (int index = 0; index < 8; index++) keys.push_back(issue(4 + index, `BBL_REQ_V, lines[index],
+                                                                 16'hFFFF));
+    foreach (keys[index]) wait_done(keys[index]);
+    wait_quiet();
+    written = scrub_writes_seen - writes_before;
+    $display("  eight corrected reads: %0d scrubs written, %0d dropped at a full queue", written,
+             scrub_drops_seen - drops_before);
+    check(data_ce_words == ce_before + 8, "eight words corrected");
+    check(scrub_drops_seen > drops_before, "a full queue drops scrubs");
+    check(written + scrub_drops_seen - drops_before == 8, "every scrub written or dropped");
+
+    // Dropped words are corrected and counted again, then scrubbed
+    ce_before = data_ce_words;
+    keys.delete();
+    for (int index = 0; index < 8; index++) keys.push_back(issue(4 + index, `BBL_REQ_V, lines[index],
+                                                                 16'hFFFF));
+    foreach (keys[index]) wait_done(keys[index]);
+    wait_quiet();
+    $display("  second reads: %0d corrected again", data_ce_words - ce_before);
+    check(data_ce_words == ce_before + 8 - written, "only the dropped words are corrected again");
+    ce_before = data_ce_words;
+    for (int index = 0; index < 8; index++) begin
+      expect_read(4 + index, `BBL_REQ_V, lines[index], 16'hFFFF, "third read");
+    end
+    wait_quiet();
+    check(data_ce_words == ce_before, "every word clean after the second scrubs");
+    expect_inject = 1'b0;
+  endtask
+
   int illegal_count = 0;
 
   always @(posedge clk) if (illegal_pulse) illegal_count++;
@@ -2345,6 +2501,11 @@ module tb_slice;
     test_class_share();
     test_reset_in_traffic();
     test_error_injection();
+    test_scrub_once();
+    scrub_race(RACE_WT, "ReqWT");
+    scrub_race(RACE_WB, "ReqWB");
+    scrub_race(RACE_AMO, "ReqWTdata");
+    test_scrub_queue_full();
 
     $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
              cycle, issued, responses_seen, fwd_seen.sum());
