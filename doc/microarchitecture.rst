@@ -126,11 +126,11 @@ operations then in S0 to S3. Ingress gives one set per candidate
 ``pipe_set_busy_mask``. A DONE carries its entry's way (``tsb_op_way``, read
 through ``ent_idx``). A tag error corrected in S1 is written back in S4 and
 the operation is replayed through a small FIFO in ingress (``replay_*``),
-which comes before every candidate but the write pass of an atomic and keeps
+which comes before every candidate but a write pass and keeps
 its reservations. After reset the tag array is cleared by a walk of ``SETS``
 cycles (``pipe_init``), during which ingress selects nothing.
 
-Every operation except the write pass of an atomic reserves two response flits
+Every operation except a write pass reserves two response flits
 in S0, and S4 releases the flits it did not use. A WAKE also reserves a
 write-back slot, because a replayed request can miss and evict. The first pass
 of an operation that must wait sends its forwards and takes its TSB entry

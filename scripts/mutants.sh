@@ -35,12 +35,20 @@ draw() {
   shift
   local seed=${MUTANT_SEED:-20261220}
   local next
-  next=$(($(grep -v '^#' "$table" | grep -c .) + 1))
+  next=$(awk -F'\t' '!/^#/ && NF {n = substr($1, 2) + 0; if (n > last) last = n} END {print last + 1}' "$table")
   for kind in control data; do
     local want=$((count / 2))
     local candidates
-    candidates=$(for file in "$@"; do
-      awk -v f="$file" '{print f "\t" NR "\t" $0}' "$file"
+    candidates=$(for spec in "$@"; do
+      # A FILE:FIRST-LAST spec draws only from those lines
+      local file=${spec%%:*} first=1 last=0
+      if [[ "$spec" == *:* ]]; then
+        first=${spec#*:}
+        last=${first#*-}
+        first=${first%-*}
+      fi
+      awk -v f="$file" -v first="$first" -v last="$last" \
+        'NR >= first && (last == 0 || NR <= last) {print f "\t" NR "\t" $0}' "$file"
     done | grep -vE $'\t''\s*(//|`|module|input|output|inout|parameter|localparam|wire|reg|integer|genvar|endmodule|endcase|endfunction|end|begin|\.|\))' \
       | { if [ $kind = control ]; then grep -E "$control_re"; else grep -vE "$control_re"; fi; } \
       | shuf --random-source=<(yes "$seed$kind"))
@@ -165,5 +173,5 @@ case "${1:-}" in
   list) list_rows "${2:-all}" ;;
   one) run_one "$2" ;;
   report) report_rows "${2:-all}" ;;
-  *) echo "usage: $0 draw COUNT FILE... | list all|ci | one ID | report all|ci"; exit 2 ;;
+  *) echo "usage: $0 draw COUNT FILE[:FIRST-LAST]... | list all|ci | one ID | report all|ci"; exit 2 ;;
 esac

@@ -43,6 +43,8 @@ module tb_datapath;
     logic [63:0]                 amo_operand;
     logic [1:0]                  amo_operand_poison;
     logic                        amo_write;
+    logic                        scrub_read;
+    logic                        scrub_write;
     logic                        victim;
     logic [WORDS-1:0]            victim_mask;
     logic [2:0]                  victim_slot;
@@ -202,8 +204,8 @@ module tb_datapath;
       .ecc_err_word         (err_word),
       .ecc_err_syndrome     (err_syndrome),
       .ecc_err_double       (err_double),
-      .s4_scrub_read        (1'b0),
-      .s4_scrub_write       (1'b0),
+      .s4_scrub_read        (op.scrub_read),
+      .s4_scrub_write       (op.scrub_write),
       .scrub_req_valid      (scrub_req_valid),
       .scrub_req_addr       (scrub_req_addr),
       .scrub_req_word       (scrub_req_word)
@@ -490,10 +492,32 @@ module tb_datapath;
     return bits;
   endfunction
 
+  // A scrub writes its word back only when its re-read corrected it
+  bit model_scrub_fix = 1'b0;
+
   // The array keeps writing while the rest of the data path is in reset
   task automatic apply_write(op_t item);
     logic [`BBL_LINE_W-1:0] line = item.line;
     logic [WORDS-1:0] poison = item.line_poison;
+    if (item.scrub_read) begin
+      int word = 0;
+      logic [`BBL_WORD_W-1:0] value;
+      logic poisoned, uncorrectable;
+      while (!item.wmask[word]) word++;
+      read_word(item.index, word, value, poisoned, model_scrub_fix, uncorrectable);
+    end
+    if (item.scrub_write) begin
+      if (model_scrub_fix) begin
+        for (int word = 0; word < WORDS; word++) begin
+          if (item.wmask[word]) model_flips[item.index][word] = '0;
+        end
+        if (port_armed && item.wmask[port_word]) begin
+          model_flips[item.index][port_word] = port_flips();
+          port_applied_expected++;
+        end
+      end
+      return;
+    end
     if (item.amo_write) begin
       if (amo_writes.size() == 0) begin
         fail("atomic write pass without a read pass");
@@ -521,7 +545,8 @@ module tb_datapath;
 
   // The applied pulse names exactly the armed write
   always @(posedge clk) begin
-    if (port_applied !== (port_armed && op.en && op.we && op.wmask[port_word])) begin
+    if (port_applied !== (port_armed && op.en && op.we && op.wmask[port_word] &&
+                          !(op.scrub_write && !model_scrub_fix))) begin
       fail($sformatf(
            "inject_applied %b with armed %b and write mask %h", port_applied, port_armed, op.wmask
            ));
@@ -1153,6 +1178,80 @@ module tb_datapath;
     end
   endtask
 
+
+  // Scrub: re-read one word, then write it back four cycles later only if it
+  // still had a single error. A clean or uncorrectable word is left alone,
+  // which an injection armed for that word shows.
+  task automatic queue_scrub(int index, int word);
+    op_t read_item = idle_op();
+    op_t write_item = idle_op();
+    read_item.en = 1'b1;
+    read_item.index = index;
+    read_item.wmask = 16'h1 << word;
+    read_item.scrub_read = 1'b1;
+    write_item.en = 1'b1;
+    write_item.we = 1'b1;
+    write_item.index = index;
+    write_item.wmask = 16'h1 << word;
+    write_item.scrub_write = 1'b1;
+    queued_ops.push_back(read_item);
+    for (int gap = 0; gap < 3; gap++) queued_ops.push_back(idle_op());
+    queued_ops.push_back(write_item);
+  endtask
+
+  task automatic test_scrub();
+    int ce_before;
+    int ue_before;
+    int applied_before;
+    for (int trial = 0; trial < 3 * HOT_LINES; trial++) begin
+      int index = hot_index[trial%HOT_LINES];
+      int word = $urandom_range(WORDS - 1);
+      int flips = trial % 3;
+      op_t item = idle_op();
+
+      // Rewrite the word clean, then flip none, one or two of its bits
+      item.en = 1'b1;
+      item.we = 1'b1;
+      item.index = index;
+      item.wmask = 16'h1 << word;
+      item.line = random_line();
+      queued_ops.push_back(item);
+      wait_idle(100);
+      if (flips != 0) inject(index, word, flips);
+
+      // Arm the port for that word, so that a scrub write shows
+      @(negedge clk);
+      port_double = 1'b0;
+      port_bit = 7'($urandom_range(CODE_W - 1));
+      port_word = 4'(word);
+      port_armed = 1'b1;
+      applied_before = port_applied_seen;
+      queue_scrub(index, word);
+      wait_idle(100);
+      if ((port_applied_seen != applied_before) != (flips == 1)) begin
+        fail($sformatf("scrub of a word with %0d flips wrote %0d times", flips,
+                       port_applied_seen - applied_before));
+      end
+
+      // Disarm, rewrite the word clean again and read it
+      @(negedge clk);
+      port_armed = 1'b0;
+      if (flips == 2) begin
+        ce_before = ce_seen;
+        ue_before = ue_seen;
+        queued_ops.push_back(read_op(index, 16'h1 << word, trial % 16));
+        wait_idle(100);
+        if (ue_seen != ue_before + 1 || ce_seen != ce_before) begin
+          fail("an uncorrectable word changed under its scrub");
+        end
+      end
+      queued_ops.push_back(item);
+      queued_ops.push_back(read_op(index, 16'h1 << word, trial % 16));
+      wait_idle(100);
+    end
+    $display("  %0d scrubs of clean, corrected and uncorrectable words", 3 * HOT_LINES);
+  endtask
+
   // Every single and double flip of the code word, through the injection port
   task automatic test_port_injection();
     int trials;
@@ -1308,6 +1407,9 @@ module tb_datapath;
     $display("error injection port");
     test_port_injection();
     report("injected single and double flips of every code word bit");
+    $display("scrub");
+    test_scrub();
+    report("scrub writes back only a word that still has a single error");
     $display("receiver reset");
     test_receiver_reset();
     report("receiver reset in traffic");

@@ -1057,7 +1057,8 @@ module tb_slice;
   function automatic bit all_quiet();
     foreach (requests[key]) if (requests[key].active) return 1'b0;
     return (fwd_q.size() == 0) && (home_q.size() == 0) && (tsb_busy_count == 0) &&
-        (req_q[0].size() == 0) && (req_q[1].size() == 0) && (req_q[2].size() == 0);
+        (req_q[0].size() == 0) && (req_q[1].size() == 0) && (req_q[2].size() == 0) &&
+        !dut.scrub.busy_reg && !dut.scrub.queue_valid;
   endfunction
 
   task automatic wait_quiet(int limit = 20000);
