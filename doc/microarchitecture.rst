@@ -235,6 +235,19 @@ and its S4 releases the forward slot and response flits as any first pass
 does. ``scrub_end`` pulses in S4 of a dropped read pass and of every write
 pass.
 
+=======================  ===  ==================================================
+port                     dir  meaning
+=======================  ===  ==================================================
+``req_valid``            in   the data path corrected a word for a response
+``req_addr``             in   its line address
+``req_word``             in   the lowest corrected word
+``scrub_end``            in   the scrub in the pipeline was dropped or wrote
+``s_op_*``               in   DONE or WAKE offered by the TSB
+``s_op_ready``           out  taken by ingress this cycle
+``m_op_*``               out  the TSB's offer, or else the scrub at the head
+``m_op_ready``           in   ingress takes the offer
+=======================  ===  ==================================================
+
 A scrub never loses an update. The set is held from the read pass until the
 write pass leaves S3, so nothing reaches the line between the re-read and
 the write. A write, write-back or atomic that reached the word before the
