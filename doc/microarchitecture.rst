@@ -232,8 +232,10 @@ in S4 it writes the kept word, unpoisoned, under its mask and retires the
 entry. When the re-read found the word clean or uncorrectable, the data path
 leaves the array untouched. A read pass that does not read retires nothing,
 and its S4 releases the forward slot and response flits as any first pass
-does. ``scrub_end`` pulses in S4 of a dropped read pass and of every write
-pass.
+does. ``scrub_end`` pulses in S4 of a dropped read pass and of the scrub's
+write pass.
+
+``bbl_scrub`` ports:
 
 =======================  ===  ==================================================
 port                     dir  meaning
