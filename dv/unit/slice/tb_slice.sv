@@ -274,6 +274,8 @@ module tb_slice;
     end else begin
       failed++;
       $display("FAIL at cycle %0d: %s", cycle, what);
+      // Flush now, so that a mutant run sees its first failure at once
+      $fflush();
     end
   endfunction
 
