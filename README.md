@@ -159,6 +159,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run; the system testbench's largest generated C++ file (134 MB) alone takes about 12 minutes to compile on one core | the measurement could not run while the team's builds shared the machine |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
+| Mutants M32 to M40 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M32 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results still covers 30 rows | the whole mutant run did not fit on the shared machine |
 | Mutants M20, M27 and M32 survive their unit tests and are listed in `dv/known_failures.txt`; all three are equivalent by reasoning but not proved | not analysed yet |
 | Coverage is measured by `make coverage` outside CI, and only six unit tests have a recorded figure; the tsb and slice unit tests and the system tests have not finished a coverage run | the coverage runs did not finish on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
