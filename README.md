@@ -152,7 +152,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
 | An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
-| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
+| Five system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `drf_atomics` seed 1 (the compute-unit model drops a nacked word that a younger write replaced, which the reference model's progress check counts as never retried), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
