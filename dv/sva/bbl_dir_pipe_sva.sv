@@ -164,7 +164,8 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .amo_write         (s4_amo_write),
     .scrub_read        (s4_scrub_read),
     .scrub_write       (s4_scrub_write),
-    .s3_decided        (s3_valid_reg && !s3_fix_reg && (s3_op_reg[O_KIND+:KIND_W] != `BBL_OP_AMO)),
+    .s3_decided        (s3_valid_reg && !s3_fix_reg && !s3_dir_fatal_reg &&
+                        (s3_op_reg[O_KIND+:KIND_W] != `BBL_OP_AMO)),
     .s3_writes_later   (s3_writes_later_reg),
     .s3_reads_now      (p_amo_read || p_scrub_read),
     .data_wmask        (s4_data_wmask),

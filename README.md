@@ -41,13 +41,13 @@ encodings.
 | APB register block: class map, weights, quotas, way masks, error log with set and way, error and illegal-request counters, interrupt causes and enables | built |
 | Error injection into the tag, directory and data arrays of each slice (`ERR_INJECT`) | built |
 | Per-class counters of lookups, hits, misses, forwards, retries and errors, with freeze and clear | built |
-| Maintenance registers (`MAINT_*`) and the slice's walk ports | built; the walk itself is not |
+| Maintenance registers (`MAINT_*`) and a walker per slice that flushes or invalidates a line range under traffic | built |
 | `bbl_mesi_tu`: MESI translation with the Invalid-to-Shared fix, deferred owner forwards, write-back window, quiesce, poison in both directions | built |
 | `bbl_acc_cache`: word-owning cache with write-coalescing buffer, epoch self-invalidation with background sweep, retry escalation, configuration word | built |
 | `bbl_acc_cache`: owner prediction from the configuration word (FwdReqV and FwdWTfwd on the forward injection link), ReqWTfwd with re-send and escalation to ReqWT, `CTRL.FLUSH`, write errors in `STATUS.WRITE_ERROR` and on the next fence | built |
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
+| Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
 | Scrub of corrected data words: a four-entry queue, one scrub at a time through an internal TSB entry, re-read and written only while the error remains | built |
-| Maintenance walk, fatal directory lines and retired tag ways | not built |
 
 ## Contents
 
@@ -113,7 +113,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Line (with branch) and toggle coverage of the RTL from six unit tests (acc_cache, common, datapath, fwd_engine, mem_unit, mesi_tu) | line 96.7% (1,013 of 1,048), toggle 90.4% (57,273 of 63,346) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
-| Mutants, 30 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run | 30 killed or proved equivalent, at most two waived | `make mutants-ci` |
+| Mutants, 39 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run; rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice, and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies; each of M32 to M40 was run alone against the slice unit test and is killed, M35 after the test gained a one-line FLUSH | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M32 to M40 |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
@@ -149,8 +149,9 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 
 | issue | reason |
 | --- | --- |
-| Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
-| An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
+| `error_tag_fatal` fails 11 checks, all on the tag error's log, cause and interrupt right after the fill that wrote the bad tag; it stays in `dv/known_failures.txt` | the test reads the log before any lookup has read that set, and an injected error is found at the next read of the entry |
+| The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
+| The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
 | Five system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `drf_atomics` seed 1 (the compute-unit model drops a nacked word that a younger write replaced, which the reference model's progress check counts as never retried), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
@@ -159,8 +160,8 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run; the system testbench's largest generated C++ file (134 MB) alone takes about 12 minutes to compile on one core | the measurement could not run while the team's builds shared the machine |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
-| Mutants M32 to M40 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M32 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results still covers 30 rows | the whole mutant run did not fit on the shared machine |
-| Mutants M20, M27 and M32 survive their unit tests and are listed in `dv/known_failures.txt`; all three are equivalent by reasoning but not proved | not analysed yet |
+| Mutants M41 to M49 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M41 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results does not cover them | the whole mutant run did not fit on the shared machine |
+| Mutants M20, M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`; all three are equivalent by reasoning but not proved | not analysed yet |
 | Coverage is measured by `make coverage` outside CI, and only six unit tests have a recorded figure; the tsb and slice unit tests and the system tests have not finished a coverage run | the coverage runs did not finish on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
