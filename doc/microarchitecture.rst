@@ -215,9 +215,9 @@ registered in S6). The scrub queue (``bbl_scrub``) keeps ``BBL_SCRUB_DEPTH``
 finds the queue full is dropped. Words read for a victim are not scrubbed,
 because the victim leaves its way.
 
-The queue offers its head to ingress on the TSB's candidate port while the TSB
-offers nothing, so a scrub goes ahead of new requests but behind every DONE
-and WAKE. It is an ``OP_SCRUB`` operation of the internal class (3) with type
+The queue offers its head to ingress on the TSB's candidate port while
+neither the TSB nor the maintenance walk offers anything, so a scrub goes
+ahead of new requests but behind every DONE, WAKE and walk pass. It is an ``OP_SCRUB`` operation of the internal class (3) with type
 zero and a one-word mask. Only one scrub is in the pipeline at a time, and the
 queue offers the next one after ``scrub_end``, so a scrub needs only one of the
 four TSB entries kept for internal operations.
@@ -244,9 +244,9 @@ port                     dir  meaning
 ``req_addr``             in   its line address
 ``req_word``             in   the lowest corrected word
 ``scrub_end``            in   the scrub in the pipeline was dropped or wrote
-``s_op_*``               in   DONE or WAKE offered by the TSB
+``s_op_*``               in   DONE, WAKE or walk pass offered ahead of it
 ``s_op_ready``           out  taken by ingress this cycle
-``m_op_*``               out  the TSB's offer, or else the scrub at the head
+``m_op_*``               out  that offer, or else the scrub at the head
 ``m_op_ready``           in   ingress takes the offer
 =======================  ===  ==================================================
 
@@ -269,11 +269,11 @@ pass, where its operand moves into its TSB entry. The pool credit is returned
 when the slot is freed.
 
 S0 selects one operation per cycle. The write pass of an atomic or a scrub
-comes first, then replays, then TSB completions and wakeups, then scrubs,
-then fills (none today: fills go to the TSB payload directly), then
-maintenance passes, which share the TSB candidate and are offered only while
-the TSB offers nothing, then the weighted deficit arbiter over the three class
-heads. A
+comes first, then replays, then TSB completions and wakeups, then maintenance
+passes, then scrubs, then fills (none today: fills go to the TSB payload
+directly), then the weighted deficit arbiter over the three class heads.
+Maintenance passes and scrubs share the TSB candidate and are offered only
+while nothing ahead of them is. A
 candidate is not eligible while an older operation to the same set is in S1
 to S4 (``pipe_set_busy``). A class head is not eligible while its class has no
 TSB entry under quota, the forward queue has no free slot, the response link
