@@ -106,7 +106,7 @@ module bbl_scrub #(
     end
   end
 
-  // Offer the TSB's operations first
+  // Offer the operations ahead of the scrub first
   assign s_op_ready    = s_op_valid && m_op_ready;
   assign m_op_valid    = s_op_valid || scrub_offer;
   assign m_op_kind     = s_op_valid ? s_op_kind : OP_SCRUB;

@@ -705,7 +705,7 @@ module bbl_slice #(
       .scrub_end     (scrub_end)
   );
 
-  // Scrub queue, offered to ingress behind the TSB's completions and wakeups
+  // Scrub queue, offered to ingress behind the TSB and the maintenance walk
   bbl_scrub #(
       .DEPTH (`BBL_SCRUB_DEPTH),
       .KIND_W(KIND_W),
