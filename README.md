@@ -47,7 +47,7 @@ encodings.
 | `bbl_acc_cache`: owner prediction from the configuration word (FwdReqV and FwdWTfwd on the forward injection link), ReqWTfwd with re-send and escalation to ReqWT, `CTRL.FLUSH`, write errors in `STATUS.WRITE_ERROR` and on the next fence | built |
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
 | Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
-| Scrub of corrected words | not built |
+| Scrub of corrected data words: a four-entry queue, one scrub at a time through an internal TSB entry, re-read and written only while the error remains | built |
 
 ## Contents
 
@@ -152,16 +152,15 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `error_tag_fatal` fails 11 checks, all on the tag error's log, cause and interrupt right after the fill that wrote the bad tag; it stays in `dv/known_failures.txt` | the test reads the log before any lookup has read that set, and an injected error is found at the next read of the entry |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
 | The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
-| A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
 | The tests listed in `dv/known_failures.txt` fail and do not fail CI | each line of that file gives its reason |
-| The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run; the system testbench's largest generated C++ file (134 MB) alone takes about 12 minutes to compile on one core | the measurement could not run while the team's builds shared the machine |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
-| Mutants M20 and M27 survive their unit tests and are listed in `dv/known_failures.txt`; both are equivalent by reasoning but not proved | not analysed yet |
+| Mutants M41 to M49 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M41 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results does not cover them | the whole mutant run did not fit on the shared machine |
+| Mutants M20, M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`; all three are equivalent by reasoning but not proved | not analysed yet |
 | Coverage is measured by `make coverage` outside CI, and only six unit tests have a recorded figure; the tsb and slice unit tests and the system tests have not finished a coverage run | the coverage runs did not finish on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
