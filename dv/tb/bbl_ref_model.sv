@@ -936,8 +936,31 @@ package bbl_ref_pkg;
     end
   endfunction
 
-  // A new request either starts a chain of rounds or continues a refused one
+  // Last cycle each word was written through by each agent
+  longint progress_word_write[logic [`BBL_AGENT_W+`BBL_LINE_ADDR_W+3:0]];
+
+  function automatic bit progress_write_through(logic [4:0] mtype);
+    return mtype == `BBL_REQ_WT || mtype == `BBL_REQ_WTFWD || mtype == `BBL_FWD_WTFWD;
+  endfunction
+
+  // A younger write of a refused word replaces it, so the agent need not retry that word
   function automatic void progress_open(int key, hdr_t hdr);
+    int agent = key / 32;
+    progress_open_chain(key, hdr);
+    if (!progress_write_through(hdr.mtype)) return;
+    for (int w = 0; w < `BBL_MASK_W; w++)
+    if (hdr.mask[w]) progress_word_write[{`BBL_AGENT_W'(agent), hdr.addr, 4'(w)}] = cycle;
+    for (int i = progress_chains.size() - 1; i >= 0; i--) begin
+      if (progress_chains[i].agent != agent || progress_chains[i].addr != hdr.addr ||
+          !progress_chains[i].write)
+        continue;
+      progress_chains[i].words &= ~hdr.mask;
+      if (progress_chains[i].words == 0) progress_chains.delete(i);
+    end
+  endfunction
+
+  // A new request either starts a chain of rounds or continues a refused one
+  function automatic void progress_open_chain(int key, hdr_t hdr);
     int agent = key / 32;
     int kind = progress_kind(hdr.mtype);
     bit write = (kind == PROGRESS_WRITE || kind == PROGRESS_WRITE_ESCALATION);
@@ -1036,6 +1059,14 @@ package bbl_ref_pkg;
     int rounds;
     if (!progress_rounds.exists(key)) return;
     rounds = progress_rounds[key];
+    if (progress_is_write[key])
+      for (int w = 0; w < `BBL_MASK_W; w++) begin
+        logic [`BBL_AGENT_W+`BBL_LINE_ADDR_W+3:0] word_key = {
+          `BBL_AGENT_W'(agent), tracks[key].addr, 4'(w)
+        };
+        if (progress_word_write.exists(word_key) && progress_word_write[word_key] > tracks[key].start)
+          progress_refused[key][w] = 1'b0;
+      end
     if (progress_refused[key] != 0) begin
       chain_t chain;
       rounds++;
