@@ -80,6 +80,48 @@ prove_equivalent() {
   (cd "$dir" && timeout 600 eqy -f equivalence.eqy > eqy.log 2>&1) && grep -q "DONE (PASS" "$dir/eqy.log"
 }
 
+# Prove a mutant of a register's reset value equivalent from reset. Both copies
+# are reset, state without reset starts equal, and abc pdr must show that every
+# like-named signal stays equal, except the register itself, which is compared
+# only while its guard holds.
+prove_from_reset() {
+  local id=$1 dir file=$3 register=$4 guard=$5 top root=$PWD
+  dir=$(cd "$2" && pwd)
+  top=$(basename "$file" .v)
+  local proof=$dir/from_reset
+  mkdir -p "$proof"
+
+  # Take the other sources from the shipped file list that holds the file
+  local list others
+  list=$(grep -lx "$file" rtl/*.f | head -1)
+  [ -n "$list" ] || { echo "prove: $id: $file is in no file list"; return 1; }
+  others=$(grep -v '^[+-]' "$list" | grep -vx "$file" | sed "s|^|$root/|" | tr '\n' ' ')
+
+  # Observe the register through its guard in both copies
+  local script="" side source
+  for side in gold gate; do
+    source=$root/$file
+    [ $side = gate ] && source=$dir/$file
+    sed "s/^endmodule/  (* keep *) wire mutant_observed = ($guard) ? $register : 1'b0;\nendmodule/" \
+      "$source" > "$proof/$side.v"
+    script+="read_verilog -sv -I$root/rtl/include $others $proof/$side.v"$'\n'
+    script+="hierarchy -top $top; proc; flatten; memory_map; opt_clean; rename $top $side"$'\n'
+    script+="design -stash $side"$'\n'
+  done
+  echo "$register" > "$proof/blacklist"
+  script+="design -copy-from gold -as gold gold; design -copy-from gate -as gate gate"$'\n'
+  script+="equiv_make -make_assert -blacklist $proof/blacklist gold gate equiv; hierarchy -top equiv"$'\n'
+  script+="async2sync; sim -clock clk -reset rst -n 1 -w equiv; setundef -zero -init; setundef -zero"$'\n'
+  script+="miter -assert equiv; techmap; opt -fast; dffunmap; aigmap; setundef -zero; opt_clean"$'\n'
+  script+="write_aiger -zinit $proof/equiv.aig"$'\n'
+  echo "$script" > "$proof/equiv.ys"
+
+  echo "prove: $id from reset with abc pdr"
+  (cd "$proof" && timeout 900 yosys -q -l yosys.log equiv.ys > /dev/null 2>&1) || return 1
+  (cd "$proof" && timeout 900 yosys-abc -c "read_aiger equiv.aig; pdr -T 800" > pdr.log 2>&1)
+  grep -q "^Property proved" "$proof/pdr.log"
+}
+
 # Apply one row to a copy of the tree and run its test
 run_one() {
   local want=$1 id unit file line kind old new test
@@ -108,8 +150,14 @@ PY
   echo "mutant: $id ($file:$line, $test)"
   local start=$SECONDS
   if (cd "$dir" && STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1); then
-    if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv && prove_equivalent "$id" "$dir" "$file"; then
+    local proof register guard
+    IFS=$'\t' read -r _ proof register guard < <(awk -F'\t' -v i="$id" '$1 == i' dv/mutants/equivalent.tsv)
+    if [[ "$proof" == eqy* ]] && prove_equivalent "$id" "$dir" "$file"; then
       echo "equivalent: $id ($file:$line, proved by eqy, $((SECONDS - start)) s)" | tee "$dir/result"
+      return
+    fi
+    if [ "$proof" = "from reset" ] && prove_from_reset "$id" "$dir" "$file" "$register" "$guard"; then
+      echo "equivalent: $id ($file:$line, proved from reset by abc pdr, $((SECONDS - start)) s)" | tee "$dir/result"
       return
     fi
     echo "SURVIVED: $id ($file:$line, $test, $((SECONDS - start)) s)" | tee "$dir/result"
