@@ -122,12 +122,32 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`) | lint, elab and formal done after 4 min; system testbench built in 512 s; all 32 system tests passed by 14 min (406 s of test time); unit tests passed by 15 min; stopped at 26 min with the mutants unfinished | 30 min for the whole run | `make ci` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line (with branch) and toggle coverage of the RTL from six unit tests (acc_cache, common, datapath, fwd_engine, mem_unit, mesi_tu) | line 96.7% (1,013 of 1,048), toggle 90.4% (57,273 of 63,346) | 90% of lines and branches | `make coverage` (unit runs only) |
+| Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
 | Mutants, 30 rows, all in the CI set | 24 killed (M13 run alone on this tree, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, M27 survives and M06 times out (both listed in `dv/known_failures.txt`) | 30 killed or proved equivalent, at most two waived | `make mutants-ci` |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
+
+The coverage of each unit from its own and the other unit tests, measured by
+`make coverage` without the system tests, is:
+
+| unit | line | toggle |
+| --- | --- | --- |
+| `acc_cache` | 96.5% (544 of 564) | 87.2% (24,761 of 28,404) |
+| `common` | 87.2% (82 of 94) | 93.9% (9,517 of 10,134) |
+| `datapath` | 100.0% (120 of 120) | 95.4% (12,737 of 13,352) |
+| `fwd_engine` | 100.0% (67 of 67) | 97.2% (5,237 of 5,388) |
+| `mem_unit` | 95.1% (251 of 264) | 93.1% (14,512 of 15,582) |
+| `mesi_tu` | 98.6% (216 of 219) | 80.3% (5,803 of 7,224) |
+| `regs` | 100.0% (83 of 83) | 74.5% (4,436 of 5,958) |
+| `slice` | 97.0% (290 of 299) | 89.5% (20,812 of 23,248) |
+| `tsb` | 100.0% (93 of 93) | 99.1% (15,135 of 15,278) |
+| other RTL files | 98.0% (50 of 51) | 100.0% (1,422 of 1,422) |
+
+Every run predates the latest register block and slice changes. The tsb and
+slice runs were made just before those changes were merged and the other seven
+in an earlier run, and their points were merged by file and line.
 
 Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
 
@@ -176,6 +196,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent by reasoning but not proved | the proof from reset needs one signal under which the replacement bits are read, and that condition (every way of the set filled since reset) is not a signal of the design |
 | Mutant M06 times out in the slice unit test and is listed in `dv/known_failures.txt` | with `fwd_valid` held low the test waits for a forward without a cycle limit, so the run is cut at 300 s instead of failing a check |
 | M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
-| Coverage is measured by `make coverage` outside CI, and only six unit tests have a recorded figure; the tsb and slice unit tests and the system tests have not finished a coverage run | the coverage runs did not finish on the shared machine |
+| Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 55 runs did not fit beside the team's builds on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
