@@ -196,6 +196,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent by reasoning but not proved | the proof from reset needs one signal under which the replacement bits are read, and that condition (every way of the set filled since reset) is not a signal of the design |
 | Mutant M06 times out in the slice unit test and is listed in `dv/known_failures.txt` | with `fwd_valid` held low the test waits for a forward without a cycle limit, so the run is cut at 300 s instead of failing a check |
 | M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
-| Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 55 runs did not fit beside the team's builds on the shared machine |
+| Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 51 runs did not fit beside the team's builds on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
