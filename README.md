@@ -126,7 +126,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
-| Mutants, 39 rows, all in the CI set | 33 killed (M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, M27 survives and M06 times out (both listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M13, M20 and M32 to M40 |
+| Mutants, 39 rows, all in the CI set | 34 killed (M06, M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, and M27 survives (listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M06, M13, M20 and M32 to M40 |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
@@ -196,7 +196,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run | the measurement could not run while the team's builds shared the machine |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent by reasoning but not proved | the proof from reset needs one signal under which the replacement bits are read, and that condition (every way of the set filled since reset) is not a signal of the design |
-| Mutant M06 times out in the slice unit test and is listed in `dv/known_failures.txt` | with `fwd_valid` held low the test waits for a forward without a cycle limit, so the run is cut at 300 s instead of failing a check |
 | M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
 | Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 51 runs did not fit beside the team's builds on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
