@@ -121,6 +121,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`) | lint, elab and formal done after 4 min; system testbench built in 512 s; all 32 system tests passed by 14 min (406 s of test time); unit tests passed by 15 min; stopped at 26 min with the mutants unfinished | 30 min for the whole run | `make ci` |
+| Partial CI run of a clean clone of this tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache) | formal passed at 2 min, lint and elab at 4 min; system testbench built in 915 s while sharing both cores with the nine unit testbench builds (the last done at 990 s); 28 system tests passed by 20 min; stopped at 20 min with the remaining system tests, the unit tests and the mutants not run | 30 min for the whole run | `make ci` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
@@ -193,7 +194,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
-| The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run | the measurement could not run while the team's builds shared the machine |
+| The time of `.ci/run` on a 2-core machine has not been measured in full on the final tree, so the 60-minute limit on 2 cores is not shown to hold. A run of a clean clone was stopped at 20 minutes, after the system testbench build and 28 system tests | the machine's build slots did not allow a longer run beside the team's builds |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent by reasoning but not proved | the proof from reset needs one signal under which the replacement bits are read, and that condition (every way of the set filled since reset) is not a signal of the design |
 | M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
