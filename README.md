@@ -47,7 +47,7 @@ encodings.
 | `bbl_acc_cache`: owner prediction from the configuration word (FwdReqV and FwdWTfwd on the forward injection link), ReqWTfwd with re-send and escalation to ReqWT, `CTRL.FLUSH`, write errors in `STATUS.WRITE_ERROR` and on the next fence | built |
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
 | Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
-| Scrub of corrected words | not built |
+| Scrub of corrected data words: a four-entry queue, one scrub at a time through an internal TSB entry, re-read and written only while the error remains | built |
 
 ## Contents
 
@@ -127,7 +127,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
-| Mutants, 39 rows, all in the CI set | 34 killed (M06, M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, and M27 survives (listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M06, M13, M20 and M32 to M40 |
+| Mutants M01 to M40, 39 rows, all in the CI set | 34 killed (M06, M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, and M27 survives (listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M06, M13, M20 and M32 to M40 |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
@@ -186,17 +186,15 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `error_tag_fatal` fails 11 checks, all on the tag error's log, cause and interrupt right after the fill that wrote the bad tag; it stays in `dv/known_failures.txt` | the test reads the log before any lookup has read that set, and an injected error is found at the next read of the entry |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
 | The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
-| A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
-| The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
-| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
-| The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
+| The tests listed in `dv/known_failures.txt` fail and do not fail CI | each line of that file gives its reason |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured in full on the final tree, so the 60-minute limit on 2 cores is not shown to hold. A run of a clean clone was stopped at 20 minutes, after the system testbench build and 28 system tests | the machine's build slots did not allow a longer run beside the team's builds |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
-| Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent by reasoning but not proved | the proof from reset needs one signal under which the replacement bits are read, and that condition (every way of the set filled since reset) is not a signal of the design |
+| Mutants M41 to M49 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M41 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results does not cover them | the whole mutant run did not fit on the shared machine |
+| Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs one signal under which the mutated value is read. For M27 that condition (every way of the set filled since reset) is not a signal of the design, and M41 changes a combinational output, not a reset value |
 | M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
 | Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 51 runs did not fit beside the team's builds on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
