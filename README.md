@@ -88,9 +88,20 @@ package rumur.
 
 A mutant's unit test stops at its first failing check, which kills the mutant.
 A mutant whose test runs past 300 s counts as timed out and one that does not
-build counts as no build. Neither is ever counted as killed. Every testbench is
-compiled at `-O0`, because the tests run for seconds while the builds take
-minutes.
+build counts as no build. Neither is ever counted as killed, and a time-out
+passes the mutant step only when it is listed in `dv/known_failures.txt`. A
+survivor named in `dv/mutants/equivalent.tsv` is then proved equivalent,
+either by eqy at the module ports or, for a changed reset value, from reset:
+both copies are reset, state without a reset starts equal in both, and abc pdr
+must show that every like-named signal stays equal, with the mutated register
+compared only while the guard given in the table holds. Each result line gives
+the mutant's time in seconds.
+
+Every testbench is compiled at `-O0`, because the tests run for seconds while
+the builds take minutes. The system test dispatch forks each test, so that
+Verilator emits every test as a function of its own rather than inlining the
+whole suite into one process. Add a new system test to the dispatch in the same
+way.
 
 ## Measured results
 
@@ -110,12 +121,35 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`) | lint, elab and formal done after 4 min; system testbench built in 512 s; all 32 system tests passed by 14 min (406 s of test time); unit tests passed by 15 min; stopped at 26 min with the mutants unfinished | 30 min for the whole run | `make ci` |
-| Line (with branch) and toggle coverage of the RTL from six unit tests (acc_cache, common, datapath, fwd_engine, mem_unit, mesi_tu) | line 96.7% (1,013 of 1,048), toggle 90.4% (57,273 of 63,346) | 90% of lines and branches | `make coverage` (unit runs only) |
+| Partial CI run of a clean clone of this tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache) | formal passed at 2 min, lint and elab at 4 min; system testbench built in 915 s while sharing both cores with the nine unit testbench builds (the last done at 990 s); 28 system tests passed by 20 min; stopped at 20 min with the remaining system tests, the unit tests and the mutants not run | 30 min for the whole run | `make ci` |
+| System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
+| System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
+| Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
-| Mutants, 39 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run; rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice, and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies; each of M32 to M40 was run alone against the slice unit test and is killed, M35 after the test gained a one-line FLUSH | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M32 to M40 |
+| Mutants M01 to M40, 39 rows, all in the CI set | 34 killed (M06, M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, and M27 survives (listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M06, M13, M20 and M32 to M40 |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
+
+The coverage of each unit from its own and the other unit tests, measured by
+`make coverage` without the system tests, is:
+
+| unit | line | toggle |
+| --- | --- | --- |
+| `acc_cache` | 96.5% (544 of 564) | 87.2% (24,761 of 28,404) |
+| `common` | 87.2% (82 of 94) | 93.9% (9,517 of 10,134) |
+| `datapath` | 100.0% (120 of 120) | 95.4% (12,737 of 13,352) |
+| `fwd_engine` | 100.0% (67 of 67) | 97.2% (5,237 of 5,388) |
+| `mem_unit` | 95.1% (251 of 264) | 93.1% (14,512 of 15,582) |
+| `mesi_tu` | 98.6% (216 of 219) | 80.3% (5,803 of 7,224) |
+| `regs` | 100.0% (83 of 83) | 74.5% (4,436 of 5,958) |
+| `slice` | 97.0% (290 of 299) | 89.5% (20,812 of 23,248) |
+| `tsb` | 100.0% (93 of 93) | 99.1% (15,135 of 15,278) |
+| other RTL files | 98.0% (50 of 51) | 100.0% (1,422 of 1,422) |
+
+Every run predates the latest register block and slice changes. The tsb and
+slice runs were made just before those changes were merged and the other seven
+in an earlier run, and their points were merged by file and line.
 
 Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
 
@@ -157,10 +191,11 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
-| The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run; the system testbench's largest generated C++ file (134 MB) alone takes about 12 minutes to compile on one core | the measurement could not run while the team's builds shared the machine |
+| The time of `.ci/run` on a 2-core machine has not been measured in full on the final tree, so the 60-minute limit on 2 cores is not shown to hold. A run of a clean clone was stopped at 20 minutes, after the system testbench build and 28 system tests | the machine's build slots did not allow a longer run beside the team's builds |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
 | Mutants M41 to M49 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M41 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results does not cover them | the whole mutant run did not fit on the shared machine |
-| Mutants M20, M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`; all three are equivalent by reasoning but not proved | not analysed yet |
-| Coverage is measured by `make coverage` outside CI, and only six unit tests have a recorded figure; the tsb and slice unit tests and the system tests have not finished a coverage run | the coverage runs did not finish on the shared machine |
+| Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs one signal under which the mutated value is read. For M27 that condition (every way of the set filled since reset) is not a signal of the design, and M41 changes a combinational output, not a reset value |
+| M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
+| Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 51 runs did not fit beside the team's builds on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
