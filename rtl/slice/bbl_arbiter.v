@@ -4,7 +4,8 @@
 
 module bbl_arbiter #(
     parameter REQUESTERS = `BBL_CLASSES,
-    parameter WEIGHT_W   = `BBL_WEIGHT_W
+    parameter WEIGHT_W   = `BBL_WEIGHT_W,
+    parameter DEFICIT_W  = WEIGHT_W + 1
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -15,9 +16,13 @@ module bbl_arbiter #(
     output reg  [         REQUESTERS-1:0] grant
 );
 
-  reg     [  WEIGHT_W-1:0] deficit_reg  [0:REQUESTERS-1];
-  reg     [  WEIGHT_W-1:0] deficit_next [0:REQUESTERS-1];
-  reg     [  WEIGHT_W-1:0] deficit_round[0:REQUESTERS-1];
+  localparam [DEFICIT_W-1:0] DEFICIT_ZERO = {DEFICIT_W{1'b0}};
+  localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+
+  reg     [ DEFICIT_W-1:0] deficit_reg  [0:REQUESTERS-1];
+  reg     [ DEFICIT_W-1:0] deficit_next [0:REQUESTERS-1];
+  reg     [ DEFICIT_W-1:0] deficit_round[0:REQUESTERS-1];
+  reg     [ DEFICIT_W-1:0] deficit_base [0:REQUESTERS-1];
   reg     [REQUESTERS-1:0] last_reg;
   reg     [REQUESTERS-1:0] last_next;
 
@@ -54,17 +59,22 @@ module bbl_arbiter #(
     end
   endfunction
 
-  // A round ends when no waiting requester has deficit left. Blocked requesters
-  // keep theirs, and a grant beyond the deficit is free so no cycle is wasted.
+  // A round ends when no waiting requester has deficit left, and a refill adds
+  // the weight to what is left. A grant taken while every funded requester is
+  // blocked is charged too, so the debt is repaid in later rounds and the
+  // shares do not drift with how often a class is blocked.
   always @* begin
     for (index = 0; index < REQUESTERS; index = index + 1) begin
-      has_deficit[index] = (deficit_reg[index] != {WEIGHT_W{1'b0}});
-      has_weight[index]  = (weights[index*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+      has_deficit[index] = !deficit_reg[index][DEFICIT_W-1] && (deficit_reg[index] != DEFICIT_ZERO);
+      has_weight[index] = (weights[index*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
     end
     refill = ((waiting & has_deficit) == {REQUESTERS{1'b0}});
     for (index = 0; index < REQUESTERS; index = index + 1) begin
-      deficit_round[index] = refill ? weights[index*WEIGHT_W+:WEIGHT_W] : deficit_reg[index];
-      funded[index] = request[index] && (deficit_round[index] != {WEIGHT_W{1'b0}});
+      deficit_base[index] = has_deficit[index] ? DEFICIT_ZERO : deficit_reg[index];
+      deficit_round[index] = refill ?
+          deficit_base[index] + {1'b0, weights[index*WEIGHT_W+:WEIGHT_W]} : deficit_reg[index];
+      funded[index] = request[index] && !deficit_round[index][DEFICIT_W-1] &&
+          (deficit_round[index] != DEFICIT_ZERO);
     end
     weighted = request & has_weight;
     if (funded != {REQUESTERS{1'b0}}) begin
@@ -78,11 +88,13 @@ module bbl_arbiter #(
   end
 
   // Charge the grant
+  // A class of weight zero is never charged, so that it has no debt when it is
+  // given a weight later.
   always @* begin
     last_next = last_reg;
     for (index = 0; index < REQUESTERS; index = index + 1) begin
       deficit_next[index] = deficit_round[index];
-      if (advance && grant[index] && (deficit_round[index] != {WEIGHT_W{1'b0}})) begin
+      if (advance && grant[index] && has_weight[index] && (deficit_round[index] != DEFICIT_FLOOR)) begin
         deficit_next[index] = deficit_round[index] - 1'b1;
       end
     end
@@ -94,7 +106,7 @@ module bbl_arbiter #(
   always @(posedge clk) begin
     if (rst) begin
       for (index = 0; index < REQUESTERS; index = index + 1) begin
-        deficit_reg[index] <= {WEIGHT_W{1'b0}};
+        deficit_reg[index] <= DEFICIT_ZERO;
       end
       last_reg <= {REQUESTERS{1'b0}};
     end else begin

@@ -1470,6 +1470,87 @@ module tb_slice;
     wait_quiet(40000);
   endtask
 
+  // Shares under uneven weights while heads are often blocked by a full
+  // response link or a set in flight
+  bit share_feeding = 1'b0;
+
+  task automatic feed_share_flood();
+    int sent[3];
+    sent = '{0, 0, 0};
+    while (share_feeding) begin
+      while (req_q[0].size() < 12) begin
+        void'(issue(sent[0] % 4, `BBL_REQ_S, line_of(90, sent[0] % 5), 16'hFFFF));
+        sent[0]++;
+      end
+      while (req_q[1].size() < 12) begin
+        void'(issue(4 + (sent[1] % 8), `BBL_REQ_V, line_of(90, 5 + (sent[1] % 6)), 16'hFFFF));
+        sent[1]++;
+      end
+      while (req_q[2].size() < 12) begin
+        void'(issue(12 + (sent[2] % 4), `BBL_REQ_V, line_of(90, 11 + (sent[2] % 5)), 16'hFFFF));
+        sent[2]++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_weighted_share();
+    int settings[3][3] = '{'{1, 14, 1}, '{6, 6, 4}, '{4, 8, 4}};
+    int grants[3];
+    int idle;
+    int window;
+    int sum;
+    int total;
+    real share;
+    real want;
+    $display("test: class shares under uneven weights with blocked heads");
+    for (int set = 0; set < 16; set++) begin
+      int agent;
+      agent = (set < 5) ? (set % 4) : (set < 11) ? 4 + (set % 8) : 12 + (set % 4);
+      expect_read(agent, (set < 5) ? `BBL_REQ_S : `BBL_REQ_V, line_of(90, set), 16'hFFFF,
+                  "warm a line");
+    end
+    wait_quiet();
+    rsp_credit_period = 2;
+    share_feeding = 1'b1;
+    fork
+      feed_share_flood();
+      begin
+        foreach (settings[index]) begin
+          weights = {8'(settings[index][2]), 8'(settings[index][1]), 8'(settings[index][0])};
+          repeat (100) @(posedge clk);
+
+          // Count grants while every class head waits
+          grants = '{0, 0, 0};
+          idle = 0;
+          window = 0;
+          while (window < 4000) begin
+            @(posedge clk);
+            window++;
+            if (dut.ingress.head_valid != 3'b111) idle++;
+            for (int cls = 0; cls < 3; cls++) if (dut.ingress.sel_class[cls]) grants[cls]++;
+          end
+          total = grants[0] + grants[1] + grants[2];
+          sum = settings[index][0] + settings[index][1] + settings[index][2];
+          $display("weights %0d, %0d, %0d: grants CPU %0d, CU %0d, ACC %0d in %0d cycles",
+                   settings[index][0], settings[index][1], settings[index][2], grants[0],
+                   grants[1], grants[2], window);
+          check(idle == 0, $sformatf("every class head waits in the window (%0d cycles not)", idle));
+          for (int cls = 0; cls < 3; cls++) begin
+            share = real'(grants[cls]) / real'(total);
+            want  = real'(settings[index][cls]) / real'(sum);
+            check((share > want * 0.95) && (share < want * 1.05), $sformatf(
+                  "class %0d share %0.4f within 5%% of %0.4f", cls, share, want));
+          end
+        end
+        share_feeding = 1'b0;
+      end
+    join
+    rsp_credit_period = 1;
+    weights = `BBL_WEIGHTS_RESET;
+    wait_quiet(40000);
+  endtask
+
   task automatic test_reset_in_traffic();
     line_t line;
     int key;
@@ -2343,6 +2424,7 @@ module tb_slice;
     test_amo_rates();
     test_ecc_correction();
     test_class_share();
+    test_weighted_share();
     test_reset_in_traffic();
     test_error_injection();
 
