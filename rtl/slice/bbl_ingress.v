@@ -264,6 +264,7 @@ module bbl_ingress #(
   assign arrive_hdr = {illegal_code, flit_amo, flit_mask, flit_addr, flit_txn, flit_src, flit_type};
 
   // Class slots
+  wire [                    1:0] rsp_free;
   wire [       `BBL_CLASSES-1:0] head_valid;
   wire [`BBL_CLASSES*SLOT_W-1:0] head_slot;
   wire [ `BBL_CLASSES*HDR_W-1:0] head_hdr;
@@ -295,8 +296,10 @@ module bbl_ingress #(
           .clk          (clk),
           .rst          (rst),
           .arrive_valid (arrive && (s_req_pool == cls)),
+          .arrive_link  (flit_src[0]),
           .arrive_hdr   (arrive_hdr),
           .arrive_slot  (arrive_slot[cls*SLOT_W+:SLOT_W]),
+          .link_free    (rsp_free),
           .head_valid   (head_valid[cls]),
           .head_slot    (head_slot[cls*SLOT_W+:SLOT_W]),
           .head_hdr     (head_hdr[cls*HDR_W+:HDR_W]),
@@ -423,16 +426,19 @@ module bbl_ingress #(
   assign cand_set[C_TSB*SET_W+:SET_W] = tsb_op_addr[`BBL_SLICE_W+:SET_W];
 
   // Reservation counters
-  reg  [      HELD_W-1:0] held_reg        [0:`BBL_CLASSES-1];
-  reg  [      HELD_W-1:0] held_next       [0:`BBL_CLASSES-1];
-  reg  [       FWD_W-1:0] fwd_used_reg;
-  reg  [       FWD_W-1:0] fwd_used_next;
-  reg  [       RSP_W-1:0] rsp_used_reg    [             0:1];
-  reg  [       RSP_W-1:0] rsp_used_next   [             0:1];
-  reg  [        WB_W-1:0] wb_used_reg;
-  reg  [        WB_W-1:0] wb_used_next;
-  reg  [        HELD_W:0] held_total;
-  reg  [      HELD_W-1:0] quota_cap       [0:`BBL_CLASSES-1];
+  reg [HELD_W-1:0] held_reg      [0:`BBL_CLASSES-1];
+  reg [HELD_W-1:0] held_next     [0:`BBL_CLASSES-1];
+  reg [ FWD_W-1:0] fwd_used_reg;
+  reg [ FWD_W-1:0] fwd_used_next;
+  reg [ RSP_W-1:0] rsp_used_reg  [             0:1];
+  reg [ RSP_W-1:0] rsp_used_next [             0:1];
+  reg [  WB_W-1:0] wb_used_reg;
+  reg [  WB_W-1:0] wb_used_next;
+  reg [  HELD_W:0] held_total;
+  reg [HELD_W-1:0] quota_cap     [0:`BBL_CLASSES-1];
+
+  assign rsp_free[0] = (rsp_used_reg[0] <= RSP_LIMIT);
+  assign rsp_free[1] = (rsp_used_reg[1] <= RSP_LIMIT);
 
   // Decide eligibility
   reg  [`BBL_CLASSES-1:0] class_eligible;
@@ -440,7 +446,6 @@ module bbl_ingress #(
   reg                     replay_eligible;
   reg                     fwd_free;
   reg                     wb_free;
-  reg  [             1:0] rsp_free;
   wire [`BBL_CLASSES-1:0] class_grant;
   reg                     sel_amo;
   reg                     sel_replay;
@@ -461,8 +466,6 @@ module bbl_ingress #(
     end
     fwd_free = (fwd_used_reg < FWD_LIMIT);
     wb_free = (wb_used_reg < WB_LIMIT);
-    rsp_free[0] = (rsp_used_reg[0] <= RSP_LIMIT);
-    rsp_free[1] = (rsp_used_reg[1] <= RSP_LIMIT);
 
     replay_eligible = replay_head_valid && !pipe_set_busy_mask[C_REPLAY];
     tsb_eligible = tsb_op_valid && !replay_head_valid && !pipe_init &&

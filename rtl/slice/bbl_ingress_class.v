@@ -10,8 +10,10 @@ module bbl_ingress_class #(
     input  wire              clk,
     input  wire              rst,
     input  wire              arrive_valid,
+    input  wire              arrive_link,
     input  wire [ HDR_W-1:0] arrive_hdr,
     output reg  [SLOT_W-1:0] arrive_slot,
+    input  wire [       1:0] link_free,
     output wire              head_valid,
     output wire [SLOT_W-1:0] head_slot,
     output wire [ HDR_W-1:0] head_hdr,
@@ -30,14 +32,21 @@ module bbl_ingress_class #(
   reg     [ SLOTS-1:0] busy_next;
   reg     [DEBT_W-1:0] debt_reg;
   reg     [DEBT_W-1:0] debt_next;
+  reg                  turn_reg;
+
+  wire    [       1:0] queued;
+  wire    [       1:0] ready_link;
+  wire    [SLOT_W-1:0] queued_slot [      0:1];
+  wire                 pick;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
-  wire                 order_ready;
-  wire    [DEBT_W-1:0] order_count;
+  wire    [       1:0] order_ready;
+  wire    [DEBT_W-1:0] order_count [      0:1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer              index;
+  genvar link;
 
   assign slot_busy     = busy_reg;
   assign release_pulse = (debt_reg != {DEBT_W{1'b0}});
@@ -53,21 +62,44 @@ module bbl_ingress_class #(
     end
   end
 
-  // Keep arrival order of waiting slots
-  bbl_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
-  ) order_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(arrive_valid),
-      .s_data (arrive_slot),
-      .s_ready(order_ready),
-      .m_valid(head_valid),
-      .m_data (head_slot),
-      .m_ready(pop),
-      .count  (order_count)
-  );
+  // Keep arrival order per response link
+  // An agent's requests all use the link of its parity, so one queue per link
+  // keeps each agent's order, and a head held by a full link does not hold the
+  // class's requests for the other link.
+  generate
+    for (link = 0; link < 2; link = link + 1) begin : order_gen
+      bbl_fifo #(
+          .WIDTH(SLOT_W),
+          .DEPTH(SLOTS)
+      ) order_fifo (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(arrive_valid && (arrive_link == link)),
+          .s_data (arrive_slot),
+          .s_ready(order_ready[link]),
+          .m_valid(queued[link]),
+          .m_data (queued_slot[link]),
+          .m_ready(pop && (pick == link)),
+          .count  (order_count[link])
+      );
+    end
+  endgenerate
+
+  // Offer the head of a link that can take a response
+  assign ready_link = queued & link_free;
+  assign pick = (ready_link != 2'b00) ? (ready_link[1] && (!ready_link[0] || turn_reg)) :
+      (queued[1] && (!queued[0] || turn_reg));
+  assign head_valid = (queued != 2'b00);
+  assign head_slot = queued_slot[pick];
+
+  // Turn to the other link after a pop
+  always @(posedge clk) begin
+    if (rst) begin
+      turn_reg <= 1'b0;
+    end else if (pop) begin
+      turn_reg <= !pick;
+    end
+  end
 
   // Track busy slots and owed credit returns
   always @* begin
