@@ -429,7 +429,9 @@ offset      name          access  reset         fields
 Weights are the lookups that a class may take per arbitration round, counted
 by a deficit counter. A class with weight zero is served only when no other
 class is eligible. The arbiter is work-conserving: a class with nothing
-eligible never holds back another class.
+eligible never holds back another class. A lookup that a class takes beyond its
+deficit, because every class with deficit left is blocked, is charged to its
+later rounds.
 
 A quota is the number of TSB entries that a class may hold, including waiters.
 Requests from all classes share 28 of the 32 entries, and four are kept for

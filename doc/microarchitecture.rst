@@ -210,6 +210,13 @@ because its TSB entry retired. A ReqWTdata frees its slot in S4 of its first
 pass, where its operand moves into its TSB entry. The pool credit is returned
 when the slot is freed.
 
+The slots of a class wait in two arrival-order queues, one per response link
+(the requester's agent number is even or odd). Every request of an agent uses
+the link of its parity, so the agent's order is kept. The class offers the
+head of a queue whose link has room for two flits, and when both links have
+room it takes the queues in turn. A full link therefore never holds back the
+class's requests for the other link.
+
 S0 selects one operation per cycle. The write pass of an atomic comes first,
 then replays, then TSB completions and wakeups,
 then fills (none today: fills go to the TSB payload directly), then
@@ -220,6 +227,14 @@ TSB entry under quota, the forward queue has no free slot, the response link
 of its requester has fewer than two free flits, or the write-back buffer has
 no free slot. Internal operations reserve the response flits and forward slot
 only; DONE and WAKE already hold their entry.
+
+The arbiter keeps a signed deficit per class (``WEIGHT_W`` + 1 bits). A round
+ends when no class with a waiting head has deficit left. The refill adds each
+class's weight to its debt, or sets the deficit to the weight where nothing is
+owed. When every class with deficit left is
+blocked, another class is granted and charged as well, so its deficit goes
+negative and the debt is repaid from its later refills. A debt saturates at
+-256. A class of weight zero is never charged.
 
 ``bbl_ingress`` ports toward the pipeline and TSB:
 
