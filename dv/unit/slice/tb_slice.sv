@@ -790,6 +790,7 @@ module tb_slice;
   // Response links out of the slice
   int rsp_owed[2];
   int rsp_credit_period = 1;
+  bit [1:0] rsp_hold = 2'b00;
   int responses_seen = 0;
 
   always @(posedge clk) begin
@@ -816,7 +817,7 @@ module tb_slice;
             rsp_owed[link]++;
           end
           // A slow receiver returns a credit only every few cycles
-          if ((rsp_owed[link] != 0) && ((cycle % rsp_credit_period) == 0)) begin
+          if ((rsp_owed[link] != 0) && !rsp_hold[link] && ((cycle % rsp_credit_period) == 0)) begin
             m_rsp_credit[link] <= 1'b1;
             rsp_owed[link]--;
           end else begin
@@ -1495,7 +1496,8 @@ module tb_slice;
   endtask
 
   task automatic test_weighted_share();
-    int settings[3][3] = '{'{1, 14, 1}, '{6, 6, 4}, '{4, 8, 4}};
+    int settings[4][3] = '{'{1, 14, 1}, '{6, 6, 4}, '{4, 8, 4}, '{128, 64, 64}};
+    int windows[4] = '{4000, 4000, 4000, 8000};
     int grants[3];
     int idle;
     int window;
@@ -1522,20 +1524,21 @@ module tb_slice;
 
           // Count grants while every class head waits
           grants = '{0, 0, 0};
-          idle = 0;
+          idle   = 0;
           window = 0;
-          while (window < 4000) begin
+          while (window < windows[index]) begin
             @(posedge clk);
             window++;
             if (dut.ingress.head_valid != 3'b111) idle++;
             for (int cls = 0; cls < 3; cls++) if (dut.ingress.sel_class[cls]) grants[cls]++;
           end
           total = grants[0] + grants[1] + grants[2];
-          sum = settings[index][0] + settings[index][1] + settings[index][2];
+          sum   = settings[index][0] + settings[index][1] + settings[index][2];
           $display("weights %0d, %0d, %0d: grants CPU %0d, CU %0d, ACC %0d in %0d cycles",
                    settings[index][0], settings[index][1], settings[index][2], grants[0],
                    grants[1], grants[2], window);
-          check(idle == 0, $sformatf("every class head waits in the window (%0d cycles not)", idle));
+          check(idle == 0, $sformatf("every class head waits in the window (%0d cycles not)", idle
+                ));
           for (int cls = 0; cls < 3; cls++) begin
             share = real'(grants[cls]) / real'(total);
             want  = real'(settings[index][cls]) / real'(sum);
@@ -1549,6 +1552,53 @@ module tb_slice;
     rsp_credit_period = 1;
     weights = `BBL_WEIGHTS_RESET;
     wait_quiet(40000);
+  endtask
+
+  // Per-link class queues: turns while both links have room, and a held link
+  // that does not block the class's requests for the other link
+  task automatic test_link_queues();
+    int sources[$];
+    int keys[$];
+    int repeats;
+    $display("test: class queues per response link");
+    expect_read(4, `BBL_REQ_V, line_of(90, 5), 16'hFFFF, "warm the line");
+    wait_quiet();
+
+    // Take both queues in turn
+    for (int index = 0; index < 8; index++) begin
+      void'(issue(4 + (index % 2), `BBL_REQ_V, line_of(90, 5), 16'hFFFF));
+    end
+    while (sources.size() < 8) begin
+      @(posedge clk);
+      if (dut.ingress.s0_valid && (dut.ingress.s0_op_class == 2'd1) &&
+          (dut.ingress.s0_op_kind == `BBL_OP_REQ)) begin
+        sources.push_back(int'(dut.ingress.s0_op_src));
+      end
+    end
+    repeats = 0;
+    for (int index = 1; index < 8; index++) begin
+      if (sources[index] % 2 == sources[index-1] % 2) repeats++;
+    end
+    $display("CU grants to one set by agent: %p", sources);
+    check(repeats == 0, $sformatf(
+          "grants alternate between the link queues (%0d repeats of a link)", repeats));
+    wait_quiet();
+
+    // Fill link 1 with its receiver stalled
+    rsp_hold = 2'b10;
+    for (int index = 0; index < 14; index++) begin
+      void'(issue(5 + 2 * (index % 4), `BBL_REQ_V, line_of(90, 5 + (index % 6)), 16'hFFFF));
+    end
+    repeat (200) @(posedge clk);
+    check(!dut.ingress.rsp_free[1], "link 1 has no room left");
+    for (int index = 0; index < 6; index++) begin
+      keys.push_back(issue(4 + 2 * (index % 4), `BBL_REQ_V, line_of(90, 5 + (index % 6)), 16'hFFFF
+                     ));
+    end
+    foreach (keys[index]) wait_done(keys[index], 600);
+    check(!dut.ingress.rsp_free[1], "link 1 stays full while link 0 requests complete");
+    rsp_hold = 2'b00;
+    wait_quiet();
   endtask
 
   task automatic test_reset_in_traffic();
@@ -2425,6 +2475,7 @@ module tb_slice;
     test_ecc_correction();
     test_class_share();
     test_weighted_share();
+    test_link_queues();
     test_reset_in_traffic();
     test_error_injection();
 
