@@ -112,7 +112,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Line (with branch) and toggle coverage of the RTL from six unit tests (acc_cache, common, datapath, fwd_engine, mem_unit, mesi_tu) | line 96.7% (1,013 of 1,048), toggle 90.4% (57,273 of 63,346) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
-| Mutants, 30 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run | 30 killed or proved equivalent, at most two waived | `make mutants-ci` |
+| Mutants, 37 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run. M32 to M38, on the class arbiter's debt and the per-link class queues, were each run alone with `scripts/mutants.sh one` and killed by the slice unit test | 30 killed or proved equivalent, at most two waived | `make mutants-ci` |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
