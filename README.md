@@ -93,15 +93,15 @@ minutes.
 
 ## Measured results
 
-The figures from system tests were read from one run of `.ci/run` on the integrated tree (eight cores). Layout figures were measured before the atomics, counters and error injection were added to the RTL.
+The figures from system tests were read from one run of `.ci/run` on the integrated tree (eight cores), except those of `perf_latency`, `perf_throughput`, `class_share`, `quota_flood` and `reader_progress`, which were read from single runs of those tests after the ingress queues and the class arbiter last changed. Layout figures were measured before the atomics, counters and error injection were added to the RTL.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
 | Shared-read hit latency, accepted to second response flit | 9 cycles | 10 | `make test-sys` (`perf_latency`) |
-| Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window | 0.982 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
-| Class shares, every class backlogged for 10,000 cycles | 4:8:4 gives 26.4%, 46.7%, 26.9%; 1:14:1 gives 10.9%, 75.9%, 13.2%; 6:6:4 gives 36.9%, 36.5%, 26.6% | within 5% of each programmed share | `make test-sys` (`class_share`), failing |
-| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 75 (1.36x); under a miss flood 63 (1.15x) | 4x | `make test-sys` (`quota_flood`) |
-| ReqV progress, two MESI writers on one line | limit 2: at most 2 nacked rounds, 145 escalations; limit 8: at most 8 nacked rounds, 131 escalations | limit + 1 | `make test-sys` (`reader_progress`) |
+| Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window | 0.990 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
+| Class shares (CPU, CU, ACC), every class backlogged for 10,000 cycles | 4:8:4 gives 24.97%, 50.00%, 25.03%; 1:14:1 gives 6.14%, 85.53%, 8.33%; 6:6:4 gives 38.02%, 38.05%, 23.94% | within 5% of each programmed share | `make test-sys` (`class_share`), failing for the accelerator share at 1:14:1 |
+| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 81 (1.47x); under a miss flood 61 (1.11x) | 4x | `make test-sys` (`quota_flood`) |
+| ReqV progress, two MESI writers on one line | limit 2: at most 2 nacked rounds, 145 escalations; limit 8: at most 8 nacked rounds, 129 escalations | limit + 1 | `make test-sys` (`reader_progress`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
@@ -152,7 +152,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
 | A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
-| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
+| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (the accelerator share at weights 1:14:1 is outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
 | The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
