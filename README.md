@@ -121,7 +121,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
-| `bbl_ingress` | 14,120 | 2,762 | +1,090 ps | `s_req_flit[5]` to `illegal_pulse` |
+| `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
 | `bbl_dir_pipe` | 20,434 | 2,077 | +727 ps | `ways_cu[14]` to `s2_way_reg[0]` |
 | `bbl_tsb` | 60,700 | 6,477 | +800 ps | `s1_lookup_addr[4]` to `tsb_match_idx[3]` |
 | `bbl_fwd_engine` | 29,537 | 5,396 | +767 ps | a flop whose name synthesis dropped to `m_fwd_flit[310]` |
