@@ -105,15 +105,15 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from one run of `.ci/run` on the integrated tree (eight cores). Layout figures were measured before the atomics, counters and error injection were added to the RTL.
+The figures from system tests were read from one run of `.ci/run` on the integrated tree (eight cores), except those of `perf_latency`, `perf_throughput`, `class_share`, `quota_flood` and `reader_progress`, which were read from single runs of those tests after the ingress queues and the class arbiter last changed. Layout figures were measured before the atomics, counters and error injection were added to the RTL.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
 | Shared-read hit latency, accepted to second response flit | 9 cycles | 10 | `make test-sys` (`perf_latency`) |
-| Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window | 0.982 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
-| Class shares, every class backlogged for 10,000 cycles | 4:8:4 gives 26.4%, 46.7%, 26.9%; 1:14:1 gives 10.9%, 75.9%, 13.2%; 6:6:4 gives 36.9%, 36.5%, 26.6% | within 5% of each programmed share | `make test-sys` (`class_share`), failing |
-| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 75 (1.36x); under a miss flood 63 (1.15x) | 4x | `make test-sys` (`quota_flood`) |
-| ReqV progress, two MESI writers on one line | limit 2: at most 2 nacked rounds, 145 escalations; limit 8: at most 8 nacked rounds, 131 escalations | limit + 1 | `make test-sys` (`reader_progress`) |
+| Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window | 0.990 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
+| Class shares (CPU, CU, ACC), every class backlogged for 10,000 cycles | 4:8:4 gives 24.97%, 50.00%, 25.03%; 1:14:1 gives 6.14%, 85.53%, 8.33%; 6:6:4 gives 38.02%, 38.05%, 23.94% | within 5% of each programmed share | `make test-sys` (`class_share`), failing for the accelerator share at 1:14:1 |
+| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 81 (1.47x); under a miss flood 61 (1.11x) | 4x | `make test-sys` (`quota_flood`) |
+| ReqV progress, two MESI writers on one line | limit 2: at most 2 nacked rounds, 145 escalations; limit 8: at most 8 nacked rounds, 129 escalations | limit + 1 | `make test-sys` (`reader_progress`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
@@ -155,7 +155,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
-| `bbl_ingress` | 14,120 | 2,762 | +1,090 ps | `s_req_flit[5]` to `illegal_pulse` |
+| `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
 | `bbl_dir_pipe` | 20,434 | 2,077 | +727 ps | `ways_cu[14]` to `s2_way_reg[0]` |
 | `bbl_tsb` | 60,700 | 6,477 | +800 ps | `s1_lookup_addr[4]` to `tsb_match_idx[3]` |
 | `bbl_fwd_engine` | 29,537 | 5,396 | +767 ps | a flop whose name synthesis dropped to `m_fwd_flit[310]` |
