@@ -87,7 +87,7 @@ module bbl_fwd_engine #(
     fwd_job_htxn
   };
 
-  bbl_fifo #(
+  bbl_ram_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(FWD_JOBS)
   ) job_queue (
