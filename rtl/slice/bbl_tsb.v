@@ -185,14 +185,7 @@ module bbl_tsb #(
   reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
   reg  [             ENTRIES-1:0] rvk_cpu_reg;
   reg  [      ENTRIES*KIND_W-1:0] kind_reg;
-  reg  [  ENTRIES*`BBL_MSG_W-1:0] type_reg;
-  reg  [ENTRIES*`BBL_AGENT_W-1:0] src_reg;
   reg  [ENTRIES*`BBL_CLASS_W-1:0] class_reg;
-  reg  [  ENTRIES*`BBL_TXN_W-1:0] txn_reg;
-  reg  [      ENTRIES*MASK_W-1:0] mask_reg;
-  reg  [  ENTRIES*`BBL_AMO_W-1:0] amo_reg;
-  reg  [      ENTRIES*SLOT_W-1:0] slot_reg;
-  reg  [             ENTRIES-1:0] has_slot_reg;
 
   // Wake stage, the entry retired last cycle
   reg                             wake_valid_reg;
@@ -231,8 +224,8 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] wake_line_member;
   wire [             ENTRIES-1:0] wake_victim_member;
   wire [             ENTRIES-1:0] wake_set_member;
-  wire [             ENTRIES-1:0] done_cand;
-  wire [             ENTRIES-1:0] ready_cand;
+  wire [             ENTRIES-1:0] done_cand_next;
+  wire [             ENTRIES-1:0] ready_cand_next;
   wire [             ENTRIES-1:0] wb_cand;
 
   // Sink outputs
@@ -298,11 +291,7 @@ module bbl_tsb #(
       assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] && on_wake_set[entry] &&
           !on_wake_line[entry] && !on_wake_victim[entry];
 
-      // Candidates for the op port and the write-back port. DONE also waits
-      // for the victim hand-off, so a retirement never drops a wb_ready.
-      assign done_cand[entry] = is_owner[entry] && count_zero[entry] && !wait_mem_reg[entry] &&
-          !wb_pend_reg[entry] && !offered_reg[entry];
-      assign ready_cand[entry] = is_ready[entry] && !offered_reg[entry];
+      // Candidate for the write-back port
       assign wb_cand[entry] = wb_pend_reg[entry] && count_zero[entry];
 
       // Write selects
@@ -331,8 +320,8 @@ module bbl_tsb #(
   assign age_query[Q_LINE*ENTRIES+:ENTRIES] = wake_line_member;
   assign age_query[Q_VICTIM*ENTRIES+:ENTRIES] = wake_victim_member;
   assign age_query[Q_SET*ENTRIES+:ENTRIES] = wake_set_member;
-  assign age_query[Q_DONE*ENTRIES+:ENTRIES] = done_cand;
-  assign age_query[Q_READY*ENTRIES+:ENTRIES] = ready_cand;
+  assign age_query[Q_DONE*ENTRIES+:ENTRIES] = done_cand_next & ~fresh_sel;
+  assign age_query[Q_READY*ENTRIES+:ENTRIES] = ready_cand_next & ~fresh_sel;
   assign age_query[Q_MATCH*ENTRIES+:ENTRIES] = line_hit;
 
   bbl_tsb_age #(
@@ -401,30 +390,101 @@ module bbl_tsb #(
       (victim_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_VICTIM*ENTRIES+:ENTRIES]) |
       age_oldest[Q_SET*ENTRIES+:ENTRIES];
 
-  // Offer DONE before WAKE, oldest first
-  wire any_done;
-  wire any_ready;
-  wire op_take;
-  wire [IDX_W-1:0] op_idx;
+  // Choose next cycle's offer from the next state, DONE before WAKE and
+  // oldest first, so that the fields RAM is read a cycle ahead. An entry
+  // allocated now is the youngest, so it is picked only as the sole candidate.
+  wire               any_done_next;
+  wire               any_ready_next;
+  wire [ENTRIES-1:0] done_pick_next;
+  wire [ENTRIES-1:0] ready_pick_next;
+  wire [ENTRIES-1:0] op_sel_next;
+  wire [  IDX_W-1:0] op_idx_next;
+  wire               op_take;
+  reg                op_valid_reg;
+  reg                op_done_reg;
+  reg  [ENTRIES-1:0] op_sel_reg;
+  reg  [  IDX_W-1:0] op_idx_reg;
 
-  assign any_done = |done_cand;
-  assign any_ready = |ready_cand;
-  assign op_sel = any_done ? age_oldest[Q_DONE*ENTRIES+:ENTRIES] :
-      age_oldest[Q_READY*ENTRIES+:ENTRIES];
-  assign op_idx = encode(op_sel);
-  assign op_valid = !rst && (any_done || any_ready);
-  assign op_take = op_valid && op_ready;
-  assign op_kind = any_done ? OP_DONE : OP_WAKE;
-  assign op_type = type_reg[op_idx*`BBL_MSG_W+:`BBL_MSG_W];
-  assign op_src = src_reg[op_idx*`BBL_AGENT_W+:`BBL_AGENT_W];
-  assign op_class = class_reg[op_idx*`BBL_CLASS_W+:`BBL_CLASS_W];
-  assign op_txn = txn_reg[op_idx*`BBL_TXN_W+:`BBL_TXN_W];
-  assign op_addr = line_reg[op_idx*LINE_W+:LINE_W];
-  assign op_mask = mask_reg[op_idx*MASK_W+:MASK_W];
-  assign op_amo = amo_reg[op_idx*`BBL_AMO_W+:`BBL_AMO_W];
-  assign op_tsb = op_idx;
-  assign op_slot = slot_reg[op_idx*SLOT_W+:SLOT_W];
-  assign op_has_slot = has_slot_reg[op_idx];
+  assign any_done_next = |done_cand_next;
+  assign any_ready_next = |ready_cand_next;
+  assign done_pick_next = (|(done_cand_next & ~fresh_sel)) ?
+      age_oldest[Q_DONE*ENTRIES+:ENTRIES] : (done_cand_next & fresh_sel);
+  assign ready_pick_next = (|(ready_cand_next & ~fresh_sel)) ?
+      age_oldest[Q_READY*ENTRIES+:ENTRIES] : (ready_cand_next & fresh_sel);
+  assign op_sel_next = any_done_next ? done_pick_next : ready_pick_next;
+  assign op_idx_next = encode(op_sel_next);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      op_valid_reg <= 1'b0;
+      op_done_reg  <= 1'b0;
+      op_sel_reg   <= {ENTRIES{1'b0}};
+      op_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      op_valid_reg <= any_done_next || any_ready_next;
+      op_done_reg  <= any_done_next;
+      op_sel_reg   <= op_sel_next;
+      op_idx_reg   <= op_idx_next;
+    end
+  end
+
+  assign op_sel   = op_sel_reg;
+  assign op_valid = !rst && op_valid_reg;
+  assign op_take  = op_valid && op_ready;
+  assign op_kind  = op_done_reg ? OP_DONE : OP_WAKE;
+  assign op_class = class_reg[op_idx_reg*`BBL_CLASS_W+:`BBL_CLASS_W];
+  assign op_addr  = line_reg[op_idx_reg*LINE_W+:LINE_W];
+  assign op_tsb   = op_idx_reg;
+
+  // Request fields read only by the offer
+  localparam FIELDS_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + MASK_W + `BBL_AMO_W + SLOT_W + 1;
+
+  wire [FIELDS_W-1:0] fields_wr_data;
+  wire [FIELDS_W-1:0] fields_rd_data;
+  wire                fields_bypass;
+  reg                 fields_bypass_sel_reg;
+  reg  [FIELDS_W-1:0] fields_bypass_reg;
+
+  assign fields_wr_data = {
+    s4_tsb_type, s4_tsb_src, s4_tsb_txn, s4_tsb_mask, s4_tsb_amo, s4_tsb_slot, s4_tsb_has_slot
+  };
+
+  bbl_ram_1r1w #(
+      .WIDTH     (FIELDS_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) u_fields (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(op_idx_next),
+      .rd_data(fields_rd_data),
+      .wr_en  (s4_tsb_alloc),
+      .wr_addr(s4_tsb_idx),
+      .wr_data(fields_wr_data),
+      .wr_mask(1'b1)
+  );
+
+  // The read misses an entry written in the same cycle, so its fields are
+  // kept in a bypass register for the offer
+  assign fields_bypass = s4_tsb_alloc && (s4_tsb_idx == op_idx_next);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fields_bypass_sel_reg <= 1'b0;
+    end else begin
+      fields_bypass_sel_reg <= fields_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fields_bypass) begin
+      fields_bypass_reg <= fields_wr_data;
+    end
+  end
+
+  assign {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot} =
+      fields_bypass_sel_reg ? fields_bypass_reg : fields_rd_data;
 
   // Entry read port
   assign ent_kind = kind_reg[ent_idx*KIND_W+:KIND_W];
@@ -542,9 +602,10 @@ module bbl_tsb #(
   wire [OPERAND_W-1:0] operand_rd_word;
 
   bbl_ram_1r1w #(
-      .WIDTH  (OPERAND_W),
-      .DEPTH  (ENTRIES),
-      .WMASK_W(1)
+      .WIDTH     (OPERAND_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
   ) u_operand (
       .clk    (clk),
       .rd_en  (tsb_operand_rd_en),
@@ -626,6 +687,19 @@ module bbl_tsb #(
     end
   end
 
+  // Offer candidates of the next cycle. DONE also waits for the victim
+  // hand-off, so a retirement never drops a wb_ready.
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_cand
+      wire [ST_W-1:0] state = state_next[entry*ST_W+:ST_W];
+
+      assign done_cand_next[entry] = (state == ST_OWNER) &&
+          (count_next[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) && !wait_mem_next[entry] &&
+          !wb_pend_next[entry] && !offered_next[entry];
+      assign ready_cand_next[entry] = (state == ST_READY) && !offered_next[entry];
+    end
+  endgenerate
+
   // Entries in use
   always @* begin
     busy_next = busy_reg;
@@ -691,14 +765,7 @@ module bbl_tsb #(
       write_mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_write_mask;
       rvk_cpu_reg[s4_tsb_idx] <= s4_tsb_rvk_class_cpu;
       kind_reg[s4_tsb_idx*KIND_W+:KIND_W] <= s4_tsb_kind;
-      type_reg[s4_tsb_idx*`BBL_MSG_W+:`BBL_MSG_W] <= s4_tsb_type;
-      src_reg[s4_tsb_idx*`BBL_AGENT_W+:`BBL_AGENT_W] <= s4_tsb_src;
       class_reg[s4_tsb_idx*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
-      txn_reg[s4_tsb_idx*`BBL_TXN_W+:`BBL_TXN_W] <= s4_tsb_txn;
-      mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_mask;
-      amo_reg[s4_tsb_idx*`BBL_AMO_W+:`BBL_AMO_W] <= s4_tsb_amo;
-      slot_reg[s4_tsb_idx*SLOT_W+:SLOT_W] <= s4_tsb_slot;
-      has_slot_reg[s4_tsb_idx] <= s4_tsb_has_slot;
     end
   end
 
