@@ -423,6 +423,52 @@ The pipe reads an entry's fields through ``ent_idx`` (``ent_kind``,
 the words written into the payload since allocation). The S4 fields are
 separate ``s4_tsb_<field>`` ports.
 
+Storage that is read by index is kept in 32x46 register files with one row
+per entry, so every depth is ``BBL_TSB_ENTRIES`` (32). Fields that are
+compared or updated in every cycle stay in flops.
+
+======================  ==============  =============  ==========================
+storage                 entries x bits  kept in        reason
+======================  ==============  =============  ==========================
+line and victim line    32 x 68         flops          compared with the S1
+                                                       lookup and the retired
+                                                       entry in every cycle
+set                     32 x ``SET_W``  flops          compared likewise
+way and victim way      32 x 8          flops          give the held ways of the
+                                                       S1 set in every cycle
+state, ``count``,       32 x 30         flops          updated or compared in
+``data_mask`` and                                      every cycle
+flags
+age matrix              496 pair bits   flops          queried in every cycle
+request fields          32 x 38         register file  read only by the offer
+class                   32 x 2          flops          read by the offer and by
+                                                       a retirement in one cycle
+write mask              32 x 16         flops          read by the sink, the fill
+                                                       and ``ent_idx`` in the
+                                                       cycle their index arrives
+write-back slot         32 x 3          flops          read by the sink,
+                                                       ``wb_ready`` and
+                                                       ``ent_idx`` in one cycle
+kind and CPU revoke     32 x 4          flops          read through ``ent_idx``
+                                                       in the cycle it arrives
+atomic operand          32 x 66         register file  read by entry in S3
+payload                 32 x 528        register file  read by entry in S3
+======================  ==============  =============  ==========================
+
+The request fields are ``type``, ``src``, ``txn``, ``mask``, ``amo``,
+``slot`` and ``has_slot``. The TSB chooses each offer a cycle ahead: from the
+next state of every entry it picks next cycle's DONE or WAKE, registers the
+choice and reads that entry's request fields in the same cycle. The fields
+therefore appear with the offer, and every cycle count in the event table is
+the same as with the fields in flops. An entry allocated in the cycle of the
+choice becomes the youngest, so it is picked only when no other entry is a
+candidate. Its fields are not yet readable, so they are kept for one cycle in
+a bypass register. The register file is read in every cycle, because it does
+not hold its output.
+
+The write mask stays in flops because the fill port applies it in the cycle
+a beat arrives, and no earlier index of that beat is known to the TSB.
+
 The response sink takes every flit from the response-plane ejection link in
 the cycle it arrives. ``htxn`` selects the entry. A flit whose line address is
 the entry's victim goes to the write-back slot of the entry, merged under its
@@ -482,6 +528,20 @@ behind ``bbl_ram_1r1w``, in the slot that moves with the job queue. The head's
 slot is read one cycle ahead, so a FwdWTfwd job waits one cycle only when it
 was enqueued in the cycle its slot was read, that is into an empty queue or
 behind a job that finished in that cycle.
+
+Jobs are read only at the head, so both stores are register files. Their
+depth is ``FWD_JOBS``, the number of forward slots that ingress hands out, so
+a job never finds the queue full.
+
+======================  ==============  =============  ==========================
+storage                 entries x bits  kept in        register files
+======================  ==============  =============  ==========================
+job fields              8 x 155         register file  four 32x46
+                                                       (``bbl_ram_fifo``)
+FwdWTfwd data, poison   8 x 528         register file  twelve 32x46
+job bypass register     1 x 155         flops
+progress of the head    1 x 17          flops
+======================  ==============  =============  ==========================
 
 Data path (``bbl_datapath``)
 ----------------------------
