@@ -8,7 +8,8 @@ module bbl_tsb_sva #(
     parameter int LINE_W  = 34,
     parameter int SET_W   = 9,
     parameter int COUNT_W = 5,
-    parameter int KIND_W  = 3
+    parameter int KIND_W  = 3,
+    parameter int SLOT_W  = 3
 ) (
     input logic                        clk,
     input logic                        rst,
@@ -48,7 +49,22 @@ module bbl_tsb_sva #(
     input logic                        s4_tsb_retire,
     input logic [           IDX_W-1:0] s4_tsb_retire_idx,
     input logic [         ENTRIES-1:0] wake_sel,
-    input logic [             IDX_W:0] busy_count
+    input logic [             IDX_W:0] busy_count,
+    input logic [         ENTRIES-1:0] wb_pend_reg,
+    input logic [      `BBL_MSG_W-1:0] op_type,
+    input logic [    `BBL_AGENT_W-1:0] op_src,
+    input logic [      `BBL_TXN_W-1:0] op_txn,
+    input logic [     `BBL_MASK_W-1:0] op_mask,
+    input logic [      `BBL_AMO_W-1:0] op_amo,
+    input logic [          SLOT_W-1:0] op_slot,
+    input logic                        op_has_slot,
+    input logic [      `BBL_MSG_W-1:0] s4_tsb_type,
+    input logic [    `BBL_AGENT_W-1:0] s4_tsb_src,
+    input logic [      `BBL_TXN_W-1:0] s4_tsb_txn,
+    input logic [     `BBL_MASK_W-1:0] s4_tsb_mask,
+    input logic [      `BBL_AMO_W-1:0] s4_tsb_amo,
+    input logic [          SLOT_W-1:0] s4_tsb_slot,
+    input logic                        s4_tsb_has_slot
 );
 
   localparam logic [2:0] ST_FREE = 3'd0;
@@ -276,6 +292,55 @@ module bbl_tsb_sva #(
   oldest_offered_first :
   assert property (@(posedge clk) disable iff (rst) !wake_order_fault);
 
+  // DONE goes before WAKE, and the oldest DONE first
+  logic [ENTRIES-1:0] done_ready;
+  logic               done_order_fault;
+
+  always_comb begin
+    done_order_fault = 1'b0;
+    /*verilator unroll_disable*/
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      done_ready[entry] = state_of(entry) == ST_OWNER && count_of(entry) == '0 &&
+          !wait_mem_reg[entry] && !wb_pend_reg[entry] && !offered_reg[entry];
+    end
+    if (op_valid && op_kind == OP_DONE) begin
+      /*verilator unroll_disable*/
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (done_ready[other] && alloc_rank[other] < alloc_rank[op_tsb]) done_order_fault = 1'b1;
+      end
+    end
+  end
+
+  done_before_wake :
+  assert property (@(posedge clk) disable iff (rst) op_valid && op_kind == OP_WAKE |->
+      done_ready == '0);
+
+  every_candidate_offered :
+  assert property (@(posedge clk) disable iff (rst) (done_ready != '0 || (ready & ~offered_reg) != '0)
+      |-> op_valid);
+
+  oldest_done_first :
+  assert property (@(posedge clk) disable iff (rst) !done_order_fault);
+
+  // The offered fields are those written at allocation, although they are
+  // read from the register file a cycle ahead
+  localparam int FIELDS_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_MASK_W + `BBL_AMO_W +
+      SLOT_W + 1;
+
+  logic [FIELDS_W-1:0] fields_shadow[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (s4_tsb_alloc) begin
+      fields_shadow[s4_tsb_idx] <= {
+        s4_tsb_type, s4_tsb_src, s4_tsb_txn, s4_tsb_mask, s4_tsb_amo, s4_tsb_slot, s4_tsb_has_slot
+      };
+    end
+  end
+
+  offer_fields_match :
+  assert property (@(posedge clk) disable iff (rst) op_valid |->
+      {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot} == fields_shadow[op_tsb]);
+
 endmodule
 
 bind bbl_tsb bbl_tsb_sva #(
@@ -284,7 +349,8 @@ bind bbl_tsb bbl_tsb_sva #(
     .LINE_W (LINE_W),
     .SET_W  (SET_W),
     .COUNT_W(COUNT_W),
-    .KIND_W (KIND_W)
+    .KIND_W (KIND_W),
+    .SLOT_W (SLOT_W)
 ) tsb_sva (
     .clk                 (clk),
     .rst                 (rst),
@@ -324,5 +390,20 @@ bind bbl_tsb bbl_tsb_sva #(
     .s4_tsb_retire       (s4_tsb_retire),
     .s4_tsb_retire_idx   (s4_tsb_retire_idx),
     .wake_sel            (wake_sel),
-    .busy_count          (busy_count)
+    .busy_count          (busy_count),
+    .wb_pend_reg         (wb_pend_reg),
+    .op_type             (op_type),
+    .op_src              (op_src),
+    .op_txn              (op_txn),
+    .op_mask             (op_mask),
+    .op_amo              (op_amo),
+    .op_slot             (op_slot),
+    .op_has_slot         (op_has_slot),
+    .s4_tsb_type         (s4_tsb_type),
+    .s4_tsb_src          (s4_tsb_src),
+    .s4_tsb_txn          (s4_tsb_txn),
+    .s4_tsb_mask         (s4_tsb_mask),
+    .s4_tsb_amo          (s4_tsb_amo),
+    .s4_tsb_slot         (s4_tsb_slot),
+    .s4_tsb_has_slot     (s4_tsb_has_slot)
 );
