@@ -110,7 +110,7 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`) | lint, elab and formal done after 4 min; system testbench built in 512 s; all 32 system tests passed by 14 min (406 s of test time); unit tests passed by 15 min; stopped at 26 min with the mutants unfinished | 30 min for the whole run | `make ci` |
 | Line (with branch) and toggle coverage of the RTL from six unit tests (acc_cache, common, datapath, fwd_engine, mem_unit, mesi_tu) | line 96.7% (1,013 of 1,048), toggle 90.4% (57,273 of 63,346) | 90% of lines and branches | `make coverage` (unit runs only) |
-| Cells of one 64 KiB slice after synthesis | 123,375 (13,849 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
+| Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
 | Mutants, 30 rows | in the CI set of 28: 23 killed (M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M16 waived as equivalent, M20 and M27 survive (listed in `dv/known_failures.txt`); M06 and M13 of the slice unit are not in the CI set and were not run | 30 killed or proved equivalent, at most two waived | `make mutants-ci` |
 
@@ -154,7 +154,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
 | Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
 | The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
-| `make pnr` has not been run. One 64 KiB slice synthesizes to 123,375 cells (13,849 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the forward engine's jobs and the TSB's offered request fields and atomic operands are in register files, and most of what remains is logic rather than storage. The TSB alone is 58,541 cells, mostly the compares of every entry against the S1 lookup and the retired entry, the age matrix and the sink's entry selects, and the directory pipeline, data path and ingress are 65,394 cells as units |
+| `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the forward engine's jobs and the TSB's offered request fields and atomic operands are in register files, and most of what remains is logic rather than storage. The TSB alone is 58,541 cells, mostly the compares of every entry against the S1 lookup and the retired entry, the age matrix and the sink's entry selects, and the directory pipeline, data path and ingress are 65,394 cells as units |
 | The slice floorplan timing in the results was measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and has not been repeated | the layout runs came before those units were added |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured on the final tree, so the 60-minute limit on 2 cores is not shown to hold. One run on eight cores took 13 minutes 54 seconds with the ccache of an earlier, unfinished run; the system testbench's largest generated C++ file (134 MB) alone takes about 12 minutes to compile on one core | the measurement could not run while the team's builds shared the machine |
