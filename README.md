@@ -125,8 +125,8 @@ The figures from system tests were read from one run of `.ci/run` on the integra
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
-| Cells of one 64 KiB slice after synthesis | 122,152 (15,189 flops, 117 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +42 ps | 0 | `make timing-units` |
+| Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
 | Mutants M01 to M40, 39 rows, all in the CI set | 34 killed (M06, M13 and M32 to M40 run alone against the slice unit test, M35 after the test gained a one-line FLUSH, M15 rerun alone after the accelerator cache's last change), M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr in 377 s, M16 waived as equivalent, and M27 survives (listed in `dv/known_failures.txt`). Rows M32 to M37 were drawn by `scripts/mutants.sh draw` over the walker and way choice and landed only in the walker, so M38 to M40 were picked by hand on lines of the way choice, the flush copy and the fatal mark, with the first operator of the script's list that applies | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for M06, M13, M20 and M32 to M40 |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
@@ -156,13 +156,13 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
 | `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
-| `bbl_dir_pipe` | 20,434 | 2,077 | +727 ps | `ways_cu[14]` to `s2_way_reg[0]` |
-| `bbl_tsb` | 60,700 | 6,477 | +800 ps | `s1_lookup_addr[4]` to `tsb_match_idx[3]` |
-| `bbl_fwd_engine` | 29,537 | 5,396 | +767 ps | a flop whose name synthesis dropped to `m_fwd_flit[310]` |
-| `bbl_datapath` | 18,822 | 2,126 | +1,326 ps | data array bank 11 to `victim_data[368]` |
+| `bbl_dir_pipe` | 24,038 | 2,141 | +550 ps | `ways_cu[14]` to `s2_way_reg[2]` |
+| `bbl_tsb` | 58,541 | 5,339 | +759 ps | `s1_lookup_addr[27]` to `tsb_match_idx[3]` |
+| `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
+| `bbl_datapath` | 27,275 | 2,610 | +1,302 ps | `inject_word[0]` to `inject_applied` |
 | `bbl_mem_unit` | 11,214 | 1,583 | +681 ps | `s4_wb_addr[18]` to `u_wb_buffer.rd_slot_reg[2]` |
-| `bbl_mesi_tu` | 42,448 | 8,247 | +1,172 ps | `u_mshr` entry 5 `state_reg[1]` to entry 0 `def_reg[24]` |
-| `bbl_acc_cache` | 121,146 | 19,513 | +42 ps | `rsp_flit_reg[69]` to the `wen_in` pins of the MSHR line buffer |
+| `bbl_mesi_tu` | 42,806 | 8,263 | +1,130 ps | `u_mshr` entry 3 `state_reg[2]` to entry 2 `def_reg[19]` |
+| `bbl_acc_cache` | 129,993 | 20,788 | +239 ps | `rsp_flit_reg[70]` to `dpq.status_reg[6][1]` |
 
 The whole 64 KiB slice, synthesized and floorplanned by the layout flow and timed before placement by `make -C syn floorplan`, has these ten worst endpoints:
 
@@ -190,6 +190,14 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
 | The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
 | `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
+| Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
+| An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
+| A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
+| The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
+| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
+| The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
+| `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the forward engine's jobs and the TSB's offered request fields and atomic operands are in register files, and most of what remains is logic rather than storage. The TSB alone is 58,541 cells, mostly the compares of every entry against the S1 lookup and the retired entry, the age matrix and the sink's entry selects, and the directory pipeline, data path and ingress are 65,394 cells as units |
+| The slice floorplan timing in the results was measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and has not been repeated | the layout runs came before those units were added |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | The time of `.ci/run` on a 2-core machine has not been measured in full on the final tree, so the 60-minute limit on 2 cores is not shown to hold. A run of a clean clone was stopped at 20 minutes, after the system testbench build and 28 system tests | the machine's build slots did not allow a longer run beside the team's builds |
 | `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
