@@ -500,7 +500,9 @@ A line counts as present once its fill is written, so a request that reaches
 its first pass while an older miss on the same line still waits for memory
 counts as a miss, and its replay as a retry. A request that an agent sends
 again for words refused with RspNack is a new request with a lookup of its
-own, and only a replay inside the slice counts as a retry.
+own, and only a replay inside the slice counts as a retry. The forwards of a
+maintenance walk carry ``req`` = 0, so they count as FORWARDS of the class of
+agent 0.
 
 Counter *k* of class *c* in slice *s* is at ``0x100*(s+1) + 0x40 + 0x20*c +
 4*k``. Counters are 32 bits and saturate at ``0xFFFFFFFF``. While

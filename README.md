@@ -32,7 +32,7 @@ encodings.
 | --- | --- |
 | Four slices, 512 KiB and 16 ways each, 64-byte lines, line interleave on address bits 7:6 | built |
 | Home protocol for ReqV, ReqS, ReqWT, ReqO, ReqOdata and ReqWB, hit and miss, in every line state | built |
-| Ingress with three class credit pools, legality checks, weighted deficit arbiter, per-class TSB quotas and S0 reservations | built |
+| Ingress with three class credit pools, legality checks, per-link class queues, a weighted deficit arbiter that charges grants beyond the deficit as debt, per-class TSB quotas and S0 reservations | built |
 | Directory pipeline S0 to S7 with SECDED tags and directory, same-set hazard hold, NRU victims within class way masks | built |
 | 32-entry TSB with per-line and per-set waiters, age-ordered wakeup, exact ack counting and a response sink that never stalls | built |
 | Forward engine: FwdInv multicast, owner forwards split by owner, FwdRvkO, FwdWBAck | built |
@@ -183,27 +183,19 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 
 | issue | reason |
 | --- | --- |
-| `error_tag_fatal` fails 11 checks, all on the tag error's log, cause and interrupt right after the fill that wrote the bad tag; it stays in `dv/known_failures.txt` | the test reads the log before any lookup has read that set, and an injected error is found at the next read of the entry |
-| The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the CPU class | the counters take the requester from the forward header, and a walk pass has no requester of its own |
-| The tag range compare of a walk pass adds a magnitude compare and a way choice before the directory read address in S1, on the pipe's worst path (`s1_op_reg` to `s2_way_reg`); its timing has not been measured | `make timing-units` and the floorplan run were not repeated |
-| The tests listed in `dv/known_failures.txt` fail and do not fail CI | each line of that file gives its reason |
-| `make pnr` has not been run. One 64 KiB slice synthesized to 122,152 cells (15,189 flops) before the atomics, counters and injection were merged, over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the TSB (60,700 cells alone) and the forward engine (29,537) keep their entry fields and queues in flops; moving their index-read fields and the forward-job payloads into register files saves about 33,500 cells by a unit estimate, which still leaves about 89,000 |
-| The per-unit timing and the slice floorplan timing in the results were measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and have not been repeated | the layout runs came before those units were added |
-| `bbl_acc_cache` meets 2,604 ps by only 42 ps before placement (response flit register to the MSHR line buffer write enables) | wire delay after placement may take the path negative |
-| Maintenance walk not built: each slice answers a `MAINT_CMD` start with `DONE` one cycle later and keeps `BUSY` low, so FLUSH and INVALIDATE change nothing in the arrays | later work inside the slice; the registers, ports and `MAINT_DONE` cause are in place |
-| An uncorrectable directory entry raises FATAL and is logged with its set, way and line, but the line is not marked fatal: later requests use the uncorrected entry, are not answered poisoned, and their writes are not dropped. An uncorrectable tag is reported again at every lookup of its set, and the way is not retired | not built yet |
-| A corrected data word is not written back (no scrub), so every later read of it counts it again in `CE_COUNT` | not built yet |
-| The system tests of injected errors, scrub, fatal entries, per-class counters, maintenance under traffic and poison through a MESI L2 (`dv/tb/tb_sys_errors.svh`) are written but not listed in `dv/tb/tests.txt`, so CI does not run them | they were not run on the integrated tree before it was committed |
-| Four system tests fail and are listed in `dv/known_failures.txt`: `class_share` (shares outside 5% of the programmed share), `model_wb_copy_predicted_read` (the compute-unit model sends predicted forwards that the reference model forbids), `model_wtfwd_during_writeback` and `release_during_predicted_write` (their stimulus never produces the case they judge) | not analysed yet |
-| The write pass of an atomic is given an S0 slot for every pass of a legal atomic, including passes that then wait or miss, and such a slot is lost | the slot is asked for before S3 decides, so that the write pass meets the ALU result |
-| `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | the forward engine's jobs and the TSB's offered request fields and atomic operands are in register files, and most of what remains is logic rather than storage. The TSB alone is 58,541 cells, mostly the compares of every entry against the S1 lookup and the retired entry, the age matrix and the sink's entry selects, and the directory pipeline, data path and ingress are 65,394 cells as units |
-| The slice floorplan timing in the results was measured before the atomics, the forwarded write-through, the counters and the error injection were merged, and has not been repeated | the layout runs came before those units were added |
+| `class_share` fails at weights 1:14:1: the accelerator share is 8.33% against a band of 5.94% to 6.56% (CPU 6.14%, CU 85.53%); 4:8:4 and 6:6:4 are within band. Listed in `dv/known_failures.txt` | the compute units cannot go in about 13% of cycles and the arbiter, which never idles, gives those cycles to the classes in debt; why the compute units are blocked is not analysed yet |
+| `release_during_predicted_write` fails: its stimulus produced no release flush that met an earlier predicted write of the line in flight (0 of 12 rounds), so the corner case it names is not tested. Listed in `dv/known_failures.txt` | the stimulus is not reworked yet |
+| Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs a guard signal that M27 lacks, and M41 changes a combinational output |
+| M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
+| The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
+| A set holding both a single-bit and a double-bit tag error counts the uncorrectable error twice (corrected first, then retired) | not tested and not changed |
+| A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
+| A class at the debt floor (-256) with weight 1 can wait up to 256 arbitration rounds for cycles that no other class uses; no test bounds that wait | the floor limits how far a class can fall behind, not how long it waits |
+| `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | after the forward-engine queue and the TSB's offered fields moved into register files, most of what is left is logic: the TSB's per-entry address compares and age matrix, the directory pipeline, the data path and ingress |
+| The ten worst slice paths in the results were measured before the atomics, the forwarded write-through, the counters, the error injection, the walk and the scrub were added, and have not been repeated | the floorplan step alone takes about 37 minutes |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
-| The time of `.ci/run` on a 2-core machine has not been measured in full on the final tree, so the 60-minute limit on 2 cores is not shown to hold. A run of a clean clone was stopped at 20 minutes, after the system testbench build and 28 system tests | the machine's build slots did not allow a longer run beside the team's builds |
-| `bbl_dir_pipe.v` is past 900 lines, about half of them declarations | not split yet |
-| Mutants M41 to M49 of the scrub and of the write-slot decision were each run alone against their unit tests (`scripts/mutants.sh one`): M41 survives and the other eight are killed. `make mutants-ci` has not been rerun with them, so the mutant figure in the results does not cover them | the whole mutant run did not fit on the shared machine |
-| Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs one signal under which the mutated value is read. For M27 that condition (every way of the set filled since reset) is not a signal of the design, and M41 changes a combinational output, not a reset value |
-| M20 is proved by Yosys and abc pdr, not by eqy or mcy as the requirements name | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes a changed reset value harmless |
-| Coverage is measured by `make coverage` outside CI, and the figures come from the nine unit tests only. The system tests have not finished a coverage run, every unit run predates the latest register block and slice changes, and 5 of the 9 user cover points are not hit | the system coverage build and its 51 runs did not fit beside the team's builds on the shared machine |
+| `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
+| `bbl_dir_pipe.v` is past 1,200 lines, about half of them declarations | not split yet |
+| Coverage is measured by `make coverage` outside CI from the nine unit tests only; the system tests have not finished a coverage run, and the unit runs predate the walk, the scrub and the class arbiter | the coverage runs did not finish on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
