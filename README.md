@@ -105,7 +105,7 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from one `make test-sys` run of the integrated tree on this machine (eight cores shared with other builds). The per-unit timing of `bbl_ingress`, `bbl_dir_pipe` and `bbl_datapath` was measured on the integrated tree, that of the other units before the walk and the scrub were merged. The ten worst slice paths were measured before the atomics, counters, error injection, walk and scrub were added to the RTL.
+The figures from system tests were read from one `make test-sys` run of the integrated tree on this machine (eight cores shared with other builds). The per-unit timing of `bbl_ingress`, `bbl_dir_pipe`, `bbl_tsb` and `bbl_datapath` was measured on the integrated tree, that of the other units before the walk and the scrub were merged. The ten worst slice paths were measured before the atomics, counters, error injection, walk and scrub were added to the RTL.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -157,7 +157,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 | --- | --- | --- | --- | --- |
 | `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
 | `bbl_dir_pipe` (timed again with the walk, the fatal marks and the scrub) | 35,191 | 3,196 | +252 ps | `maint_tag_first[1]` to `s2_way_reg[0]` |
-| `bbl_tsb` | 58,541 | 5,339 | +759 ps | `s1_lookup_addr[27]` to `tsb_match_idx[3]` |
+| `bbl_tsb` (timed again with the walk and the scrub) | 58,421 | 5,371 | +781 ps | `fill_tsb[0]` to `data_mask_reg[466]` |
 | `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
 | `bbl_datapath` (timed again with the scrub) | 28,983 | 2,699 | +647 ps | `s4_scrub_write` to `inject_applied` |
 | `bbl_mem_unit` | 11,214 | 1,583 | +681 ps | `s4_wb_addr[18]` to `u_wb_buffer.rd_slot_reg[2]` |
