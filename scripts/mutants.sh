@@ -130,8 +130,15 @@ prove_from_reset() {
   grep -q "^Property proved" "$proof/pdr.log"
 }
 
-# Apply one row to a copy of the tree and run its test
+# Judge one row, then keep only its verdict and log, because every copy holds
+# a whole testbench build and all rows together would fill the disk
 run_one() {
+  judge_one "$1"
+  find "$work/$1" -mindepth 1 -maxdepth 1 ! -name result ! -name mutant.log -exec rm -rf {} +
+}
+
+# Apply one row to a copy of the tree and run its test
+judge_one() {
   local want=$1 id unit file line kind old new test
   IFS=$'\t' read -r id unit file line kind old new test < <(awk -F'\t' -v i="$want" '$1 == i' "$table")
   local dir=$work/$id
