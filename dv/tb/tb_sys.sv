@@ -596,5 +596,6 @@ module tb_sys;
   `include "tb_sys_progress.svh"
   `include "tb_sys_errors.svh"
   `include "tb_sys_atomics.svh"
+  `include "tb_sys_soak.svh"
 
 endmodule

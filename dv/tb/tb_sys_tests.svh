@@ -1127,6 +1127,8 @@ initial begin
     "flush_under_traffic": fork test_flush_under_traffic(); join
     "counters": fork test_counters(); join
     "poison_mesi": fork test_poison_mesi(); join
+    "tag_error_count": fork test_tag_error_count(); join
+    "mixed_soak": fork test_mixed_soak(); join
     default: run_atomics_test();
   endcase
   drain_and_check();
