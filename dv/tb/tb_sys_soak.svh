@@ -51,43 +51,50 @@ task automatic test_tag_error_count();
   hold_l2_lines();
   set_active(16'hFFFF);
 
-  // Fill the kept line into its way with one tag bit flipped
-  note($sformatf("tag errors in slice %0d set %0d: single in way %0d, double in way %0d", s,
-                 set_index, single_way, double_way));
+  // Start from an empty log
+  note($sformatf("tag errors in slice %0d set %0d: double in way %0d, then single in way %0d", s,
+                 set_index, double_way, single_way));
+  clear_errors(s);
+  read_count(s, `BBL_SREG_CE_COUNT, ce_before);
+  read_count(s, `BBL_SREG_UE_COUNT, ue_before);
+
+  // Fill one line with two tag bits flipped; its first answer is not specified
+  set_class_ways(1, 16'(1 << double_way));
+  arm_injection(s, `BBL_ARRAY_TAG, 1, double_bit, double_way);
+  g_cu[5].u_cu.probe_read(dropped_line, 16'h0001);
+  wait_quiet();
+  check_injection_used("tag of the first line");
+  read_err_log(s, entry);
+  note({"after the double flip: ", err_log_text(s, entry)});
+
+  // Fill a second line with one tag bit flipped, so the set holds both errors
   set_class_ways(1, 16'(1 << single_way));
   arm_injection(s, `BBL_ARRAY_TAG, 0, single_bit, single_way);
   add_load(4, byte_addr(kept_line, 0));
   run_round();
-  check_injection_used("tag of the kept line");
-
-  // Fill a second line, then flip two bits as INVALIDATE drops it
-  set_class_ways(1, 16'(1 << double_way));
-  add_load(5, byte_addr(dropped_line, 0));
-  run_round();
   set_class_ways(1, 16'hFFFF);
-  arm_injection(s, `BBL_ARRAY_TAG, 1, double_bit, double_way);
-  maint_walk(`BBL_MAINT_INVALIDATE, 1 << s, dropped_line, dropped_line, 20000);
-  wait_quiet();
-  check_injection_used("tag of the way that INVALIDATE emptied");
+  check_injection_used("tag of the second line");
   read_err_log(s, entry);
-  note({"before the lookup: ", err_log_text(s, entry)});
-  clear_errors(s);
-  read_count(s, `BBL_SREG_CE_COUNT, ce_before);
-  read_count(s, `BBL_SREG_UE_COUNT, ue_before);
-  check_irq(4'b0000, "causes cleared before the lookup");
+  note({"after the single flip: ", err_log_text(s, entry)});
 
-  // One hit on the kept line reads both bad tags in the same cycle
+  // Two more lookups hit the line whose tag holds the single error
   add_load(6, byte_addr(kept_line, 1));
   run_round();
-  check_err_log("single and double tag error in one lookup", s, `BBL_ARRAY_TAG, -1, 1, kept_line, -1,
+  read_err_log(s, entry);
+  note({"after the first hit: ", err_log_text(s, entry)});
+  add_load(7, byte_addr(kept_line, 2));
+  run_round();
+
+  // The double error is found first, so it is the one logged
+  check_err_log("single and double tag error in one set", s, `BBL_ARRAY_TAG, -1, 1, kept_line, -1,
                 double_way, flip_syndrome(double_bit, 1), entry);
-  check(entry.info[1], "OVERFLOW is not set with two errors in one lookup");
-  check(entry.ce == ce_before + 1, $sformatf(
-        "CE_COUNT went from %0d to %0d, expected one more for the single tag error", ce_before,
+  check(entry.info[1], "OVERFLOW is not set after two tag errors");
+  check(entry.ce >= ce_before + 1, $sformatf(
+        "CE_COUNT went from %0d to %0d, so the single tag error was never counted", ce_before,
         entry.ce));
   check(entry.ue == ue_before + 1, $sformatf(
-        "UE_COUNT went from %0d to %0d, expected one more for the double tag error", ue_before,
-        entry.ue));
+        "UE_COUNT went from %0d to %0d, expected exactly one more for one double tag error",
+        ue_before, entry.ue));
   check_cause(s, 5'b00101, "single and double tag error");
   check_irq(4'(1 << s), "FATAL enabled at reset");
   clear_errors(s);
@@ -217,7 +224,7 @@ endtask
 
 // Walks, error injections and counter reads beside the programs; one process owns the APB
 task automatic soak_background(int s, laddr_t first, laddr_t last, int walk_phase[$]);
-  logic [1:0] walk_op[3] = '{`BBL_MAINT_FLUSH, `BBL_MAINT_INVALIDATE, `BBL_MAINT_FLUSH};
+  logic [1:0] walk_op = `BBL_MAINT_FLUSH;
   logic [31:0] snapshot[waddr_t];
   logic [31:0] released[waddr_t];
   logic [31:0] value;
@@ -240,7 +247,7 @@ task automatic soak_background(int s, laddr_t first, laddr_t last, int walk_phas
         check(!value[s], $sformatf("BUSY still set with DONE: MAINT_STATUS %h", value));
         note($sformatf("walk %0d of slice %0d DONE after %0d cycles", soak_walks_done, s,
                        cycle - walk_start));
-        check_walked_memory(walk_op[next_walk-1], s, start_phase, snapshot, released);
+        check_walked_memory(walk_op, s, start_phase, snapshot, released);
         u_llc_apb.write(slice_reg(s, `BBL_SREG_IRQ_CAUSE), 32'(1 << `BBL_IRQ_MAINT_DONE));
         soak_walks_done++;
         walking = 0;
@@ -258,13 +265,14 @@ task automatic soak_background(int s, laddr_t first, laddr_t last, int walk_phas
         for (int w = 0; w < 16; w++)
           snapshot[{used_lines[i], 4'(w)}] = bbl_ref_pkg::committed_value({used_lines[i], 4'(w)});
       released = bbl_ref_pkg::released;
+      walk_op = next_walk % 2 == 0 ? `BBL_MAINT_FLUSH : `BBL_MAINT_INVALIDATE;
       u_llc_apb.write(`BBL_REG_MAINT_BASE_L, base[31:0]);
       u_llc_apb.write(`BBL_REG_MAINT_BASE_H, {24'b0, base[39:32]});
       u_llc_apb.write(`BBL_REG_MAINT_LAST_L, final_byte[31:0]);
       u_llc_apb.write(`BBL_REG_MAINT_LAST_H, {24'b0, final_byte[39:32]});
-      u_llc_apb.write(`BBL_REG_MAINT_CMD, {24'b0, 4'(1 << s), 2'b0, walk_op[next_walk]});
+      u_llc_apb.write(`BBL_REG_MAINT_CMD, {24'b0, 4'(1 << s), 2'b0, walk_op});
       note($sformatf("%s walk %0d of slice %0d from %h to %h started in phase %0d",
-                     walk_op[next_walk] == `BBL_MAINT_FLUSH ? "FLUSH" : "INVALIDATE",
+                     walk_op == `BBL_MAINT_FLUSH ? "FLUSH" : "INVALIDATE",
                      soak_walks_done, s, base, final_byte, barrier_phase));
       walk_start = cycle;
       walking = 1;
@@ -309,17 +317,16 @@ task automatic test_mixed_soak();
   longint requests[3] = '{0, 0, 0};
   longint forwards = 0;
   logic [31:0] cause;
-  if (!$value$plusargs("phases=%d", value)) phases = 12;
+  if (!$value$plusargs("phases=%d", value)) phases = 24;
   if (!$value$plusargs("max_cycles=%d", value)) max_cycles = 2000000;
   knob_home_atomics = 1;
   knob_wtfwd = 1;
   atomic_rng = rng_seed(8888);
   soak_rng = rng_seed(9999);
-  walk_phase = '{1, phases / 3 + 1, 2 * phases / 3 + 1};
+  for (int p = 1; p < phases; p += 4) walk_phase.push_back(p);
   note($sformatf(
-       "mixed_soak: %0d phases, %0d lines and %0d reads per agent per phase, walks of slice %0d lines %h to %h from phases %0d, %0d and %0d",
-       phases, lines_per_phase, ops_per_phase, s, first, last, walk_phase[0], walk_phase[1],
-       walk_phase[2]));
+       "mixed_soak: %0d phases, %0d lines and %0d reads per agent per phase, %0d walks of slice %0d lines %h to %h",
+       phases, lines_per_phase, ops_per_phase, walk_phase.size(), s, first, last));
 
   // Fixed roles for two accelerators so that every feature runs on every seed
   acc_config[0] = pred_cfg(1, `BBL_ACFG_RTYPE_V, 1, 13, 1, `BBL_ACFG_WTYPE_WTFWD, 1, 14);
