@@ -29,7 +29,98 @@ task automatic check_exact_counters(int s, string when);
   end
 endtask
 
-// Single and double tag error in one set, read by one lookup, then a ReqO to a fatal line
+// Two concurrent misses in one set: both miss lookups read the set before either fill writes
+// its tag, so the first lookup after the fills finds the single and the double error together.
+// The double flip can only be armed once the single one has landed, so each round delays the
+// second miss a little more until both flips land and nothing has read them yet.
+task automatic tag_errors_in_one_lookup(int s, int single_way, int double_way, int single_bit,
+                                        int double_bit);
+  err_log_t entry;
+  logic [31:0] value;
+  longint ce_before;
+  longint ue_before;
+  longint ce_after;
+  longint ue_after;
+  bit landed = 0;
+  int round;
+  laddr_t single_line;
+  laddr_t double_line;
+  for (round = 0; round < 6 && !landed; round++) begin
+    int set_index = 46 + 2 * round;
+    longint delivered;
+    int waited = 0;
+    bit double_armed = 0;
+    single_line = make_line(s, set_index, 3500);
+    double_line = make_line(s, set_index, 3501);
+    clear_errors(s);
+    read_count(s, `BBL_SREG_CE_COUNT, ce_before);
+    read_count(s, `BBL_SREG_UE_COUNT, ue_before);
+
+    // A compute unit fills way 3, a CPU fills way 9
+    set_class_ways(1, 16'(1 << single_way));
+    set_class_ways(0, 16'(1 << double_way));
+    arm_injection(s, `BBL_ARRAY_TAG, 0, single_bit, single_way);
+    delivered = bbl_ref_pkg::slice_req_count[s];
+    fork
+      g_cu[4].u_cu.probe_read(single_line, 16'h0001);
+      begin
+        while (bbl_ref_pkg::slice_req_count[s] == delivered) @(posedge clk);
+        repeat (4 * round) @(posedge clk);
+        add_load(0, byte_addr(double_line, 0));
+        run_round();
+      end
+      begin
+
+        // Arm the double flip as soon as the single one has landed
+        do begin
+          u_llc_apb.read(`BBL_REG_ERR_INJECT, value);
+          waited++;
+        end while (value[`BBL_INJ_ARMED_BIT] && waited < 200);
+        if (!value[`BBL_INJ_ARMED_BIT]) begin
+          u_llc_apb.write(`BBL_REG_ERR_INJECT, inject_value(s, `BBL_ARRAY_TAG, 1, double_bit,
+                                                            double_way));
+          double_armed = 1;
+        end
+      end
+    join
+    wait_quiet();
+    set_class_ways(0, 16'hFFFF);
+    set_class_ways(1, 16'hFFFF);
+
+    // Keep the round only if both flips landed and no lookup has read them
+    u_llc_apb.read(`BBL_REG_ERR_INJECT, value);
+    read_count(s, `BBL_SREG_CE_COUNT, ce_after);
+    read_count(s, `BBL_SREG_UE_COUNT, ue_after);
+    landed = double_armed && !value[`BBL_INJ_ARMED_BIT] && ce_after == ce_before &&
+        ue_after == ue_before;
+    note($sformatf(
+         "round %0d, second miss %0d cycles later: double flip %s, CE_COUNT %0d to %0d, UE_COUNT %0d to %0d",
+         round, 4 * round, !double_armed ? "not armed" : value[`BBL_INJ_ARMED_BIT] ?
+         "still armed" : "landed", ce_before, ce_after, ue_before, ue_after));
+    if (value[`BBL_INJ_ARMED_BIT]) u_llc_apb.write(`BBL_REG_ERR_INJECT, 32'h0);
+  end
+  check(landed, "no round put both tag flips into one set before a lookup read it");
+  if (!landed) return;
+
+  // One hit reads both bad tags; the double error is the worse and is logged
+  clear_errors(s);
+  add_load(6, byte_addr(single_line, 1));
+  run_round();
+  check_err_log("single and double tag error in one lookup", s, `BBL_ARRAY_TAG, -1, 1, single_line,
+                -1, double_way, flip_syndrome(double_bit, 1), entry);
+  check(entry.info[1], "OVERFLOW is not set with two errors in one lookup");
+  check(entry.ce == ce_before + 1, $sformatf(
+        "CE_COUNT went from %0d to %0d in one lookup, expected one more", ce_before, entry.ce));
+  check(entry.ue == ue_before + 1, $sformatf(
+        "UE_COUNT went from %0d to %0d in one lookup, expected exactly one more", ue_before,
+        entry.ue));
+  check_cause(s, 5'b00101, "single and double tag error in one lookup");
+  check_irq(4'(1 << s), "FATAL enabled at reset");
+  clear_errors(s);
+  check_irq(4'b0000, "FATAL cleared");
+endtask
+
+// Single and double tag error in one set, then a ReqO to a fatal line
 task automatic test_tag_error_count();
   int s = 2;
   int set_index = 44;
@@ -99,6 +190,7 @@ task automatic test_tag_error_count();
   check_irq(4'(1 << s), "FATAL enabled at reset");
   clear_errors(s);
   check_irq(4'b0000, "FATAL cleared");
+  tag_errors_in_one_lookup(s, single_way, double_way, single_bit, double_bit);
 
   // Make a directory entry uncorrectable with the ReqS that writes it
   place_line(7, fatal_line, fatal_way);
