@@ -372,6 +372,19 @@ in this way (entry 0 after reset), and each further try of a waiting store
 that finds no free entry writes out the next one. A release writes out its
 open lines lowest entry first.
 
+A line that is written out keeps its buffer entry until the write is
+acknowledged in full, which includes the predicted FwdWTfwd and every re-send
+of nacked words. A store to that line waits in the datapath queue and takes a
+new entry once the old one is freed. One line therefore never has two writes
+outstanding, and writes to a word reach the home or the owner in program
+order. A release (FENCE with W in its predecessor set, or AMO with ``rl``)
+waits at the head of the datapath queue until the buffer is empty, that is,
+until every earlier write-out, predicted ones included, has been acknowledged.
+Only then does the FENCE complete or the AMO issue. A release that is accepted
+while a predicted write of a line is in flight, with further stores to the
+line waiting, writes those stores out after the predicted write is
+acknowledged and completes after its own write-out is acknowledged.
+
 The cache has 64 sets of four ways. A line is placed in the lowest empty way
 of its set, otherwise in the lowest way that holds no word in a current state
 (Valid in the current epoch, or owned), and otherwise in the way that a tree

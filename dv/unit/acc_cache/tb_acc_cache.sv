@@ -2518,6 +2518,51 @@ module tb_acc_cache;
     report("release of a partial line with predicted writes in flight", start_errors);
   endtask
 
+  task automatic test_release_same_line_predicted();
+    int            start_errors = errors;
+    longint        line_b = 34'h0_3300;
+    longint        since;
+    logic   [15:0] masks                 [$];
+    logic   [15:0] expect_masks          [$] = '{16'h0101, 16'h0100, 16'h0011, 16'h0010};
+    fresh_start(32'h0000_E300);
+    predict_target = 14;
+
+    // ACC14 owns words 0 and 2 and holds its answers
+    give_to(line_b, 16'h0005, 14);
+    pred_hold_line[line_b] = 1'b1;
+    since = cycle;
+    store(line_b, 0);
+    store(line_b, 8);
+    fence(2'b10, 2'b00);
+    wait_cycles(40);
+
+    // Queue a partial line and a second release behind the held write
+    store(line_b, 4);
+    store(line_b, 0);
+    fence(2'b10, 2'b00);
+    wait_cycles(120);
+    if (count_requests(-1, line_b, since) != 1)
+      error("line written again while its write was held");
+    if (expected.size() + dp_program.size() < 4)
+      error("release or store completed during the held write");
+
+    // Let the first write finish, then the second leaves
+    release_predictions(line_b);
+    drain("releases after the held write");
+    foreach (request_log[index]) begin
+      if (request_log[index].at >= since && request_log[index].line == line_b) begin
+        masks.push_back(request_log[index].mask);
+      end
+    end
+    if (masks != expect_masks) begin
+      error($sformatf("writes of the line in order %p, expected %p", masks, expect_masks));
+    end
+    if (xval[word_key(line_b, 0)] != acc_latest(word_key(line_b, 0))) begin
+      error("owner did not end with the last write of word 0");
+    end
+    report("release of a line whose predicted write is in flight", start_errors);
+  endtask
+
   task automatic test_flush();
     int            start_errors = errors;
     logic   [31:0] value;
@@ -2806,6 +2851,7 @@ module tb_acc_cache;
     test_write_forward_home();
     test_predicted_target();
     test_release_predicted_write();
+    test_release_same_line_predicted();
     test_flush();
     test_write_errors();
     test_buffer_order();
