@@ -12,9 +12,7 @@ int predicted_wtfwd_in_writeback = 0;
 int predicted_reqv_seen = 0;
 int predicted_reqv_pending = 0;
 int acc14_releases = 0;
-int flush_meets_write = 0;
-int flush_meets_forward = 0;
-bit release_line[laddr_t];
+int release_round[laddr_t];
 int outstanding_samples[$];
 int sample_from = 0;
 int sample_to = 0;
@@ -129,39 +127,129 @@ always @(posedge clk) begin
   end
 end
 
-// A write of this agent to the line under another txn that is still open, as a predicted
-// FwdWTfwd or as the ReqWTfwd re-send of its nacked words
-function automatic bit other_write_open(int agent, laddr_t line, logic [4:0] txn, logic [4:0] mtype);
+// Release watch on accelerator 14
+typedef struct {
+  bit     is_release;
+  bit     is_store;
+  laddr_t line;
+  bit     met;
+  int     writes_before;
+} acc14_op_t;
+
+bit watch_releases = 0;
+acc14_op_t acc14_ops[$];
+int predicted_writes[laddr_t];
+int round_met[12];
+int round_waiting[12];
+int round_coalesced[12];
+int releases_met = 0;
+int releases_checked = 0;
+int write_overlaps = 0;
+
+// Read the cache's own state through the hierarchy
+function automatic bit acc14_write_open(laddr_t line, int skip_txn);
+  for (int e = 0; e < 8; e++)
+  if (e != skip_txn && g_acc[14].u_cache.mshr.valid_reg[e] &&
+      g_acc[14].u_cache.mshr.kind_reg[e] == 2'd3 && g_acc[14].u_cache.mshr.line_reg[e] == line)
+    return 1;
+  return 0;
+endfunction
+
+function automatic bit acc14_line_coalesced(laddr_t line);
+  for (int e = 0; e < 8; e++)
+  if (g_acc[14].u_cache.wcb.state_reg[e] == 2'd1 && g_acc[14].u_cache.wcb.line_reg[e] == line)
+    return 1;
+  return 0;
+endfunction
+
+// Count open write tracks of accelerator 14 on a line, other than one txn
+function automatic int acc14_write_tracks(laddr_t line, int skip_txn);
+  int count = 0;
   foreach (bbl_ref_pkg::tracks[key]) begin
-    if (bbl_ref_pkg::tracks[key].agent == agent && bbl_ref_pkg::tracks[key].addr == line &&
-        bbl_ref_pkg::tracks[key].mtype == mtype && key % 32 != int'(txn) &&
-        (bbl_ref_pkg::tracks[key].mask & ~bbl_ref_pkg::tracks[key].covered) != 0)
-      return 1;
+    if (bbl_ref_pkg::tracks[key].agent == 14 && bbl_ref_pkg::tracks[key].addr == line &&
+        key % 32 != skip_txn &&
+        (bbl_ref_pkg::tracks[key].mtype == `BBL_FWD_WTFWD ||
+         bbl_ref_pkg::tracks[key].mtype == `BBL_REQ_WTFWD ||
+         bbl_ref_pkg::tracks[key].mtype == `BBL_REQ_WT))
+      count++;
   end
-  return 0;
+  return count;
 endfunction
 
-function automatic bit acc14_release_open();
-  foreach (g_acc[14].u_drv.inflight[i])
-  if (g_acc[14].u_drv.inflight[i].op.kind == OP_RELEASE) return 1;
-  return 0;
+function automatic int acc14_stores_waiting(laddr_t line);
+  int count = 0;
+  foreach (acc14_ops[i]) if (acc14_ops[i].is_store && acc14_ops[i].line == line) count++;
+  return count;
 endfunction
 
-// Releases of accelerator 14, and its release flushes of a watched line that meet an earlier
-// predicted write to the line still in flight
+// Check a completed release that met an earlier predicted write
+function automatic void check_release_done(acc14_op_t entry);
+  laddr_t line = entry.line;
+  releases_checked++;
+  check(!acc14_write_open(line, -1), $sformatf(
+        "acc14 release completed while a write of line %h was still in its MSHR", line));
+  check(acc14_write_tracks(line, -1) == 0, $sformatf(
+        "acc14 release completed while a write of line %h was unanswered at its port", line));
+  check(predicted_writes[line] > entry.writes_before, $sformatf(
+        "acc14 release completed without writing out the waiting words of line %h", line));
+endfunction
+
+// Count a write of a watched line, and any write sent while an earlier one is open
+function automatic void note_acc14_write(hdr_t hdr);
+  if (!release_round.exists(hdr.addr)) return;
+  if (hdr.mtype != `BBL_FWD_WTFWD && hdr.mtype != `BBL_REQ_WTFWD && hdr.mtype != `BBL_REQ_WT)
+    return;
+  if (hdr.mtype == `BBL_FWD_WTFWD) predicted_writes[hdr.addr]++;
+  if (acc14_write_open(hdr.addr, int'(hdr.txn)) || acc14_write_tracks(hdr.addr, int'(hdr.txn)) != 0)
+  begin
+    write_overlaps++;
+    note($sformatf("acc14 sent %s of line %h txn %0d while an earlier write of the line was open",
+                   type_name(hdr.mtype), hdr.addr, hdr.txn));
+  end
+endfunction
+
+// Follow the releases of accelerator 14 and its writes of the watched lines
 always @(posedge clk) begin
   if (g_acc[14].dp_valid && g_acc[14].dp_ready && g_acc[14].dp_op == `BBL_DP_FENCE &&
       g_acc[14].dp_pred[1])
     acc14_releases++;
-  if (agent_fwdi_valid[14]) begin
-    automatic hdr_t hdr = unpack_hdr(agent_fwdi_flit[14*HALF_W+:`BBL_HDR_W]);
-    if (hdr.mtype == `BBL_FWD_WTFWD && (hdr.half == 0 || hdr.mask[7:0] == 0) &&
-        release_line.exists(hdr.addr) && acc14_release_open()) begin
-      if (other_write_open(14, hdr.addr, hdr.txn, `BBL_FWD_WTFWD)) begin
-        flush_meets_write++;
-        flush_meets_forward++;
-      end else if (other_write_open(14, hdr.addr, hdr.txn, `BBL_REQ_WTFWD)) begin
-        flush_meets_write++;
+  if (watch_releases) begin
+    if (agent_fwdi_valid[14]) begin
+      automatic hdr_t hdr = unpack_hdr(agent_fwdi_flit[14*HALF_W+:`BBL_HDR_W]);
+      if (hdr.half == 0 || hdr.mask[7:0] == 0) note_acc14_write(hdr);
+    end
+    if (agent_req_valid[14]) note_acc14_write(unpack_hdr(agent_req_flit[14*REQ_W+:`BBL_HDR_W]));
+
+    // Record each accepted request, and judge a release when it is accepted
+    if (g_acc[14].dp_valid && g_acc[14].dp_ready) begin
+      automatic acc14_op_t entry;
+      entry.is_release = g_acc[14].dp_op == `BBL_DP_FENCE && g_acc[14].dp_pred[1];
+      entry.is_store = g_acc[14].dp_op == `BBL_DP_STORE;
+      entry.line = g_acc[14].dp_addr[`BBL_ADDR_W-1:`BBL_OFFSET_W];
+      entry.met = 0;
+      entry.writes_before = 0;
+      if (entry.is_release) begin
+        foreach (release_round[line]) begin
+          automatic int waiting = acc14_stores_waiting(line);
+          automatic bit coalesced = acc14_line_coalesced(line);
+          if (acc14_write_open(line, -1) && (waiting != 0 || coalesced)) begin
+            entry.met = 1;
+            entry.line = line;
+            entry.writes_before = predicted_writes.exists(line) ? predicted_writes[line] : 0;
+            releases_met++;
+            round_met[release_round[line]]++;
+            round_waiting[release_round[line]] += waiting;
+            if (coalesced) round_coalesced[release_round[line]]++;
+          end
+        end
+      end
+      acc14_ops.push_back(entry);
+    end
+    if (g_acc[14].done_valid) begin
+      if (acc14_ops.size() == 0) fail("acc14 completion with no request recorded");
+      else begin
+        automatic acc14_op_t entry = acc14_ops.pop_front();
+        if (entry.met) check_release_done(entry);
       end
     end
   end
@@ -732,10 +820,14 @@ task automatic test_release_during_predicted_write();
   show_acc_configs();
   configure_accs();
   set_plane(PLANE_RSP, 12, 2, 10);
+
+  // Let ACC14 queue both releases of a round behind its blocked stores
+  g_acc[14].u_drv.max_inflight = 8;
+  watch_releases = 1;
   for (int round = 0; round < rounds; round++) begin
     int home = round % 4;
     laddr_t line = make_line(home, 12 + round, 3000);
-    release_line[line] = 1;
+    release_round[line] = round;
     hold_cycles[round] = 20 + rng_below(prog_rng, 60);
     store_words(12, line, 16'h00FF);
     all_end_phase();
@@ -751,7 +843,8 @@ task automatic test_release_during_predicted_write();
     add_idle(14, rng_below(prog_rng, 8));
     add_fence(14);
 
-    // A third part and a second release, which may be taken while the first is open
+    // A third part and a second release once the first has started its write-out
+    add_idle(14, 16 + rng_below(prog_rng, 16));
     store_words(14, line, 16'h0800);
     add_fence(14);
     all_end_phase();
@@ -762,51 +855,57 @@ task automatic test_release_during_predicted_write();
   fork
     run_programs();
 
-    // ACC12 owns words 0 to 7, so it nacks words 8 to 10 of each predicted write to the line.
+    // ACC12 owns words 0 to 7, so it nacks the other words of each predicted write to the line.
     // Hold their re-sends to the line's home, the only slice that ACC14 writes in this phase,
-    // until the first release has been taken.
+    // until both releases of the round have been accepted.
     for (int round = 0; round < rounds; round++) begin
       int releases;
-      int met;
-      int met_forward;
       int waited = 0;
       int home = round % 4;
       wait (barrier_phase == 3 * round + 1);
       releases = acc14_releases;
-      met = flush_meets_write;
-      met_forward = flush_meets_forward;
       u_noc.u_req.hold_pair[home][14] = 1;
-      while (acc14_releases == releases && waited < 4000) begin
+      while (acc14_releases < releases + 2 && waited < 4000) begin
         @(posedge clk);
         waited++;
       end
       repeat (hold_cycles[round]) @(posedge clk);
       u_noc.u_req.hold_pair[home][14] = 0;
+      wait (barrier_phase >= 3 * round + 2);
       note($sformatf(
-           "round %0d: re-sends to slice %0d held for %0d cycles, release %0s, %0d release flushes of line %h met an earlier predicted write in flight (%0d before ACC12 answered it)",
+           "round %0d: line %h, re-sends to slice %0d held %0d cycles, %0d releases accepted, %0d of them while a predicted write of the line was in flight (%0d stores to it waiting, %0d with an open buffer line)",
            round,
+           make_line(home, 12 + round, 3000),
            home,
            waited + hold_cycles[round],
-           acc14_releases == releases ? "never taken" : "taken while held",
-           flush_meets_write - met,
-           make_line(home, 12 + round, 3000),
-           flush_meets_forward - met_forward
+           acc14_releases - releases,
+           round_met[round],
+           round_waiting[round],
+           round_coalesced[round]
            ));
-      if (flush_meets_write > met) met_rounds++;
+      if (round_met[round] != 0) met_rounds++;
     end
   join
+  watch_releases = 0;
+  g_acc[14].u_drv.max_inflight = 4;
   require_event("predicted FwdWTfwd", predicted_wtfwd_seen);
   require_event("predicted writes of ACC14 re-sent as ReqWTfwd", sent_by(14, 14, `BBL_REQ_WTFWD));
   note($sformatf(
-       "release flushes of accelerator 14 that met its predicted write to the same line in flight: %0d in %0d of %0d rounds, %0d of them before ACC12 answered the predicted write",
-       flush_meets_write,
+       "releases of ACC14 accepted while a predicted write of the line was in flight and further stores to it were waiting: %0d, in %0d of %0d rounds, %0d checked at completion",
+       releases_met,
        met_rounds,
        rounds,
-       flush_meets_forward
+       releases_checked
        ));
+  check(met_rounds > 0, "no release met a predicted write of its line in flight");
   check(met_rounds == rounds, $sformatf(
-        "a release flush met the predicted write in flight in only %0d of %0d rounds", met_rounds,
-        rounds));
+        "a release met a predicted write of its line in flight in only %0d of %0d rounds",
+        met_rounds, rounds));
+  check(releases_checked == releases_met, $sformatf(
+        "%0d of %0d releases that met the case completed", releases_checked, releases_met));
+  note($sformatf("writes of a watched line sent while an earlier write of it was open: %0d",
+                 write_overlaps));
+  check(write_overlaps == 0, "ACC14 sent a write of a line while an earlier write of it was open");
 endtask
 
 // An owner-predicted FwdReqV reaches an owner whose data has not arrived

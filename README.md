@@ -183,7 +183,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | issue | reason |
 | --- | --- |
 | `class_share` fails at weights 1:14:1: the accelerator share is 8.33% against a band of 5.94% to 6.56% (CPU 6.14%, CU 85.53%); 4:8:4 and 6:6:4 are within band. Listed in `dv/known_failures.txt` | the compute units cannot go in about 13% of cycles and the arbiter, which never idles, gives those cycles to the classes in debt; why the compute units are blocked is not analysed yet |
-| `release_during_predicted_write` fails: its stimulus produced no release flush that met an earlier predicted write of the line in flight (0 of 12 rounds), so the corner case it names is not tested. Listed in `dv/known_failures.txt` | the stimulus is not reworked yet |
 | Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs a guard signal that M27 lacks, and M41 changes a combinational output |
 | `.ci/run` is not shown to finish within 60 minutes on 2 cores; the slice unit's 27 mutants each rebuild the slice testbench and dominate the time | mutant copies recompile the whole inlined slice testbench; building unit testbenches without module inlining, so a mutant recompiles only its module, has not been tried |
 | The FwdWBAck that a ReqWB miss sends (`bbl_protocol.v`) can be dropped without failing the slice unit test; only the system tests see it | found when mutant M06 landed on that line instead of its own; no slice unit case checks a ReqWB that misses |
