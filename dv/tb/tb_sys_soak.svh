@@ -56,7 +56,9 @@ task automatic tag_errors_in_one_lookup(int s, int single_way, int double_way, i
     read_count(s, `BBL_SREG_CE_COUNT, ce_before);
     read_count(s, `BBL_SREG_UE_COUNT, ue_before);
 
-    // A compute unit fills way 3, a CPU fills way 9
+    // A compute unit fills way 3, a CPU fills way 9; slow memory keeps both lookups ahead of the fills
+    knob_axi_lat_min = 300;
+    knob_axi_lat_max = 300;
     set_class_ways(1, 16'(1 << single_way));
     set_class_ways(0, 16'(1 << double_way));
     arm_injection(s, `BBL_ARRAY_TAG, 0, single_bit, single_way);
@@ -75,7 +77,7 @@ task automatic tag_errors_in_one_lookup(int s, int single_way, int double_way, i
         do begin
           u_llc_apb.read(`BBL_REG_ERR_INJECT, value);
           waited++;
-        end while (value[`BBL_INJ_ARMED_BIT] && waited < 200);
+        end while (value[`BBL_INJ_ARMED_BIT] && waited < 600);
         if (!value[`BBL_INJ_ARMED_BIT]) begin
           u_llc_apb.write(`BBL_REG_ERR_INJECT, inject_value(s, `BBL_ARRAY_TAG, 1, double_bit,
                                                             double_way));
@@ -84,6 +86,8 @@ task automatic tag_errors_in_one_lookup(int s, int single_way, int double_way, i
       end
     join
     wait_quiet();
+    knob_axi_lat_min = 20;
+    knob_axi_lat_max = 20;
     set_class_ways(0, 16'hFFFF);
     set_class_ways(1, 16'hFFFF);
 
