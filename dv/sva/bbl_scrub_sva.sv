@@ -9,6 +9,7 @@ module bbl_scrub_sva (
     input logic s_op_ready,
     input logic m_op_valid,
     input logic m_op_ready,
+    input logic [`BBL_AGENT_W-1:0] m_op_src,
     input logic scrub_offer,
     input logic queue_pop,
     input logic busy,
@@ -38,6 +39,11 @@ module bbl_scrub_sva (
   drop_when_full :
   cover property (@(posedge clk) disable iff (rst) req_valid && !queue_ready);
 
+  // A scrub carries requester 0 like a walk pass, so it waits for and reserves
+  // the two response flits of link 0 and of no other link
+  scrub_from_agent_zero :
+  assert property (@(posedge clk) disable iff (rst) scrub_offer |-> (m_op_src == '0));
+
   pop_sets_busy :
   assert property (@(posedge clk) disable iff (rst) queue_pop |=> busy);
 
@@ -50,6 +56,7 @@ bind bbl_scrub bbl_scrub_sva scrub_sva (
     .s_op_ready (s_op_ready),
     .m_op_valid (m_op_valid),
     .m_op_ready (m_op_ready),
+    .m_op_src   (m_op_src),
     .scrub_offer(scrub_offer),
     .queue_pop  (queue_pop),
     .busy       (busy_reg),

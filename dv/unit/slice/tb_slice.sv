@@ -389,6 +389,8 @@ module tb_slice;
   int inv_seen[16];
   int fwd_seen[16];
   int wb_ack_seen[16];
+  line_t wb_ack_line[16];
+  logic [15:0] wb_ack_mask[16];
   int wtfwd_seen[16];
   bit hold_fwd[16];
   logic [31:0] rng = 32'h0BAD_5EED;
@@ -989,6 +991,8 @@ module tb_slice;
       `BBL_FWD_WB_ACK: begin
         int key;
         wb_ack_seen[agent]++;
+        wb_ack_line[agent] = line;
+        wb_ack_mask[agent] = mask;
         owned[agent][line] = mine & ~mask;
         key = key_of(agent, txn);
         if (requests.exists(
@@ -1677,6 +1681,39 @@ module tb_slice;
     check(inv_seen[4] == inv4 + 1, "reader still a sharer after the stale write-back");
     expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read L after the race");
     wait_quiet();
+  endtask
+
+  task automatic writeback_miss(int agent, line_t line, logic [15:0] mask, string what);
+    int key;
+    int acks;
+    int reads;
+    int writes;
+    acks = wb_ack_seen[agent];
+    reads = axi_mem.read_count;
+    writes = axi_mem.write_count;
+
+    // Send a write-back for words the agent does not own
+    key = issue(agent, `BBL_REQ_WB, line, mask, random_line());
+
+    // Expect the acknowledgement alone
+    wait_done(key, 400);
+    check(wb_ack_seen[agent] == acks + 1, {what, ": one FwdWBAck"});
+    check(wb_ack_line[agent] == line, {what, ": FwdWBAck names the line"});
+    check(wb_ack_mask[agent] == mask, {what, ": FwdWBAck carries the request mask"});
+    wait_quiet();
+    check(axi_mem.read_count == reads, {what, ": no fill read"});
+    check(axi_mem.write_count == writes, {what, ": no memory write"});
+
+    // Read the line back from memory unchanged
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, {what, ": read after the write-back"});
+    check(axi_mem.read_count == reads + 1, {what, ": line still missing after the write-back"});
+    wait_quiet();
+  endtask
+
+  task automatic test_writeback_miss();
+    $display("test: write-back to a line that misses");
+    writeback_miss(1, line_of(350, 3), 16'hFFFF, "CPU1 ReqWB miss");
+    writeback_miss(14, line_of(351, 9), 16'h0FF0, "ACC14 ReqWB miss");
   endtask
 
   task automatic test_quota_flood();
@@ -2968,6 +3005,7 @@ module tb_slice;
     test_back_to_back();
     test_revocations();
     test_writeback_race();
+    test_writeback_miss();
     test_evictions();
     test_quota_flood();
     test_hit_latency();
