@@ -22,6 +22,7 @@ rtl/agent/bbl_acc_cache.v
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
+dv/sva/bbl_acc_array_sva.sv
 dv/sva/bbl_acc_cache_sva.sv
 dv/sva/bbl_acc_mshr_sva.sv
 dv/sva/bbl_acc_wcb_sva.sv
