@@ -126,7 +126,7 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
 | Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
-| Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in a CI run on six cores stopped before its end: M01 to M05, M07 to M11, M13 to M15, M17 to M19, M22 to M26, M29 to M37, M39, M42 to M44 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived as equivalent, M27 surviving (listed). Run alone by the members who drew them: M38, M40 and M45 to M56 killed, M41 surviving (listed). M06 was retargeted to its drawn line after edits moved the nearest match and was rerun alone | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
+| Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in a CI run on six cores stopped before its end: M01 to M05, M07 to M11, M13 to M15, M17 to M19, M22 to M26, M29 to M37, M39, M42 to M44 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived as equivalent, M27 surviving (listed). Run alone: M38, M40 and M45 to M56 killed, M41 killed by the `scrub_from_agent_zero` assertion of the scrub checker. M06 was retargeted to its drawn line after edits moved the nearest match and was rerun alone | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
@@ -184,9 +184,8 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | --- | --- |
 | `class_share` fails at weights 1:14:1: the accelerator share is 8.33% against a band of 5.94% to 6.56% (CPU 6.14%, CU 85.53%); 4:8:4 and 6:6:4 are within band. Listed in `dv/known_failures.txt` | the compute units cannot go in about 13% of cycles and the arbiter, which never idles, gives those cycles to the classes in debt; why the compute units are blocked is not analysed yet |
 | `release_during_predicted_write` fails: its stimulus produced no release flush that met an earlier predicted write of the line in flight (0 of 12 rounds), so the corner case it names is not tested. Listed in `dv/known_failures.txt` | the stimulus is not reworked yet |
-| Mutants M27 and M41 survive their unit tests and are listed in `dv/known_failures.txt`. Both are equivalent by reasoning but not proved | the proof from reset needs a guard signal that M27 lacks, and M41 changes a combinational output |
+| Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
 | `.ci/run` is not shown to finish within 60 minutes on 2 cores; the slice unit's 27 mutants each rebuild the slice testbench and dominate the time | mutant copies recompile the whole inlined slice testbench; building unit testbenches without module inlining, so a mutant recompiles only its module, has not been tried |
-| The FwdWBAck that a ReqWB miss sends (`bbl_protocol.v`) can be dropped without failing the slice unit test; only the system tests see it | found when mutant M06 landed on that line instead of its own; no slice unit case checks a ReqWB that misses |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A set holding both a single-bit and a double-bit tag error counts the uncorrectable error twice (corrected first, then retired) | not tested and not changed |
