@@ -183,7 +183,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | issue | reason |
 | --- | --- |
 | `class_share` fails at weights 1:14:1: the accelerator share is 8.33% against a band of 5.94% to 6.56% (CPU 6.14%, CU 85.53%); 4:8:4 and 6:6:4 are within band. Listed in `dv/known_failures.txt` | the compute units cannot go in about 13% of cycles and the arbiter, which never idles, gives those cycles to the classes in debt; why the compute units are blocked is not analysed yet |
-| `release_during_predicted_write` fails: its stimulus produced no release flush that met an earlier predicted write of the line in flight (0 of 12 rounds), so the corner case it names is not tested. Listed in `dv/known_failures.txt` | the stimulus is not reworked yet |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
 | `.ci/run` is not shown to finish within 60 minutes on 2 cores; the slice unit's 27 mutants each rebuild the slice testbench and dominate the time | mutant copies recompile the whole inlined slice testbench; building unit testbenches without module inlining, so a mutant recompiles only its module, has not been tried |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
