@@ -218,7 +218,9 @@ because the victim leaves its way.
 The queue offers its head to ingress on the TSB's candidate port while
 neither the TSB nor the maintenance walk offers anything, so a scrub goes
 ahead of new requests but behind every DONE, WAKE and walk pass. It is an ``OP_SCRUB`` operation of the internal class (3) with type
-zero and a one-word mask. Only one scrub is in the pipeline at a time, and the
+zero, requester 0 and a one-word mask. Like a walk pass, it therefore waits
+for and reserves response link 0 only (``bbl_scrub_sva`` checks the requester).
+Only one scrub is in the pipeline at a time, and the
 queue offers the next one after ``scrub_end``, so a scrub needs only one of the
 four TSB entries kept for internal operations.
 
