@@ -194,7 +194,6 @@ task automatic test_tag_error_count();
   check_irq(4'(1 << s), "FATAL enabled at reset");
   clear_errors(s);
   check_irq(4'b0000, "FATAL cleared");
-  tag_errors_in_one_lookup(s, single_way, double_way, single_bit, double_bit);
 
   // Make a directory entry uncorrectable with the ReqS that writes it
   place_line(7, fatal_line, fatal_way);
@@ -252,6 +251,15 @@ task automatic test_tag_error_count();
   check_exact_counters(0, "fatal line");
   check_exact_counters(s, "tag errors");
   clear_errors(0);
+endtask
+
+// Single and double tag error read by one lookup
+task automatic test_tag_error_one_lookup();
+  quiet_noc();
+  hold_l2_lines();
+  set_active(16'hFFFF);
+  tag_errors_in_one_lookup(2, 3, 9, 2, 5);
+  check_exact_counters(2, "tag errors in one lookup");
 endtask
 
 // Soak state

@@ -1128,6 +1128,7 @@ initial begin
     "counters": fork test_counters(); join
     "poison_mesi": fork test_poison_mesi(); join
     "tag_error_count": fork test_tag_error_count(); join
+    "tag_error_one_lookup": fork test_tag_error_one_lookup(); join
     "mixed_soak": fork test_mixed_soak(); join
     default: run_atomics_test();
   endcase
