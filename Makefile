@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
 VFLAGS_TEST := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
 	-Irtl/include --x-assign unique --x-initial unique -O2
-VFLAGS_COVERAGE := --coverage-line --coverage-toggle --coverage-user
+VFLAGS_COVERAGE := --coverage-line --coverage-toggle --coverage-user dv/coverage.vlt
 
 # Tests run for seconds and builds for minutes, so the generated C++ is not
 # optimized; only the shared runtime library, cached once, is built at -O1
@@ -33,7 +33,7 @@ MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 MUTANTS_CI := $(shell scripts/mutants.sh list ci)
 
 .PHONY: all lint elab test test-units test-sys model formal synth timing-units pnr mutants \
-	mutants-ci coverage ci ci-checks clean sys-build cov-sys-build
+	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build
 
 all: lint test elab
 
@@ -154,17 +154,28 @@ pnr:
 # Coverage of every unit test and of each system test at its first listed seed
 COVERAGE_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF && !seen[$$1]++ {print $$1"-"$$2}')
 COVERAGE := $(BUILD)/coverage
+COVERAGE_RUNS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(COVERAGE_SYS))
 
-coverage: $(addprefix cov-sys-,$(COVERAGE_SYS)) $(addprefix cov-unit-,$(UNITS))
-	@scripts/coverage.sh $(COVERAGE)
+# Runs keep going past a failing test, and the report then judges every run
+coverage:
+	@rm -rf $(COVERAGE)/data $(COVERAGE)/logs
+	@mkdir -p $(COVERAGE)
+	@date +%s > $(COVERAGE).start
+	+@$(MAKE) -k --no-print-directory coverage-runs || true
+	@scripts/coverage.sh $(COVERAGE) $(COVERAGE_RUNS)
+	@echo "coverage: took $$(( $$(date +%s) - $$(cat $(COVERAGE).start) )) s"
+
+coverage-runs: $(addprefix cov-sys-,$(COVERAGE_SYS)) $(addprefix cov-unit-,$(UNITS))
 
 cov-unit-build-%:
 	@echo "build: unit $* with coverage"
 	$(call build_tb,$(COVERAGE)/unit/$*,dv/unit/$*/tb.f,tb_$*,$(VFLAGS_COVERAGE))
 
+# Logs go to the coverage folder under the test's own name, so that
+# dv/known_failures.txt applies and the logs of make test stay untouched
 cov-unit-%: cov-unit-build-%
 	@mkdir -p $(COVERAGE)/data
-	@scripts/run_test.sh coverage/unit/$* $(COVERAGE)/unit/$*/Vtb_$* +seed=1 \
+	@LOG_DIR=$(COVERAGE)/logs scripts/run_test.sh unit/$* $(COVERAGE)/unit/$*/Vtb_$* +seed=1 \
 	  +verilator+coverage+file+$(COVERAGE)/data/unit_$*.dat
 
 cov-sys-build:
@@ -174,7 +185,7 @@ cov-sys-build:
 cov-sys-%: cov-sys-build
 	@mkdir -p $(COVERAGE)/data
 	@test=$*; seed=$${test##*-}; name=$${test%-*}; \
-	scripts/run_test.sh coverage/sys/$* $(COVERAGE)/sys/Vtb_sys +test=$$name +seed=$$seed \
+	LOG_DIR=$(COVERAGE)/logs scripts/run_test.sh sys/$* $(COVERAGE)/sys/Vtb_sys +test=$$name +seed=$$seed \
 	  +verilator+coverage+file+$(COVERAGE)/data/sys_$*.dat
 
 clean:

@@ -2,22 +2,47 @@
 # Merge coverage data and report it per RTL file and unit
 set -euo pipefail
 dir=${1:-build/coverage}
-shopt -s nullglob
-data=("$dir"/data/*.dat)
+shift || true
+[ $# -gt 0 ] || { echo "coverage: no runs named"; exit 1; }
+
+# Judge every run and keep the data of those that passed or are known failures
+data=()
+included=()
+failed=()
+for run in "$@"; do
+  verdict=$(cat "$dir/logs/${run//\//_}.verdict" 2> /dev/null || echo missing)
+  file="$dir/data/${run//\//_}.dat"
+  if [ "$verdict" != pass ] && [ "$verdict" != known ]; then
+    failed+=("$run ($verdict)")
+  elif [ ! -s "$file" ]; then
+    failed+=("$run (no coverage data)")
+  else
+    data+=("$file")
+    if [ "$verdict" = known ]; then
+      included+=("$run (known failure)")
+    else
+      included+=("$run")
+    fi
+  fi
+done
+echo "coverage: ${#data[@]} of $# runs included"
 [ ${#data[@]} -gt 0 ] || { echo "coverage: no coverage data in $dir/data"; exit 1; }
 
-# Merge every run
+# Merge the included runs
 echo "coverage: merging ${#data[@]} runs"
 verilator_coverage --write "$dir/merged.dat" "${data[@]}"
 verilator_coverage --write-info "$dir/merged.info" "$dir/merged.dat"
+printf '%s\n' "${included[@]}" > "$dir/runs.txt"
 
-# Report line and toggle coverage per file and unit
-python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir/report.txt" <<'PY'
+# Report line, toggle and user coverage per file and unit
+python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir" <<'PY'
 import collections
+import glob
+import os
 import re
 import sys
 
-merged, units_table, report = sys.argv[1:4]
+merged, units_table, out_dir = sys.argv[1:4]
 
 # Map each RTL file to its unit
 unit_of = {}
@@ -26,6 +51,21 @@ for row in open(units_table):
         continue
     fields = row.rstrip('\n').split('\t')
     unit_of[fields[1]] = fields[0]
+
+# Files that the mutant table leaves out belong with the unit that instantiates them
+unit_of.update({
+    'rtl/agent/bbl_acc_flush.v': 'acc_cache',
+    'rtl/agent/bbl_acc_fwdq.v': 'acc_cache',
+    'rtl/llc/bbl_class_counters.v': 'regs',
+    'rtl/slice/bbl_amo_alu.v': 'datapath',
+})
+unit_of_module = {os.path.basename(path)[:-2]: unit for path, unit in unit_of.items()}
+
+# Give each checker the unit of the module it is bound into
+bind = re.compile(r'^\s*bind\s+(\w+)\s+(\w+)', re.M)
+for checker in glob.glob('dv/sva/*.sv'):
+    for target, module in bind.findall(open(checker).read()):
+        unit_of_module.setdefault(module, unit_of_module.get(target, 'other'))
 
 # A point is one RTL line, branch, toggle bit or cover statement. Instances of
 # one module share their points, and a point counts as hit when any instance
@@ -38,54 +78,67 @@ for text in open(merged, encoding='utf-8', errors='replace'):
         continue
     keys = dict(part.split('\x02', 1) for part in match.group(1).split('\x01') if '\x02' in part)
     source = keys.get('f', '')
-    kind = keys.get('page', '').split('/')[0]
-    if kind != 'v_user' and not source.startswith('rtl/'):
+    page = keys.get('page', '').split('/')
+    kind = page[0]
+    if kind == 'v_user':
+        source = page[1] if len(page) > 1 else source
+    elif not source.startswith('rtl/'):
         continue
-    name = (source, kind, keys.get('l', ''), keys.get('n', ''), keys.get('o', ''))
+    name = (source, kind, int(keys.get('l', 0)), keys.get('n', ''), keys.get('o', ''))
     points[name] = points.get(name, 0) + int(match.group(2))
 
-# Count per file
-files = collections.defaultdict(lambda: collections.Counter())
-user = collections.Counter()
-for (source, kind, _, _, _), count in points.items():
-    if kind == 'v_user':
-        user['total'] += 1
-        user['hit'] += count > 0
-        continue
-    group = 'toggle' if kind == 'v_toggle' else 'line'
+# Count per file, and per checker module for cover statements
+files = collections.defaultdict(collections.Counter)
+missed = []
+for (source, kind, line, column, comment), count in sorted(points.items()):
+    group = {'v_user': 'user', 'v_toggle': 'toggle'}.get(kind, 'line')
     files[source][group + '_total'] += 1
     files[source][group + '_hit'] += count > 0
+    if count == 0 and group != 'toggle':
+        missed.append(f"{source}:{line} {kind[2:]} {comment}")
 
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "   n/a"
 
-lines = []
-lines.append(f"{'file':44} {'unit':11} {'line':>7} {'points':>11} {'toggle':>7} {'points':>13}")
-units = collections.defaultdict(lambda: collections.Counter())
+def row(name, unit, counts):
+    return (f"{name:44} {unit:11} {percent(counts['line_hit'], counts['line_total']):>7} "
+            f"{counts['line_hit']:>5}/{counts['line_total']:<5} "
+            f"{percent(counts['toggle_hit'], counts['toggle_total']):>7} "
+            f"{counts['toggle_hit']:>6}/{counts['toggle_total']:<6} "
+            f"{counts['user_hit']:>4}/{counts['user_total']:<4}")
+
+lines = [f"{'file or checker':44} {'unit':11} {'line':>7} {'points':>11} {'toggle':>7} "
+         f"{'points':>13} {'user':>9}"]
+units = collections.defaultdict(collections.Counter)
 for source in sorted(files):
     counts = files[source]
-    unit = unit_of.get(source, 'other')
+    if counts['user_total']:
+        unit = unit_of_module.get(source, 'other')
+    else:
+        unit = unit_of.get(source, 'other')
     units[unit].update(counts)
     units['all'].update(counts)
-    lines.append(f"{source:44} {unit:11} {percent(counts['line_hit'], counts['line_total']):>7} "
-                 f"{counts['line_hit']:>5}/{counts['line_total']:<5} "
-                 f"{percent(counts['toggle_hit'], counts['toggle_total']):>7} "
-                 f"{counts['toggle_hit']:>6}/{counts['toggle_total']:<6}")
+    lines.append(row(source, unit, counts))
 lines.append('')
-lines.append(f"{'unit':11} {'line':>7} {'points':>11} {'toggle':>7} {'points':>13}")
 for unit in sorted(units, key=lambda name: (name == 'all', name)):
-    counts = units[unit]
-    lines.append(f"{unit:11} {percent(counts['line_hit'], counts['line_total']):>7} "
-                 f"{counts['line_hit']:>5}/{counts['line_total']:<5} "
-                 f"{percent(counts['toggle_hit'], counts['toggle_total']):>7} "
-                 f"{counts['toggle_hit']:>6}/{counts['toggle_total']:<6}")
+    lines.append(row('', unit, units[unit]).lstrip())
 lines.append('')
-lines.append(f"user cover points hit: {user['hit']} of {user['total']}")
-if not files:
+lines.append(f"line and branch points missed: {len([m for m in missed if ' user ' not in m])}")
+lines.append(f"user cover points hit: {units['all']['user_hit']} of {units['all']['user_total']}")
+rtl_found = any(counts['line_total'] for counts in files.values())
+if not rtl_found:
     lines.append('no RTL coverage points were found')
-open(report, 'w').write('\n'.join(lines) + '\n')
+open(os.path.join(out_dir, 'report.txt'), 'w').write('\n'.join(lines) + '\n')
+open(os.path.join(out_dir, 'missed.txt'), 'w').write('\n'.join(missed) + '\n')
 print('\n'.join(lines))
-if not files:
+if not rtl_found:
     sys.exit(1)
 PY
-echo "coverage: report written to $dir/report.txt, merged data in $dir/merged.dat"
+echo "coverage: report in $dir/report.txt, missed lines, branches and cover points in $dir/missed.txt"
+
+# Fail when a run failed or left no data
+if [ ${#failed[@]} -gt 0 ]; then
+  printf 'coverage: run not included: %s\n' "${failed[@]}"
+  echo "coverage: ${#failed[@]} of $# runs failed or left no data"
+  exit 1
+fi
