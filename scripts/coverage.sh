@@ -61,11 +61,12 @@ unit_of.update({
 })
 unit_of_module = {os.path.basename(path)[:-2]: unit for path, unit in unit_of.items()}
 
-# Give each checker the unit of the module it is bound into
-bind = re.compile(r'^\s*bind\s+(\w+)\s+(\w+)', re.M)
-for checker in glob.glob('dv/sva/*.sv'):
-    for target, module in bind.findall(open(checker).read()):
-        unit_of_module.setdefault(module, unit_of_module.get(target, 'other'))
+# Give each checker file the unit of the first module it is bound into
+bind = re.compile(r'^\s*bind\s+(\w+)\s+\w+', re.M)
+for checker in sorted(glob.glob('dv/sva/*.sv')):
+    targets = bind.findall(open(checker).read())
+    if targets:
+        unit_of[checker] = unit_of_module.get(targets[0], 'other')
 
 # A point is one RTL line, branch, toggle bit or cover statement. Instances of
 # one module share their points, and a point counts as hit when any instance
@@ -78,16 +79,13 @@ for text in open(merged, encoding='utf-8', errors='replace'):
         continue
     keys = dict(part.split('\x02', 1) for part in match.group(1).split('\x01') if '\x02' in part)
     source = keys.get('f', '')
-    page = keys.get('page', '').split('/')
-    kind = page[0]
-    if kind == 'v_user':
-        source = page[1] if len(page) > 1 else source
-    elif not source.startswith('rtl/'):
+    kind = keys.get('page', '').split('/')[0]
+    if kind != 'v_user' and not source.startswith('rtl/'):
         continue
     name = (source, kind, int(keys.get('l', 0)), keys.get('n', ''), keys.get('o', ''))
     points[name] = points.get(name, 0) + int(match.group(2))
 
-# Count per file, and per checker module for cover statements
+# Count per file
 files = collections.defaultdict(collections.Counter)
 missed = []
 for (source, kind, line, column, comment), count in sorted(points.items()):
@@ -112,10 +110,7 @@ lines = [f"{'file or checker':44} {'unit':11} {'line':>7} {'points':>11} {'toggl
 units = collections.defaultdict(collections.Counter)
 for source in sorted(files):
     counts = files[source]
-    if counts['user_total']:
-        unit = unit_of_module.get(source, 'other')
-    else:
-        unit = unit_of.get(source, 'other')
+    unit = unit_of.get(source, 'other')
     units[unit].update(counts)
     units['all'].update(counts)
     lines.append(row(source, unit, counts))
