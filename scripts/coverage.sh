@@ -35,14 +35,14 @@ verilator_coverage --write-info "$dir/merged.info" "$dir/merged.dat"
 printf '%s\n' "${included[@]}" > "$dir/runs.txt"
 
 # Report line, toggle and user coverage per file and unit
-python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir" <<'PY'
+python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir" dv/coverage_exclusions.tsv <<'PY'
 import collections
 import glob
 import os
 import re
 import sys
 
-merged, units_table, out_dir = sys.argv[1:4]
+merged, units_table, out_dir, exclusions_table = sys.argv[1:5]
 
 # Map each RTL file to its unit
 unit_of = {}
@@ -68,6 +68,23 @@ for checker in sorted(glob.glob('dv/sva/*.sv')):
     if targets:
         unit_of[checker] = unit_of_module.get(targets[0], 'other')
 
+# Read the exclusions, and fail when a range no longer holds its lines
+exclusions = []
+for row in open(exclusions_table):
+    if row.startswith('#') or not row.strip():
+        continue
+    source, first, last, first_text, last_text, reason = row.rstrip('\n').split('\t')
+    text = open(source).read().split('\n')
+    first, last = int(first), int(last)
+    if (last > len(text) or text[first - 1].strip() != first_text
+            or text[last - 1].strip() != last_text):
+        sys.exit(f"coverage: exclusion of {source} lines {first} to {last} no longer matches the file")
+    exclusions.append((source, first, last))
+
+def excluded(source, kind, line):
+    return kind != 'v_toggle' and any(
+        source == name and first <= line <= last for name, first, last in exclusions)
+
 # A point is one RTL line, branch, toggle bit or cover statement. Instances of
 # one module share their points, and a point counts as hit when any instance
 # in any run hit it.
@@ -88,7 +105,11 @@ for text in open(merged, encoding='utf-8', errors='replace'):
 # Count per file
 files = collections.defaultdict(collections.Counter)
 missed = []
+left_out = 0
 for (source, kind, line, column, comment), count in sorted(points.items()):
+    if excluded(source, kind, line):
+        left_out += 1
+        continue
     group = {'v_user': 'user', 'v_toggle': 'toggle'}.get(kind, 'line')
     files[source][group + '_total'] += 1
     files[source][group + '_hit'] += count > 0
@@ -118,6 +139,7 @@ lines.append('')
 for unit in sorted(units, key=lambda name: (name == 'all', name)):
     lines.append(row('', unit, units[unit]).lstrip())
 lines.append('')
+lines.append(f"line and branch points excluded by {exclusions_table}: {left_out}")
 lines.append(f"line and branch points missed: {len([m for m in missed if ' user ' not in m])}")
 lines.append(f"user cover points hit: {units['all']['user_hit']} of {units['all']['user_total']}")
 rtl_found = any(counts['line_total'] for counts in files.values())
