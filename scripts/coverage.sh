@@ -5,15 +5,19 @@ dir=${1:-build/coverage}
 shift || true
 [ $# -gt 0 ] || { echo "coverage: no runs named"; exit 1; }
 
-# Judge every run and keep the data of those that passed or are known failures
+# Judge every run and keep the data of those that passed or are known failures.
+# A known failure that stops the testbench leaves no data and is only listed.
 data=()
 included=()
+left_out=()
 failed=()
 for run in "$@"; do
   verdict=$(cat "$dir/logs/${run//\//_}.verdict" 2> /dev/null || echo missing)
   file="$dir/data/${run//\//_}.dat"
   if [ "$verdict" != pass ] && [ "$verdict" != known ]; then
     failed+=("$run ($verdict)")
+  elif [ ! -s "$file" ] && [ "$verdict" = known ]; then
+    left_out+=("$run (known failure, stopped before writing coverage data)")
   elif [ ! -s "$file" ]; then
     failed+=("$run (no coverage data)")
   else
@@ -26,13 +30,17 @@ for run in "$@"; do
   fi
 done
 echo "coverage: ${#data[@]} of $# runs included"
+for run in "${left_out[@]}"; do
+  echo "coverage: not included: $run"
+done
 [ ${#data[@]} -gt 0 ] || { echo "coverage: no coverage data in $dir/data"; exit 1; }
 
 # Merge the included runs
 echo "coverage: merging ${#data[@]} runs"
 verilator_coverage --write "$dir/merged.dat" "${data[@]}"
 verilator_coverage --write-info "$dir/merged.info" "$dir/merged.dat"
-printf '%s\n' "${included[@]}" > "$dir/runs.txt"
+printf 'included: %s\n' "${included[@]}" > "$dir/runs.txt"
+printf 'not included: %s\n' "${left_out[@]}" "${failed[@]}" | grep -v ': $' >> "$dir/runs.txt" || true
 
 # Report line, toggle and user coverage per file and unit
 python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir" dv/coverage_exclusions.tsv <<'PY'
