@@ -54,10 +54,8 @@ file               contents
 ``logs/``          one log and verdict per run
 =================  ==========================================================
 
-The whole run took 46 minutes 45 seconds with ``JOBS=2`` and make's ``-j2``
-on the shared machine (load average near 17 on eight cores). The system
-testbench build took 22 minutes of that, and the 51 system runs most of the
-rest. It is not part of ``make ci``.
+The time of a whole run is given in the README results. The run is not part
+of ``make ci``.
 
 Exclusions
 ----------

@@ -123,32 +123,33 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache, machine otherwise used by a second CI run on the other six cores) | formal passed at 2 min; the system testbench, 69 system test runs (two of them listed known failures) and every unit test were done at 26.5 min; the run was stopped in the mutant stage, so the whole time was not measured. The 27 mutants of the slice unit rebuild its testbench, 120 to 580 s each on a loaded machine, so the whole run is expected to pass 60 min | 60 min for the whole run | `make ci` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
+| Line and branch coverage of the RTL, nine unit tests and 49 system tests (the first seed of each of the 51 system tests, without the two listed known failures), per unit in the table below | 98.6% (1,958 of 1,985 points, 12 excluded with their reason); toggle 96.9% (126,026 of 130,092); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
+| Time of `make coverage` from a clean coverage folder with `-j2 JOBS=2`, load average 17.7 on eight cores when read during the run | 46.8 min, of which the system testbench build took 22.2 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
 | Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in a CI run on six cores stopped before its end: M01 to M05, M07 to M11, M13 to M15, M17 to M19, M22 to M26, M29 to M37, M39, M42 to M44 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived as equivalent, M27 surviving (listed). Run alone by the members who drew them: M38, M40 and M45 to M56 killed, M41 surviving (listed). M06 was retargeted to its drawn line after edits moved the nearest match and was rerun alone | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
-The coverage of each unit from its own and the other unit tests, measured by
-`make coverage` without the system tests, is:
+The coverage of each unit from every unit test and the system tests, measured
+by `make coverage`, is below. The line figure counts Verilator's line and
+branch points. `class_share` and `release_during_predicted_write`, both listed
+known failures, stop the testbench before it writes coverage data and are not
+included. The lines and branches that no test reaches are listed with their
+reasons in `doc/coverage.rst`.
 
-| unit | line | toggle |
-| --- | --- | --- |
-| `acc_cache` | 96.5% (544 of 564) | 87.2% (24,761 of 28,404) |
-| `common` | 87.2% (82 of 94) | 93.9% (9,517 of 10,134) |
-| `datapath` | 100.0% (120 of 120) | 95.4% (12,737 of 13,352) |
-| `fwd_engine` | 100.0% (67 of 67) | 97.2% (5,237 of 5,388) |
-| `mem_unit` | 95.1% (251 of 264) | 93.1% (14,512 of 15,582) |
-| `mesi_tu` | 98.6% (216 of 219) | 80.3% (5,803 of 7,224) |
-| `regs` | 100.0% (83 of 83) | 74.5% (4,436 of 5,958) |
-| `slice` | 97.0% (290 of 299) | 89.5% (20,812 of 23,248) |
-| `tsb` | 100.0% (93 of 93) | 99.1% (15,135 of 15,278) |
-| other RTL files | 98.0% (50 of 51) | 100.0% (1,422 of 1,422) |
-
-Every run predates the latest register block and slice changes. The tsb and
-slice runs were made just before those changes were merged and the other seven
-in an earlier run, and their points were merged by file and line.
+| unit | line and branch | toggle | cover properties |
+| --- | --- | --- | --- |
+| `acc_cache` | 97.2% (620 of 638) | 98.2% (28,624 of 29,138) | none |
+| `common` | 100.0% (76 of 76) | 95.8% (11,595 of 12,104) | 2 hit, 0 missed |
+| `datapath` | 100.0% (141 of 141) | 99.7% (8,956 of 8,986) | none |
+| `fwd_engine` | 100.0% (40 of 40) | 99.3% (2,876 of 2,896) | none |
+| `mem_unit` | 100.0% (152 of 152) | 97.1% (10,848 of 11,168) | 4 hit, 0 missed |
+| `mesi_tu` | 99.1% (221 of 223) | 98.6% (7,313 of 7,416) | none |
+| `regs` | 100.0% (154 of 154) | 92.4% (11,742 of 12,706) | none |
+| `slice` | 98.5% (446 of 453) | 97.5% (26,170 of 26,834) | 1 hit, 0 missed |
+| `tsb` | 100.0% (108 of 108) | 99.6% (14,763 of 14,824) | none |
+| other RTL files (`bbl_llc.v`) | no line points | 78.1% (3,139 of 4,020) | none |
 
 Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
 
@@ -197,6 +198,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
 | `bbl_dir_pipe.v` is past 1,200 lines, about half of them declarations | not split yet |
-| Coverage is measured by `make coverage` outside CI from the nine unit tests only; the system tests have not finished a coverage run, and the unit runs predate the walk, the scrub and the class arbiter | the coverage runs did not finish on the shared machine |
+| `make coverage` is not part of `make ci`, and its run alone takes longer than the half hour that the whole CI run aims at (see the results) | the system testbench build with coverage takes about half of that time |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
