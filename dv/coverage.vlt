@@ -2,7 +2,6 @@
 
 `verilator_config
 
-// Keep testbench, model and checker code out of line and toggle coverage,
-// because its counters made the system testbench too large to compile. Cover
-// properties in these files still count as user points.
+// Measure the RTL only. The cover properties of the checkers still count,
+// because coverage_off leaves user points in place.
 coverage_off -file "dv/*"
