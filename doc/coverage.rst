@@ -66,14 +66,9 @@ report checks the first and last line of every range against the text given
 in the table and fails when they no longer match, so a range cannot drift
 onto other code after an edit.
 
-=================================  ========  ====================================================
-file                               lines     reason
-=================================  ========  ====================================================
-``rtl/common/bbl_secded_enc.v``    14-30     ``group_mask`` only sets parameters during
-                                             elaboration, so its statements never run
-``rtl/common/bbl_secded_dec.v``    23-39     ``data_position`` only sets parameters during
-                                             elaboration, so its statements never run
-=================================  ========  ====================================================
+The table leaves out the two constant functions of the SECDED encoder and
+decoder (``group_mask`` and ``data_position``), whose statements run only
+during elaboration.
 
 Lines and branches not reached
 ------------------------------
