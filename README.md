@@ -124,7 +124,7 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
 | Line and branch coverage of the RTL, nine unit tests and 49 system tests (the first seed of each of the 51 system tests, without the two listed known failures), per unit in the table below | 98.6% (1,958 of 1,985 points, 12 excluded with their reason); toggle 96.9% (126,026 of 130,092); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
-| Time of `make coverage` from a clean coverage folder with `-j2 JOBS=2`, load average 17.7 on eight cores when read during the run | 46.8 min, of which the system testbench build took 22.2 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
+| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17.7 on eight cores when read during the first run) | 46.8 min with a cold compiler cache, of which the system testbench build took 22.2 min; 23.6 min in a second run with the compiler cache warm (system testbench build 3.6 min), with the same figures | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
 | Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in a CI run on six cores stopped before its end: M01 to M05, M07 to M11, M13 to M15, M17 to M19, M22 to M26, M29 to M37, M39, M42 to M44 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived as equivalent, M27 surviving (listed). Run alone by the members who drew them: M38, M40 and M45 to M56 killed, M41 surviving (listed). M06 was retargeted to its drawn line after edits moved the nearest match and was rerun alone | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
@@ -198,6 +198,6 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
 | `bbl_dir_pipe.v` is past 1,200 lines, about half of them declarations | not split yet |
-| `make coverage` is not part of `make ci`, and its run alone takes longer than the half hour that the whole CI run aims at (see the results) | the system testbench build with coverage takes about half of that time |
+| `make coverage` is not part of `make ci`. With a cold compiler cache its run alone takes longer than the half hour that the whole CI run aims at (see the results) | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
