@@ -123,7 +123,7 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache, machine otherwise used by a second CI run on the other six cores) | formal passed at 2 min; the system testbench, 69 system test runs (two of them listed known failures) and every unit test were done at 26.5 min; the run was stopped in the mutant stage, so the whole time was not measured. The 27 mutants of the slice unit rebuild its testbench, 120 to 580 s each on a loaded machine, so the whole run is expected to pass 60 min | 60 min for the whole run | `make ci` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line and branch coverage of the RTL, nine unit tests and 49 system tests (the first seed of each of the 51 system tests, without the two listed known failures), per unit in the table below | 98.6% (1,958 of 1,985 points, 12 excluded with their reason); toggle 96.9% (126,026 of 130,092); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
+| Line and branch coverage of the RTL, nine unit tests and 49 system tests (the first seed of each of the 51 system tests, without the two that were listed known failures when this was measured), per unit in the table below | 98.6% (1,958 of 1,985 points, 12 excluded with their reason); toggle 96.9% (126,026 of 130,092); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
 | Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17.7 on eight cores when read during the first run) | 46.8 min with a cold compiler cache, of which the system testbench build took 22.2 min; 23.6 min in a second run with the compiler cache warm (system testbench build 3.6 min), with the same figures | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
@@ -134,8 +134,10 @@ Timing figures come from synthesis with ideal clocks and no wires. No layout has
 The coverage of each unit from every unit test and the system tests, measured
 by `make coverage`, is below. The line figure counts Verilator's line and
 branch points. `class_share` and `release_during_predicted_write`, both listed
-known failures, stop the testbench before it writes coverage data and are not
-included. The lines and branches that no test reaches are listed with their
+known failures when this was measured, stopped the testbench before it wrote
+coverage data and are not included. The RTL has not changed since, but the
+reworked `release_during_predicted_write` and the new accelerator cache unit
+case have not been run with coverage. The lines and branches that no test reaches are listed with their
 reasons in `doc/coverage.rst`.
 
 | unit | line and branch | toggle | cover properties |
