@@ -30,10 +30,12 @@ module bbl_arbiter #(
   reg     [REQUESTERS-1:0] has_weight;
   reg     [REQUESTERS-1:0] funded;
   reg     [REQUESTERS-1:0] weighted;
+  reg     [REQUESTERS-1:0] least_debt;
   reg     [REQUESTERS-1:0] pool;
   reg                      refill;
 
   integer                  index;
+  integer                  other;
 
   // Rotate priority past the last grant
   function [REQUESTERS-1:0] round_robin;
@@ -76,11 +78,27 @@ module bbl_arbiter #(
       funded[index] = request[index] && !deficit_round[index][DEFICIT_W-1] &&
           (deficit_round[index] != DEFICIT_ZERO);
     end
-    weighted = request & has_weight;
+    weighted   = request & has_weight;
+
+    // Give an unfunded grant to the class with the least debt, so that the
+    // rotation after a funded grant does not favour one class in debt.
+    least_debt = weighted;
+    for (index = 0; index < REQUESTERS; index = index + 1) begin
+      for (other = 0; other < REQUESTERS; other = other + 1) begin
+        if (weighted[other] && ($signed(
+                deficit_round[other]
+            ) > $signed(
+                deficit_round[index]
+            ))) begin
+          least_debt[index] = 1'b0;
+        end
+      end
+    end
+
     if (funded != {REQUESTERS{1'b0}}) begin
       pool = funded;
     end else if (weighted != {REQUESTERS{1'b0}}) begin
-      pool = weighted;
+      pool = least_debt;
     end else begin
       pool = request;
     end
