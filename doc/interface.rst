@@ -431,7 +431,15 @@ by a deficit counter. A class with weight zero is served only when no other
 class is eligible. The arbiter is work-conserving: a class with nothing
 eligible never holds back another class. A lookup that a class takes beyond its
 deficit, because every class with deficit left is blocked, is charged to its
-later rounds.
+later rounds. Such a lookup goes to the eligible class with the least debt, and
+a debt saturates at 256 lookups.
+
+A class of weight *w* that is eligible in every cycle is granted before the
+other classes together take 3\ *N* + 2 lookups. Here *K* is 257 / *w* rounded
+up, the most refills that the class needs to climb from the deepest debt, and
+*N* adds (*K* + 1) · *v* + 256 over every other class of nonzero weight *v*.
+Cycles that S0 gives to replays, TSB completions and atomic write passes are
+not counted in the bound.
 
 A quota is the number of TSB entries that a class may hold, including waiters.
 Requests from all classes share 28 of the 32 entries, and four are kept for

@@ -294,8 +294,9 @@ The arbiter keeps a signed deficit per class (``WEIGHT_W`` + 1 bits). A round
 ends when no class with a waiting head has deficit left. The refill adds each
 class's weight to its debt, or sets the deficit to the weight where nothing is
 owed. When every class with deficit left is
-blocked, another class is granted and charged as well, so its deficit goes
-negative and the debt is repaid from its later refills. A debt saturates at
+blocked, the eligible class with the least debt is granted and charged as
+well (in turn on a tie), so its deficit goes negative and the debt is repaid
+from its later refills. A debt saturates at
 -256. A class of weight zero is never charged.
 
 ``bbl_ingress`` ports toward the pipeline and TSB:
