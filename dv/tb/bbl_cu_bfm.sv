@@ -287,8 +287,10 @@ module bbl_cu_bfm
       send_request(t, `BBL_REQ_S, line, '1, '0, '0);
     end else begin
       mask_t mask = mask_t'(1) << word_of(op.addr);
-      if (op.variant == VAR_FULL || rng_pct(rng, 30)) mask = '1;
-      else if (rng_pct(rng, 40)) mask |= mask_t'(rng_next(rng));
+      if (op.variant != VAR_WORD) begin
+        if (op.variant == VAR_FULL || rng_pct(rng, 30)) mask = '1;
+        else if (rng_pct(rng, 40)) mask |= mask_t'(rng_next(rng));
+      end
       send_request(t, `BBL_REQ_V, line, mask, '0, '0);
     end
     loads.push_back(load);

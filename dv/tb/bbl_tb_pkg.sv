@@ -76,6 +76,7 @@ package bbl_tb_pkg;
   localparam int VAR_WTFWD = 2;
   localparam int VAR_COALESCE = 3;
   localparam int VAR_FULL = 4;
+  localparam int VAR_WORD = 5;
   localparam int VAR_FENCE = 0;
   localparam int VAR_AMO_FLAG = 1;
   localparam int VAR_FENCE_BOTH = 2;

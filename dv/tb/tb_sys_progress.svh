@@ -83,23 +83,46 @@ function automatic void add_flood_op(int agent, int n);
   end
 endfunction
 
-// Lines of each class for the share test, as many as the class has ways
-function automatic laddr_t share_line(int class_index, int index);
-  return make_line(0, index % SETS, 6000 + 100 * class_index + index / SETS);
+// Share lines of one agent: every way of its own four sets of slice 0
+localparam int SHARE_SETS = 4;
+
+function automatic laddr_t share_line(int agent, int index);
+  return make_line(0, SHARE_SETS * agent + index % SHARE_SETS, 6000 + index / SHARE_SETS);
 endfunction
 
-// Reads that hit lines of the reader's own class, spread over the sets
+// Class whose ways hold a share line, from its tag
+function automatic int share_class(int index);
+  int way = index / SHARE_SETS;
+  return (way < 4) ? 0 : (way < 12) ? 1 : 2;
+endfunction
+
+// Counter word of a compute unit, in a CU way of the last of its own sets
+localparam int SHARE_COUNT_EVERY = 4;
+localparam int SHARE_COUNTERS = 8;
+
+function automatic logic [39:0] share_counter(int agent, int n);
+  return byte_addr(share_line(agent, (4 + n % SHARE_COUNTERS) * SHARE_SETS + SHARE_SETS - 1), 5);
+endfunction
+
+// Reads that hit the reader's own sets, which no other agent reads in the window.
+// Compute units read one word, so that the response links keep room. Every fourth
+// request of a compute unit is an AMOADD instead, because the write pass of an
+// atomic takes an S0 cycle from every class, so lookups queue at the slice and the
+// arbiter, not the NoC, decides the shares. The AMOADDs go to the one set that the
+// unit's reads skip, because the set stays in flight until the write pass leaves S3.
 function automatic void add_share_op(int agent, int n);
+  int index = n % (16 * SHARE_SETS);
   case (class_agent(agent))
-    0: add_load(agent, byte_addr(share_line(0, (5 * n + 80 * agent) % (4 * SETS)), 0));
+    0: add_load(agent, byte_addr(share_line(agent, index), 0));
     1: begin
-      add_load(agent, byte_addr(share_line(1, (3 * n + 72 * (agent - FIRST_CU)) % (8 * SETS)), 2),
-               VAR_FULL);
-      add(agent, make_op(OP_ACQUIRE));
+      if (n % SHARE_COUNT_EVERY == SHARE_COUNT_EVERY - 1) begin
+        add_count(agent, share_counter(agent, n / SHARE_COUNT_EVERY));
+      end else begin
+        add_load(agent, byte_addr(share_line(agent, index), 2), VAR_WORD);
+        add(agent, make_op(OP_ACQUIRE));
+      end
     end
-    default:
-    add_load(agent, byte_addr(share_line(2, (7 * n + 80 * (agent - FIRST_ACC) + 4) % (4 * SETS)), 1
-             ));
+    default: add_load(agent, byte_addr(share_line(agent, index), 1));
   endcase
 endfunction
 
@@ -449,6 +472,195 @@ task automatic test_perf_throughput();
   check(rate >= 0.85, "slice 0 lookups per cycle are below the target of 0.85");
 endtask
 
+`define SHARE_INGRESS u_llc.slice_gen[0].u_slice.ingress
+
+localparam int BLOCK_EMPTY = 0;
+localparam int BLOCK_REPLAY = 1;
+localparam int BLOCK_SET = 2;
+localparam int BLOCK_QUOTA = 3;
+localparam int BLOCK_TSB = 4;
+localparam int BLOCK_SLOTS = 5;
+localparam int BLOCK_LINK = 6;
+localparam int BLOCK_CAUSES = 7;
+
+// Arbiter view of each class at slice 0 in a share window
+bit share_watch;
+longint watch_cycles;
+longint watch_eligible[3];
+longint watch_granted[3];
+longint watch_unfunded[3];
+longint watch_taken_internal[3];
+longint watch_blocked[3][BLOCK_CAUSES];
+longint watch_other_link_empty[3];
+int watch_run_cycles[3];
+int watch_run_grants[3];
+int watch_longest_cycles[3];
+int watch_longest_grants[3];
+int watch_deficit_start[3];
+int watch_deficit_low[3];
+
+function automatic int class_deficit(int c);
+  return int'($signed(`SHARE_INGRESS.arbiter.deficit_reg[c]));
+endfunction
+
+function automatic void watch_clear();
+  watch_cycles = 0;
+  for (int c = 0; c < 3; c++) begin
+    watch_eligible[c] = 0;
+    watch_granted[c] = 0;
+    watch_unfunded[c] = 0;
+    watch_taken_internal[c] = 0;
+    watch_other_link_empty[c] = 0;
+    watch_run_cycles[c] = 0;
+    watch_run_grants[c] = 0;
+    watch_longest_cycles[c] = 0;
+    watch_longest_grants[c] = 0;
+    for (int b = 0; b < BLOCK_CAUSES; b++) watch_blocked[c][b] = 0;
+    watch_deficit_start[c] = class_deficit(c);
+    watch_deficit_low[c] = watch_deficit_start[c];
+  end
+endfunction
+
+// Longest wait of a class that is eligible in every cycle, in grants to the other
+// classes: N sums (ceil(257 / w) + 1) * w_o + 256 over the other weighted classes,
+// and the wait is at most 3N + 2
+function automatic int wait_bound(int weight[3], int c);
+  int refills = (257 + weight[c] - 1) / (weight[c] == 0 ? 1 : weight[c]);
+  int others = 0;
+  for (int o = 0; o < 3; o++)
+  if (o != c && weight[o] != 0) others += (refills + 1) * weight[o] + 256;
+  return 3 * others + 2;
+endfunction
+
+// Sample the ingress between clock edges while share_watch is set
+task automatic watch_ingress();
+  while (share_watch) begin
+    logic [2:0] eligible;
+    logic [2:0] waiting;
+    logic [2:0] pop;
+    logic [2:0] funded;
+    logic [4:0] set_busy;
+    logic [1:0] queued[3];
+    logic [2:0] head_link;
+    bit internal;
+    @(negedge clk);
+    eligible = `SHARE_INGRESS.class_eligible;
+    waiting = `SHARE_INGRESS.head_valid;
+    pop = `SHARE_INGRESS.class_pop;
+    funded = `SHARE_INGRESS.arbiter.funded;
+    set_busy = `SHARE_INGRESS.pipe_set_busy_mask;
+    queued[0] = `SHARE_INGRESS.class_gen[0].slots.queued;
+    queued[1] = `SHARE_INGRESS.class_gen[1].slots.queued;
+    queued[2] = `SHARE_INGRESS.class_gen[2].slots.queued;
+    head_link = {
+      `SHARE_INGRESS.class_gen[2].slots.pick,
+      `SHARE_INGRESS.class_gen[1].slots.pick,
+      `SHARE_INGRESS.class_gen[0].slots.pick
+    };
+    internal = `SHARE_INGRESS.sel_amo || `SHARE_INGRESS.sel_replay || `SHARE_INGRESS.sel_tsb;
+    watch_cycles++;
+    for (int c = 0; c < 3; c++) begin
+      int others = 0;
+      for (int o = 0; o < 3; o++) if (o != c && pop[o]) others++;
+
+      // Name the first rule that holds the class back
+      if (eligible[c]) begin
+        watch_eligible[c]++;
+        if (internal) watch_taken_internal[c]++;
+      end else if (!waiting[c]) begin
+        watch_blocked[c][BLOCK_EMPTY]++;
+      end else if (`SHARE_INGRESS.replay_head_valid || `SHARE_INGRESS.pipe_init) begin
+        watch_blocked[c][BLOCK_REPLAY]++;
+      end else if (set_busy[2+c]) begin
+        watch_blocked[c][BLOCK_SET]++;
+      end else if (`SHARE_INGRESS.held_reg[c] >= `SHARE_INGRESS.quota_cap[c]) begin
+        watch_blocked[c][BLOCK_QUOTA]++;
+      end else if (`SHARE_INGRESS.held_total >= `BBL_TSB_ENTRIES - `BBL_TSB_RESERVED) begin
+        watch_blocked[c][BLOCK_TSB]++;
+      end else if (!`SHARE_INGRESS.fwd_free || !`SHARE_INGRESS.wb_free) begin
+        watch_blocked[c][BLOCK_SLOTS]++;
+      end else begin
+        watch_blocked[c][BLOCK_LINK]++;
+        if (!queued[c][!head_link[c]]) watch_other_link_empty[c]++;
+      end
+
+      // Count grants and the wait of an eligible class
+      if (pop[c]) begin
+        watch_granted[c]++;
+        if (!funded[c]) watch_unfunded[c]++;
+      end
+      if (eligible[c] && !pop[c]) begin
+        watch_run_cycles[c]++;
+        watch_run_grants[c] += others;
+      end else begin
+        watch_run_cycles[c] = 0;
+        watch_run_grants[c] = 0;
+      end
+      if (watch_run_cycles[c] > watch_longest_cycles[c])
+        watch_longest_cycles[c] = watch_run_cycles[c];
+      if (watch_run_grants[c] > watch_longest_grants[c])
+        watch_longest_grants[c] = watch_run_grants[c];
+      if (class_deficit(c) < watch_deficit_low[c]) watch_deficit_low[c] = class_deficit(c);
+    end
+  end
+endtask
+
+function automatic string percent_of(longint part, longint whole);
+  return $sformatf("%0.2f%%", 100.0 * real'(part) / real'(whole == 0 ? 1 : whole));
+endfunction
+
+// Report each class at the arbiter and check its longest wait
+function automatic void watch_report(string names[3], int weight[3]);
+  for (int c = 0; c < 3; c++) begin
+    longint idle = watch_cycles - watch_eligible[c];
+    int bound = wait_bound(weight, c);
+    note($sformatf(
+         "  %s at the arbiter: eligible in %s of %0d cycles, granted %0d (%0d unfunded), deficit %0d at start, %0d at end, lowest %0d",
+         names[c],
+         percent_of(
+             watch_eligible[c], watch_cycles
+         ),
+         watch_cycles,
+         watch_granted[c],
+         watch_unfunded[c],
+         watch_deficit_start[c],
+         class_deficit(
+             c
+         ),
+         watch_deficit_low[c]
+         ));
+    if (idle != 0)
+      note($sformatf(
+           "  %s not eligible in %0d cycles: empty queues %0d, replay or pipeline init %0d, set in flight %0d, class quota %0d, shared TSB entries %0d, forward or write-back slots %0d, response link full %0d (other link queue empty in %0d)",
+           names[c],
+           idle,
+           watch_blocked[c][BLOCK_EMPTY],
+           watch_blocked[c][BLOCK_REPLAY],
+           watch_blocked[c][BLOCK_SET],
+           watch_blocked[c][BLOCK_QUOTA],
+           watch_blocked[c][BLOCK_TSB],
+           watch_blocked[c][BLOCK_SLOTS],
+           watch_blocked[c][BLOCK_LINK],
+           watch_other_link_empty[c]
+           ));
+    note($sformatf(
+         "  %s longest wait while eligible: %0d cycles, %0d grants to other classes, bound %0d grants; S0 taken by internal operations in %0d eligible cycles",
+         names[c],
+         watch_longest_cycles[c],
+         watch_longest_grants[c],
+         bound,
+         watch_taken_internal[c]
+         ));
+    if (weight[c] != 0)
+      check(watch_longest_grants[c] <= bound, $sformatf(
+            "%s waited %0d grants to other classes, over its bound of %0d",
+            names[c],
+            watch_longest_grants[c],
+            bound
+            ));
+  end
+endfunction
+
 // One window of class shares at slice 0
 task automatic measure_share(int weight[3]);
   string names[3] = '{"CPU", "CU", "ACC"};
@@ -457,8 +669,14 @@ task automatic measure_share(int weight[3]);
   longint cycles;
   int sum = weight[0] + weight[1] + weight[2];
   u_noc.u_req.measure_start();
+  watch_clear();
+  share_watch = 1;
+  fork
+    watch_ingress();
+  join_none
   repeat (SHARE_WINDOW) @(posedge clk);
   u_noc.u_req.measure_stop();
+  share_watch = 0;
   cycles = u_noc.u_req.measure_cycles;
   total = u_noc.u_req.measure_taken[0][0] + u_noc.u_req.measure_taken[0][1] +
       u_noc.u_req.measure_taken[0][2];
@@ -498,32 +716,36 @@ task automatic measure_share(int weight[3]);
           100.0 * target
           ));
   end
+  watch_report(names, weight);
   check(axi_reads(0) == fills, "a lookup in the share window missed in the LLC");
 endtask
 
 // Delivered lookups per class against the programmed weights, every class backlogged
 task automatic test_class_share();
-  int weights[3][3] = '{'{4, 8, 4}, '{1, 14, 1}, '{6, 6, 4}};
+  int weights[4][3] = '{'{4, 8, 4}, '{1, 14, 1}, '{6, 6, 4}, '{1, 12, 3}};
   longint fills;
   quiet_noc();
   set_ways(16'h000F, 16'h0FF0, 16'hF000);
   u_llc_apb.write(`BBL_REG_QUOTAS, 32'h0008_1008);
   note("class_share: ways 0-3 CPU, 4-11 CU, 12-15 ACC; quotas CPU 8, CU 16, ACC 8");
 
-  // Each class fills exactly its own ways of slice 0
+  // Fill every way of each agent's sets, each class its own ways
   set_active(16'hFFFF);
   fills = axi_reads(0);
-  for (int a = 0; a < AGENTS; a++) begin
-    for (int k = 0; k < SETS; k++) begin
-      case (class_agent(a))
-        0: add_load(a, byte_addr(share_line(0, SETS * a + k), 0));
+  for (int owner = 0; owner < AGENTS; owner++) begin
+    for (int k = 0; k < 16 * SHARE_SETS; k++) begin
+      laddr_t line = share_line(owner, k);
+      case (share_class(k))
+        0: add_load(owner % 4, byte_addr(line, 0));
         1: begin
-          add_load(a, byte_addr(share_line(1, SETS * (a - FIRST_CU) + k), 2), VAR_FULL);
-          add(a, make_op(OP_ACQUIRE));
+          add_load(FIRST_CU + owner % 8, byte_addr(line, 2), VAR_FULL);
+          add(FIRST_CU + owner % 8, make_op(OP_ACQUIRE));
         end
-        default: add_load(a, byte_addr(share_line(2, SETS * (a - FIRST_ACC) + k), 1));
+        default: add_load(FIRST_ACC + owner % 4, byte_addr(line, 1));
       endcase
     end
+  end
+  for (int a = 0; a < AGENTS; a++) begin
     add(a, make_op(OP_RELEASE));
     add(a, make_op(OP_END));
   end
@@ -532,12 +754,14 @@ task automatic test_class_share();
   check(axi_reads(0) - fills == 16 * SETS, "the warm-up did not fill each line exactly once");
 
   // Every class backlogged under each weight setting
+  for (int a = FIRST_CU; a < FIRST_ACC; a++)
+  for (int k = 0; k < SHARE_COUNTERS; k++) bbl_ref_pkg::mark_counter(share_counter(a, k));
   set_acc_inflight(8);
   feed_mode = FEED_SHARE;
   feeding = 1;
   fork
     run_programs();
-    feed_agents(16'hFFFF, 0);
+    feed_agents(16'hFFFF, 1);
     begin
       foreach (weights[s]) begin
         u_llc_apb.write(`BBL_REG_WEIGHTS, {8'b0, 8'(weights[s][2]), 8'(weights[s][1]), 8'(weights[s][0])

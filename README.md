@@ -154,7 +154,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
-| `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
+| `bbl_ingress` (timed again with the least-debt choice of the arbiter) | 15,232 | 2,879 | +928 ps | `s_req_flit[59]` to `illegal_pulse` |
 | `bbl_dir_pipe` (timed again with the walk, the fatal marks and the scrub) | 35,191 | 3,196 | +252 ps | `maint_tag_first[1]` to `s2_way_reg[0]` |
 | `bbl_tsb` (timed again with the walk and the scrub) | 58,421 | 5,371 | +781 ps | `fill_tsb[0]` to `data_mask_reg[466]` |
 | `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
