@@ -85,11 +85,20 @@ endef
 
 test: test-units test-sys
 
-test-units: $(addprefix test-unit-,$(UNITS))
+# Build the units with the most mutants first, because their mutants wait for them
+UNITS_BY_MUTANTS := $(shell awk -F'\t' '!/^\#/ && NF {print $$2}' dv/mutants/mutants.tsv | sort | uniq -c | sort -k1,1nr -k2 | awk '{print $$2}')
+UNITS_ORDERED := $(filter $(UNITS),$(UNITS_BY_MUTANTS)) $(filter-out $(UNITS_BY_MUTANTS),$(UNITS))
+
+test-units: $(addprefix test-unit-,$(UNITS_ORDERED))
+
+# Keep one C++ class per module in unit testbenches. A mutant copy then
+# recompiles only the classes its change touches and takes the rest from the
+# compiler cache, where an inlined build would renumber most of its files.
+VFLAGS_UNIT := -fno-inline
 
 unit-build-%:
 	@echo "build: unit $*"
-	$(call build_tb,$(BUILD)/unit/$*,dv/unit/$*/tb.f,tb_$*)
+	$(call build_tb,$(BUILD)/unit/$*,dv/unit/$*/tb.f,tb_$*,$(VFLAGS_UNIT))
 
 test-unit-%: unit-build-%
 	@scripts/run_test.sh unit/$* $(BUILD)/unit/$*/Vtb_$* +seed=1
@@ -133,7 +142,12 @@ mutant-%:
 mutants: $(addprefix mutant-,$(MUTANTS_ALL))
 	@scripts/mutants.sh report all
 
-mutants-ci: $(addprefix mutant-,$(MUTANTS_CI))
+# Start the rows that run their whole test and then a proof ahead of the others
+MUTANTS_PROVED := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.tsv dv/mutants/waived.tsv) \
+	$(shell sed -n 's|^mutant/\(M[0-9]*\) .*|\1|p' dv/known_failures.txt)
+MUTANTS_CI_ORDERED := $(filter $(MUTANTS_PROVED),$(MUTANTS_CI)) $(filter-out $(MUTANTS_PROVED),$(MUTANTS_CI))
+
+mutants-ci: $(addprefix mutant-,$(MUTANTS_CI_ORDERED))
 	@scripts/mutants.sh report ci
 	$(call step_passed,mutants-ci)
 
@@ -189,5 +203,7 @@ ci:
 	+@status=0; $(MAKE) -k --no-print-directory ci-checks || status=1; \
 	scripts/summary.sh $(CI_CHECKS) || status=1; exit $$status
 
-# Start the long serial chains first: the system testbench build and the proof
-ci-checks: sys-build formal lint elab test-units test-sys mutants-ci
+# Start the long serial chains first: the system testbench build, the unit
+# builds that the mutants wait for and the proof. The short system tests, lint
+# and elab come last and fill the job slots while the last mutants finish.
+ci-checks: sys-build test-units formal mutants-ci test-sys lint elab

@@ -164,7 +164,16 @@ PY
   # Build and run in the copy; its compiler cache is shared, so only changed files compile
   echo "mutant: $id ($file:$line, $test)"
   local start=$SECONDS
-  if (cd "$dir" && STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1); then
+  local status=0
+  (cd "$dir" && STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1) || status=1
+
+  # Split the time between the testbench build and the run
+  local built took
+  built=$(sed -n 's/^built: .* in \([0-9]*\) s$/\1/p' "$dir/mutant.log" | tail -1)
+  took=$((SECONDS - start))
+  echo "mutant: $id built in ${built:-?} s, ran $((took - ${built:-0})) s"
+
+  if [ $status -eq 0 ]; then
     local proof register guard
     IFS=$'\t' read -r _ proof register guard < <(awk -F'\t' -v i="$id" '$1 == i' dv/mutants/equivalent.tsv)
     if [[ "$proof" == eqy* ]] && prove_equivalent "$id" "$dir" "$file"; then
