@@ -98,7 +98,17 @@ compared only while the guard given in the table holds. Each result line gives
 the mutant's time in seconds.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
-the builds take minutes. The system test dispatch forks each test, so that
+the builds take minutes. Unit testbenches are verilated without module inlining
+(`-fno-inline`), so every module keeps a C++ class of its own and a mutant copy
+recompiles only the classes its change touches. A change that alters a class
+header, for example one that lets Verilator remove a signal that became
+constant, still recompiles the whole testbench, because every generated file
+includes every header. Note that the randomized cases of the `common`,
+`mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
+with the same checks passing. In `make ci` the system testbench build and the
+unit builds start first, the mutants with a proof or a full test run start
+ahead of the other mutants, and the short system tests, lint and elab fill
+the job slots at the end. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
 way.
