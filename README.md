@@ -105,10 +105,11 @@ header, for example one that lets Verilator remove a signal that became
 constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
-with the same checks passing. In `make ci` the system testbench build and the
-unit builds start first, the mutants with a proof or a full test run start
-ahead of the other mutants, and the short system tests, lint and elab fill
-the job slots at the end. The system test dispatch forks each test, so that
+with the same checks passing. The prerequisites of `ci-checks` list the system
+testbench build and the unit builds first, the mutants with a proof or a full
+test run ahead of the other mutants, and the short system tests, lint and elab
+last. Note that GNU make with `-j` does not keep to that order once jobs wait
+for their prerequisites. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
 way.
@@ -130,7 +131,10 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
-| Partial CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache, machine otherwise used by a second CI run on the other six cores) | formal passed at 2 min; the system testbench, 69 system test runs (two of them listed known failures) and every unit test were done at 26.5 min; the run was stopped in the mutant stage, so the whole time was not measured. The 27 mutants of the slice unit rebuild its testbench, 120 to 580 s each on a loaded machine, so the whole run is expected to pass 60 min | 60 min for the whole run | `make ci` |
+| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, other builds of the machine also scheduled on those two cores), unit testbenches without inlining | stopped at 59 min before its end, so the whole time was not measured and is over 60 min. The system testbench was built at 23.2 min and the slice unit testbench, built beside it, took 1,094 s. Formal passed at 31.9 min. 8 of 9 unit tests had passed and 27 of 55 mutants were killed, and no system test, lint or elab had started | 60 min for the whole run | `make ci` |
+| Testbench build and run per mutant in that run, with the compiler cache of the unit builds | `slice`, 9 mutants, built in 134 s on average (677 s at most) and ran 43 s. `acc_cache`, 9 mutants, built in 48 s on average (236 s at most) and ran 7 s. `mesi_tu`, 3 mutants, built in 17 s on average (18 s at most) and ran 2 s. `regs`, 4 mutants, built in 10 s on average (12 s at most) and ran 1 s. `common`, 1 mutant, built in 18 s and ran 1 s. `mem_unit`, 1 mutant, built in 7 s and ran 0 s. | fits in the CI time | `make mutants-ci` |
+| Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
+| Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
 | Line (with branch) and toggle coverage of the RTL from the nine unit tests, per unit in the table below | line 96.9% (1,796 of 1,854), toggle 90.8% (114,372 of 125,990) | 90% of lines and branches | `make coverage` (unit runs only) |
@@ -194,7 +198,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | --- | --- |
 | `class_share` fails at weights 1:14:1: the accelerator share is 8.33% against a band of 5.94% to 6.56% (CPU 6.14%, CU 85.53%); 4:8:4 and 6:6:4 are within band. Listed in `dv/known_failures.txt` | the compute units cannot go in about 13% of cycles and the arbiter, which never idles, gives those cycles to the classes in debt; why the compute units are blocked is not analysed yet |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
-| `.ci/run` is not shown to finish within 60 minutes on 2 cores; the slice unit's 27 mutants each rebuild the slice testbench and dominate the time | mutant copies recompile the whole inlined slice testbench; building unit testbenches without module inlining, so a mutant recompiles only its module, has not been tried |
+| `.ci/run` does not finish within 60 minutes on 2 cores. The one measured run was stopped at 59 min with 27 of 55 mutants done and no system test started | some mutants still recompile their whole unit testbench (M06 took 677 s for the slice and M24 236 s for the accelerator cache), because a change to a generated class header reaches every generated file. Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. GNU make with `-j` did not start the jobs of `ci-checks` in the listed order, so the rows with proofs (M16, M20, M21, M27, M28, M41) and the system tests were left to the end. The system tests wait behind the mutants in that order, which still has to be changed |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A set holding both a single-bit and a double-bit tag error counts the uncorrectable error twice (corrected first, then retired) | not tested and not changed |
