@@ -215,6 +215,6 @@ ci:
 	scripts/summary.sh $(CI_CHECKS) || status=1; exit $$status
 
 # Start the long serial chains first: the system testbench build, the unit
-# builds that the mutants wait for and the proof. The short system tests, lint
-# and elab come last and fill the job slots while the last mutants finish.
-ci-checks: sys-build test-units formal mutants-ci test-sys lint elab
+# builds that the mutants wait for and the proof. The system tests follow the
+# build, and the mutants, lint and elab fill the job slots around them.
+ci-checks: sys-build test-units formal test-sys mutants-ci lint elab
