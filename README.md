@@ -106,9 +106,9 @@ constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
 with the same checks passing. The prerequisites of `ci-checks` list the system
-testbench build and the unit builds first, the mutants with a proof or a full
-test run ahead of the other mutants, and the short system tests, lint and elab
-last. Note that GNU make with `-j` does not keep to that order once jobs wait
+testbench build, the unit builds and the proof first, then the system tests,
+the mutants (those with a proof or a full test run ahead of the others), lint
+and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
 for their prerequisites. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
