@@ -55,7 +55,7 @@ encodings.
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, file lists `bbl_llc.f`, `bbl_mesi_tu.f`, `bbl_acc_cache.f`, shared definitions in `rtl/include/bbl_defs.vh` |
 | `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
-| `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst` |
+| `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst`, `coverage.rst` (how coverage is counted and what no test reaches) |
 | `model/` | rumur models of the protocol and of the directory pipeline |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | ASAP7 synthesis and layout set-up |
@@ -200,6 +200,9 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 
 | issue | reason |
 | --- | --- |
+| `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
+| `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
+| A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
 | `.ci/run` does not finish within 60 minutes on 2 cores. The one measured run was stopped at 59 min with 27 of 55 mutants done and no system test started | some mutants still recompile their whole unit testbench (M06 took 677 s for the slice and M24 236 s for the accelerator cache), because a change to a generated class header reaches every generated file. Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. GNU make with `-j` did not start the jobs of `ci-checks` in the listed order, so the rows with proofs (M16, M20, M21, M27, M28, M41) and the system tests were left to the end. The system tests wait behind the mutants in that order, which still has to be changed |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
