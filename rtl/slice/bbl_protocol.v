@@ -325,28 +325,9 @@ module bbl_protocol #(
         end else if ((dir_state == `BBL_LSTATE_V) && !dir_dirty) begin
           tag_drop = !maint_flush;
         end else begin
-          alloc_owner   = 1'b1;
-          evict         = 1'b1;
-          victim_dirty  = dir_dirty || (dir_owned != {`BBL_MASK_W{1'b0}});
-          victim_mask   = ~dir_owned;
-          data_en       = 1'b1;
-          fwd_on_victim = 1'b1;
-          copy_victim   = maint_flush && (dir_owned != {`BBL_MASK_W{1'b0}});
-          if (dir_state == `BBL_LSTATE_S) begin
-            fwd_valid   = 1'b1;
-            fwd_kind    = FWD_MULTICAST;
-            fwd_type    = `BBL_FWD_INV;
-            fwd_mask    = {`BBL_MASK_W{1'b1}};
-            fwd_sharers = dir_sharers;
-            count       = sharer_count;
-          end else if (dir_state == `BBL_LSTATE_O) begin
-            fwd_valid = 1'b1;
-            fwd_kind  = FWD_SPLIT;
-            fwd_type  = `BBL_FWD_RVK_O;
-            fwd_mask  = dir_owned;
-            count     = recall_count;
-            rvk_cpu   = ((dir_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
-          end
+          alloc_owner = 1'b1;
+          evict       = 1'b1;
+          copy_victim = maint_flush && (dir_owned != {`BBL_MASK_W{1'b0}});
         end
       end
     end else if (waits) begin
@@ -363,28 +344,7 @@ module bbl_protocol #(
         alloc_owner = 1'b1;
         fetch       = 1'b1;
         write_mask  = write_through ? op_mask : {`BBL_MASK_W{1'b0}};
-        if (victim_valid) begin
-          evict         = 1'b1;
-          victim_dirty  = dir_dirty || (dir_owned != {`BBL_MASK_W{1'b0}});
-          victim_mask   = ~dir_owned;
-          data_en       = 1'b1;
-          fwd_on_victim = 1'b1;
-          if (dir_state == `BBL_LSTATE_S) begin
-            fwd_valid   = 1'b1;
-            fwd_kind    = FWD_MULTICAST;
-            fwd_type    = `BBL_FWD_INV;
-            fwd_mask    = {`BBL_MASK_W{1'b1}};
-            fwd_sharers = dir_sharers;
-            count       = sharer_count;
-          end else if (dir_state == `BBL_LSTATE_O) begin
-            fwd_valid = 1'b1;
-            fwd_kind  = FWD_SPLIT;
-            fwd_type  = `BBL_FWD_RVK_O;
-            fwd_mask  = dir_owned;
-            count     = recall_count;
-            rvk_cpu   = ((dir_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
-          end
-        end
+        evict       = victim_valid;
       end
     end else if (line_fatal) begin
       // A fatal line answers with its usual type and poisoned words, and
@@ -619,6 +579,30 @@ module bbl_protocol #(
             end
           end
         endcase
+      end
+    end
+
+    // Write back the victim and recall it from its sharers or owners. A miss
+    // and a walked line select it alike through evict.
+    if (evict) begin
+      victim_dirty  = dir_dirty || (dir_owned != {`BBL_MASK_W{1'b0}});
+      victim_mask   = ~dir_owned;
+      data_en       = 1'b1;
+      fwd_on_victim = 1'b1;
+      if (dir_state == `BBL_LSTATE_S) begin
+        fwd_valid   = 1'b1;
+        fwd_kind    = FWD_MULTICAST;
+        fwd_type    = `BBL_FWD_INV;
+        fwd_mask    = {`BBL_MASK_W{1'b1}};
+        fwd_sharers = dir_sharers;
+        count       = sharer_count;
+      end else if (dir_state == `BBL_LSTATE_O) begin
+        fwd_valid = 1'b1;
+        fwd_kind  = FWD_SPLIT;
+        fwd_type  = `BBL_FWD_RVK_O;
+        fwd_mask  = dir_owned;
+        count     = recall_count;
+        rvk_cpu   = ((dir_owned & owner_is_cpu) != {`BBL_MASK_W{1'b0}});
       end
     end
 
