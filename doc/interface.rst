@@ -566,7 +566,10 @@ The error log keeps the first error after ``VALID`` was cleared and sets
 worst is logged (fatal, then uncorrectable, then AXI, then corrected) and
 ``OVERFLOW`` is set. Writing 1 to bit 0 of ``ERR_INFO`` clears ``VALID`` and
 ``OVERFLOW``. ``CE_COUNT`` and ``UE_COUNT`` count words, plus one for each tag
-or directory error. An AXI error response is logged as array 3 with
+or directory error. When one tag read finds a single-bit error and an
+uncorrectable tag in the same set, the uncorrectable tag is retired and counted
+first, and the single-bit error is corrected and counted when the request is
+replayed. An AXI error response is logged as array 3 with
 UNCORRECTABLE set, raises the AXI cause and is not counted in ``UE_COUNT``. A
 read burst that fails is reported once with its line address. ``ERR_LOC``
 holds the set and way of the logged entry for data, tag and directory errors.

@@ -543,11 +543,13 @@ module bbl_dir_pipe #(
   );
 
   // Retire a way whose tag is uncorrectable by writing the reserved entry
-  // over it, then replay the operation as after a correction
+  // over it, then replay the operation as after a correction. When the set
+  // also holds a single-bit error, the retirement goes first and the other
+  // error is corrected and counted on the replay, so each is counted once.
   wire tag_retire;
 
   assign tag_retire = (way_double != {WAYS{1'b0}});
-  assign tag_ce_pulse = s1_valid_reg && fix_valid;
+  assign tag_ce_pulse = s1_valid_reg && fix_valid && !tag_retire;
   assign tag_ue_pulse = s1_valid_reg && tag_retire;
   assign tag_err_set = s1_set;
   assign inject_applied = tag_inject_applied || dir_inject_applied;
@@ -577,9 +579,9 @@ module bbl_dir_pipe #(
     s2_tsb_match_owner_reg <= tsb_match_owner;
     s2_tsb_match_idx_reg   <= tsb_match_idx;
     s2_fix_reg             <= fix_valid || tag_retire;
-    s2_fix_way_reg         <= fix_valid ? fix_way : tag_err_way;
-    s2_fix_valid_reg       <= fix_valid && fix_entry_valid;
-    s2_fix_tag_reg         <= fix_valid ? fix_entry_tag : {TAG_W{1'b1}};
+    s2_fix_way_reg         <= tag_retire ? tag_err_way : fix_way;
+    s2_fix_valid_reg       <= !tag_retire && fix_entry_valid;
+    s2_fix_tag_reg         <= tag_retire ? {TAG_W{1'b1}} : fix_entry_tag;
     s2_used_reg            <= way_used;
   end
 

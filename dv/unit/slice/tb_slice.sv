@@ -2940,6 +2940,60 @@ module tb_slice;
     expect_maint = 1'b0;
   endtask
 
+  task automatic test_tag_single_and_double();
+    line_t line_a;
+    line_t line_b;
+    int way_a;
+    int way_b;
+    int ce_before;
+    int ue_before;
+    int done_before;
+    $display("test: single-bit and uncorrectable tag errors in one set");
+    line_a = line_of(350, 13);
+    line_b = line_of(351, 13);
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill the first line");
+    expect_read(4, `BBL_REQ_V, line_b, 16'hFFFF, "fill the second line");
+    wait_quiet();
+    way_a = find_way(line_a);
+    way_b = find_way(line_b);
+    check(way_a >= 0 && way_b >= 0 && way_a != way_b, "both lines in the tag array");
+
+    // Flip one tag bit of the first line and two of the second
+    expect_ecc = 1'b1;
+    expect_inject = 1'b1;
+    expect_maint = 1'b1;
+    ce_before = tag_ce_seen;
+    ue_before = tag_ue_seen;
+    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_a*TAG_ENTRY_W+2] ^= 1'b1;
+    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_b*TAG_ENTRY_W+0] ^= 1'b1;
+    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_b*TAG_ENTRY_W+1] ^= 1'b1;
+    expect_read(5, `BBL_REQ_V, line_a, 16'hFFFF, "read through both tag errors");
+    wait_quiet();
+    check(tag_ce_seen == ce_before + 1 && tag_ue_seen == ue_before + 1, $sformatf(
+          "each tag error counted once (%0d corrected, %0d uncorrectable)",
+          tag_ce_seen - ce_before,
+          tag_ue_seen - ue_before
+          ));
+    check(last_tag_way == way_a[3:0], "correction reported after the retirement");
+    check(find_way(line_a) == way_a, "first line stays in its way");
+
+    // Read both lines again and expect no new report
+    expect_read(6, `BBL_REQ_V, line_a, 16'hFFFF, "first line again");
+    expect_read(6, `BBL_REQ_V, line_b, 16'hFFFF, "second line from memory");
+    wait_quiet();
+    check(tag_ce_seen == ce_before + 1 && tag_ue_seen == ue_before + 1, "no error counted again");
+    check(find_way(line_b) >= 0 && find_way(line_b) != way_b,
+          "second line refilled outside its retired way");
+
+    // Return the retired way
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_INVALIDATE, line_of(352, 13), line_of(352, 13));
+    wait_walk(done_before, "INVALIDATE after the tag errors");
+    expect_ecc = 1'b0;
+    expect_inject = 1'b0;
+    expect_maint = 1'b0;
+  endtask
+
   // Main sequence
   initial begin
     int seed;
@@ -2985,6 +3039,7 @@ module tb_slice;
     test_maint_walk();
     test_fatal_line();
     test_retired_way();
+    test_tag_single_and_double();
     test_scrub_once();
     scrub_race(RACE_WT, "ReqWT");
     scrub_race(RACE_WB, "ReqWB");
