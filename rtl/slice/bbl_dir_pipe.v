@@ -311,50 +311,40 @@ module bbl_dir_pipe #(
   localparam [`BBL_DIR_W-1:0] FATAL_ENTRY = {1'b1, {(`BBL_DIR_W - 1) {1'b0}}};
   localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
 
-  wire               s1_maint;
-  wire               s1_walk;
-  wire [  WAY_W-1:0] pick_way;
-  wire [  TAG_W-1:0] pick_tag;
-  wire [  WAY_W-1:0] s1_victim_way;
-  wire               s2_pick_live;
-  wire               s3_pick_found;
-  wire               s3_pick_held;
-  wire               s3_pick_retired;
-  reg                s3_dir_fatal_reg;
-  reg                s4_dir_fatal_reg;
-  reg                s4_tag_drop_reg;
-  reg                s4_copy_victim_reg;
-  reg                s4_poison_all_reg;
-  reg                s4_found_reg;
-  reg                s4_sleep_reg;
-  wire               s4_redo;
-  wire               s4_maint;
-  wire               s4_walk;
-  wire               mark_wr_en;
-  wire [  WAY_W-1:0] mark_wr_way;
+  wire             s1_maint;
+  wire             s1_walk;
+  wire             s2_pick_live;
+  wire             s3_pick_found;
+  wire             s3_pick_held;
+  wire             s3_pick_retired;
+  reg              s3_dir_fatal_reg;
+  reg              s4_dir_fatal_reg;
+  reg              s4_tag_drop_reg;
+  reg              s4_copy_victim_reg;
+  reg              s4_poison_all_reg;
+  reg              s4_found_reg;
+  reg              s4_sleep_reg;
+  wire             s4_redo;
+  wire             s4_maint;
+  wire             s4_walk;
+  wire             mark_wr_en;
+  wire [WAY_W-1:0] mark_wr_way;
 
-  // Hold candidates whose set is in flight. Ops now in S0 to S3 are in S1 to S4
-  // when the candidate reaches S0.
-  wire [4*SET_W-1:0] busy_set;
-  wire [        3:0] busy_valid;
-
-  assign busy_set = {
-    s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
-    s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
-    s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
-    s0_set
-  };
-  assign busy_valid = {s3_valid_reg, s2_valid_reg, s1_valid_reg, s0_valid};
-
-  always @* begin
-    for (index = 0; index < CANDIDATES; index = index + 1) begin
-      pipe_set_busy_mask[index] =
-          (busy_valid[0] && (busy_set[0*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
-          (busy_valid[1] && (busy_set[1*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
-          (busy_valid[2] && (busy_set[2*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W])) ||
-          (busy_valid[3] && (busy_set[3*SET_W+:SET_W] == cand_set[index*SET_W+:SET_W]));
-    end
-  end
+  // Hold candidates whose set is in flight
+  bbl_dir_set_hazard #(
+      .SETS      (SETS),
+      .CANDIDATES(CANDIDATES)
+  ) set_hazard (
+      .busy_valid({s3_valid_reg, s2_valid_reg, s1_valid_reg, s0_valid}),
+      .busy_set({
+        s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+        s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+        s1_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W],
+        s0_set
+      }),
+      .cand_set(cand_set),
+      .busy_mask(pipe_set_busy_mask)
+  );
 
   // S1: tag compare, victim choice, directory read
   wire [`BBL_LINE_ADDR_W-1:0] s1_addr;
@@ -431,90 +421,53 @@ module bbl_dir_pipe #(
       .mark_wr_fatal  (s4_dir_fatal_reg)
   );
 
-  // Pick the hit way, skipping ways with an uncorrectable tag
-  wire [ WAYS-1:0] hit_ways;
-  reg  [WAY_W-1:0] hit_way;
-  wire             s1_hit;
-
-  assign hit_ways = way_hit & ~way_double;
-  assign s1_hit   = (hit_ways != {WAYS{1'b0}}) && !s1_walk;
-
-  always @* begin
-    hit_way = {WAY_W{1'b0}};
-    for (index = WAYS - 1; index >= 0; index = index - 1) begin
-      if (hit_ways[index]) begin
-        hit_way = index[WAY_W-1:0];
-      end
-    end
-  end
-
-  // Choose a victim inside the class's ways
-  reg  [ WAYS-1:0] class_ways;
-  wire [ WAYS-1:0] allowed_ways;
-  wire             victim_found;
-  wire [WAY_W-1:0] victim_way;
-  wire             victim_valid;
-
-  always @* begin
-    case (s1_op_reg[O_CLASS+:`BBL_CLASS_W])
-      `BBL_CLASS_CPU: class_ways = ways_cpu;
-      `BBL_CLASS_CU:  class_ways = ways_cu;
-      default:        class_ways = ways_acc;
-    endcase
-  end
-
-  assign allowed_ways = (class_ways == {WAYS{1'b0}}) ? {WAYS{1'b1}} : class_ways;
-
-  bbl_victim_select #(
-      .WAYS(WAYS)
-  ) victim_select (
-      .way_valid   (way_valid),
-      .way_used    (way_used),
-      .way_allowed (allowed_ways),
-      .way_held    (tsb_held_ways),
-      .way_broken  (way_double | way_retired | way_fatal),
-      .found       (victim_found),
-      .victim_way  (victim_way),
-      .victim_valid(victim_valid)
-  );
-
-  // Maintenance: a walk pass takes the lowest wanted way from the start way
-  // in its way field, in place of a victim
+  // Choose the hit way, the victim or the walked way
   assign s1_maint = (s1_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_MSG_MAINT) &&
       (s1_op_reg[O_CLASS+:`BBL_CLASS_W] == INTERNAL_CLASS);
   assign s1_walk = s1_maint && (s1_kind != OP_DONE);
-  assign s1_victim_way = s1_walk ? pick_way : victim_way;
 
-  bbl_maint_pick #(
-      .WAYS (WAYS),
-      .TAG_W(TAG_W)
-  ) maint_pick (
-      .clk           (clk),
-      .maint         (s1_walk),
-      .invalidate    (s1_op_reg[O_AMO+:`BBL_MAINT_OP_W] == `BBL_MAINT_INVALIDATE),
-      .start_way     (s1_op_reg[O_WAY+:WAY_W]),
-      .tag_first     (maint_tag_first),
-      .tag_last      (maint_tag_last),
-      .way_valid     (way_valid),
-      .way_tag       (way_tag),
-      .way_double    (way_double),
-      .way_retired   (way_retired),
-      .way_fatal     (way_fatal),
-      .way_held      (tsb_held_ways),
-      .pick_way      (pick_way),
-      .pick_tag      (pick_tag),
-      .s2_live       (s2_pick_live),
-      .s3_found_reg  (s3_pick_found),
-      .s3_held_reg   (s3_pick_held),
-      .s3_retired_reg(s3_pick_retired)
+  wire             s1_hit;
+  wire [WAY_W-1:0] s1_way;
+  wire             victim_found;
+  wire             victim_valid;
+  wire [TAG_W-1:0] victim_tag;
+
+  bbl_dir_way_choice #(
+      .WAYS  (WAYS),
+      .TAG_W (TAG_W),
+      .KIND_W(KIND_W)
+  ) way_choice (
+      .clk            (clk),
+      .op_kind        (s1_kind),
+      .op_class       (s1_op_reg[O_CLASS+:`BBL_CLASS_W]),
+      .op_way         (s1_op_reg[O_WAY+:WAY_W]),
+      .walk           (s1_walk),
+      .walk_invalidate(s1_op_reg[O_AMO+:`BBL_MAINT_OP_W] == `BBL_MAINT_INVALIDATE),
+      .walk_tag_first (maint_tag_first),
+      .walk_tag_last  (maint_tag_last),
+      .ways_cpu       (ways_cpu),
+      .ways_cu        (ways_cu),
+      .ways_acc       (ways_acc),
+      .way_held       (tsb_held_ways),
+      .way_valid      (way_valid),
+      .way_hit        (way_hit),
+      .way_tag        (way_tag),
+      .way_double     (way_double),
+      .way_used       (way_used),
+      .way_retired    (way_retired),
+      .way_fatal      (way_fatal),
+      .hit            (s1_hit),
+      .way            (s1_way),
+      .victim_found   (victim_found),
+      .victim_valid   (victim_valid),
+      .victim_tag     (victim_tag),
+      .s2_pick_live   (s2_pick_live),
+      .s3_pick_found  (s3_pick_found),
+      .s3_pick_held   (s3_pick_held),
+      .s3_pick_retired(s3_pick_retired)
   );
 
   // Read the directory at the way that the operation works on
-  wire [WAY_W-1:0] s1_way;
-
-  assign s1_way = (((s1_kind == OP_DONE) && !s1_hit) || (s1_kind == OP_AMO)) ?
-      s1_op_reg[O_WAY+:WAY_W] : s1_hit ? hit_way : s1_victim_way;
-
   wire [`BBL_DIR_W-1:0] dir_rd_entry;
   wire                  dir_rd_single;
   wire                  dir_rd_double;
@@ -574,7 +527,7 @@ module bbl_dir_pipe #(
     s2_way_reg             <= s1_way;
     s2_victim_found_reg    <= victim_found;
     s2_victim_valid_reg    <= victim_valid;
-    s2_victim_tag_reg      <= s1_walk ? pick_tag : way_tag[victim_way*TAG_W+:TAG_W];
+    s2_victim_tag_reg      <= victim_tag;
     s2_tsb_match_reg       <= tsb_match;
     s2_tsb_match_owner_reg <= tsb_match_owner;
     s2_tsb_match_idx_reg   <= tsb_match_idx;

@@ -14,6 +14,8 @@ rtl/slice/bbl_tag_array.v
 rtl/slice/bbl_dir_array.v
 rtl/slice/bbl_victim_select.v
 rtl/slice/bbl_maint_pick.v
+rtl/slice/bbl_dir_way_choice.v
+rtl/slice/bbl_dir_set_hazard.v
 rtl/slice/bbl_protocol.v
 rtl/slice/bbl_dir_pipe.v
 rtl/slice/bbl_tsb_age.v

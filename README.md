@@ -189,14 +189,13 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | The FwdWBAck that a ReqWB miss sends (`bbl_protocol.v`) can be dropped without failing the slice unit test; only the system tests see it | found when mutant M06 landed on that line instead of its own; no slice unit case checks a ReqWB that misses |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
-| A set holding both a single-bit and a double-bit tag error counts the uncorrectable error twice (corrected first, then retired) | not tested and not changed |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | A class at the debt floor (-256) with weight 1 can wait up to 256 arbitration rounds for cycles that no other class uses; no test bounds that wait | the floor limits how far a class can fall behind, not how long it waits |
 | `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | after the forward-engine queue and the TSB's offered fields moved into register files, most of what is left is logic: the TSB's per-entry address compares and age matrix, the directory pipeline, the data path and ingress |
 | The ten worst slice paths in the results were measured before the atomics, the forwarded write-through, the counters, the error injection, the walk and the scrub were added, and have not been repeated | the floorplan step alone takes about 37 minutes |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
-| `bbl_dir_pipe.v` is past 1,200 lines, about half of them declarations | not split yet |
+| `bbl_dir_pipe.v` is still 1,158 lines (433 of declarations, 424 of logic and 151 of port connections) after the way choice (`bbl_dir_way_choice.v`) and the set hazard (`bbl_dir_set_hazard.v`) were split out | the S2 to S4 stages share the operation and stage registers, so a further part would take most of them as ports, and mutant rows M13, M40 and M45 to M47 name lines there |
 | Coverage is measured by `make coverage` outside CI from the nine unit tests only; the system tests have not finished a coverage run, and the unit runs predate the walk, the scrub and the class arbiter | the coverage runs did not finish on the shared machine |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
