@@ -155,7 +155,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
 | `bbl_ingress` (timed again with the per-link class queues and the debt-charging arbiter) | 15,139 | 2,879 | +861 ps | `s_req_flit[52]` to `illegal_pulse` |
-| `bbl_dir_pipe` (timed again with the walk, the fatal marks and the scrub) | 35,191 | 3,196 | +252 ps | `maint_tag_first[1]` to `s2_way_reg[0]` |
+| `bbl_dir_pipe` (timed again with the way choice and the set hazard in modules of their own) | 35,562 | 3,196 | +261 ps | `maint_tag_first[0]` to `s2_way_reg[1]` |
 | `bbl_tsb` (timed again with the walk and the scrub) | 58,421 | 5,371 | +781 ps | `fill_tsb[0]` to `data_mask_reg[466]` |
 | `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
 | `bbl_datapath` (timed again with the scrub) | 28,983 | 2,699 | +647 ps | `s4_scrub_write` to `inject_applied` |
