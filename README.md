@@ -173,7 +173,7 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
 | `bbl_ingress` (timed again with the least-debt choice of the arbiter) | 15,232 | 2,879 | +928 ps | `s_req_flit[59]` to `illegal_pulse` |
-| `bbl_dir_pipe` (timed again with the walk, the fatal marks and the scrub) | 35,191 | 3,196 | +252 ps | `maint_tag_first[1]` to `s2_way_reg[0]` |
+| `bbl_dir_pipe` (timed again with the way choice and the set hazard in modules of their own) | 35,562 | 3,196 | +261 ps | `maint_tag_first[0]` to `s2_way_reg[1]` |
 | `bbl_tsb` (timed again with the walk and the scrub) | 58,421 | 5,371 | +781 ps | `fill_tsb[0]` to `data_mask_reg[466]` |
 | `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
 | `bbl_datapath` (timed again with the scrub) | 28,983 | 2,699 | +647 ps | `s4_scrub_write` to `inject_applied` |
@@ -207,14 +207,13 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `.ci/run` does not finish within 60 minutes on 2 cores. The one measured run was stopped at 59 min with 27 of 55 mutants done and no system test started | some mutants still recompile their whole unit testbench (M06 took 677 s for the slice and M24 236 s for the accelerator cache), because a change to a generated class header reaches every generated file. Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. GNU make with `-j` did not start the jobs of `ci-checks` in the listed order, so the rows with proofs (M16, M20, M21, M27, M28, M41) and the system tests were left to the end. The system tests wait behind the mutants in that order, which still has to be changed |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
-| A set holding both a single-bit and a double-bit tag error counts the uncorrectable error twice (corrected first, then retired) | not tested and not changed |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
 | `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | after the forward-engine queue and the TSB's offered fields moved into register files, most of what is left is logic: the TSB's per-entry address compares and age matrix, the directory pipeline, the data path and ingress |
 | The ten worst slice paths in the results were measured before the atomics, the forwarded write-through, the counters, the error injection, the walk and the scrub were added, and have not been repeated | the floorplan step alone takes about 37 minutes |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
-| `bbl_dir_pipe.v` is past 1,200 lines, about half of them declarations | not split yet |
+| `bbl_dir_pipe.v` is still 1,158 lines (433 of declarations, 424 of logic and 151 of port connections) after the way choice (`bbl_dir_way_choice.v`) and the set hazard (`bbl_dir_set_hazard.v`) were split out | the S2 to S4 stages share the operation and stage registers, so a further part would take most of them as ports, and mutant rows M13, M40 and M45 to M47 name lines there |
 | `make coverage` is not part of `make ci`. With a cold compiler cache its run alone takes longer than the half hour that the whole CI run aims at (see the results) | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
