@@ -355,8 +355,8 @@ actions to the TSB, forward engine, data path and memory unit.
 Two parts of S1 are modules of their own. ``bbl_dir_way_choice`` finds the
 hit way, masks the ways by class, picks the victim (``bbl_victim_select``) or
 the walked way (``bbl_maint_pick``) and registers the S1 way and the victim
-tag. ``bbl_dir_set_hazard`` compares the set of the selected operation with
-the operations in S0 to S3.
+tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set matches
+an operation in S0 to S3.
 
 Toward the TSB:
 
