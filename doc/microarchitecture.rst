@@ -352,7 +352,7 @@ overwrite, S4 writes the corrected entry back. S3 decides the protocol action an
 tags, directory and NRU, performs the one data-array access and hands the
 actions to the TSB, forward engine, data path and memory unit.
 
-Two parts of S1 are modules of their own. ``bbl_dir_way_choice`` finds the
+Two parts are modules of their own. In S1, ``bbl_dir_way_choice`` finds the
 hit way, masks the ways by class, picks the victim (``bbl_victim_select``) or
 the walked way (``bbl_maint_pick``) and registers the S1 way and the victim
 tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set matches
