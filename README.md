@@ -116,7 +116,7 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from one `make test-sys` run of the integrated tree on this machine (eight cores shared with other builds). The per-unit timing of `bbl_ingress`, `bbl_dir_pipe`, `bbl_tsb` and `bbl_datapath` was measured on the integrated tree, that of the other units before the walk and the scrub were merged. The ten worst slice paths were measured before the atomics, counters, error injection, walk and scrub were added to the RTL.
+The figures from system tests were read from the logs of one `make ci` run of a clean clone of the final tree on six cores (`taskset -c 2-7`), in which every system test passed except the listed `tag_error_one_lookup`. The per-unit timing of `bbl_ingress` and `bbl_dir_pipe` was measured on the final RTL, that of `bbl_tsb` and `bbl_datapath` with the walk and the scrub, and that of the other units before the walk and the scrub were merged. The ten worst slice paths were measured before the atomics, counters, error injection, walk and scrub were added to the RTL.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -142,7 +142,7 @@ The figures from system tests were read from one `make test-sys` run of the inte
 | Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17.7 on eight cores when read during the first run) | 46.8 min with a cold compiler cache, of which the system testbench build took 22.2 min; 23.6 min in a second run with the compiler cache warm (system testbench build 3.6 min), with the same figures | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
-| Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in a CI run on six cores stopped before its end: M01 to M05, M07 to M11, M13 to M15, M17 to M19, M22 to M26, M29 to M37, M39, M42 to M44 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived as equivalent, M27 surviving (listed). Run alone: M38, M40 and M45 to M56 killed, M41 killed by the `scrub_from_agent_zero` assertion of the scrub checker. M06 was retargeted to its drawn line after edits moved the nearest match and was rerun alone | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
+| Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in the six-core CI run of the final tree: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 surviving and waived as equivalent, M27 surviving (listed in `dv/known_failures.txt`). M41 is killed by the `scrub_from_agent_zero` assertion of the scrub checker | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
