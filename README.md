@@ -132,8 +132,9 @@ The figures from system tests were read from the logs of one `make ci` run of a 
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
 | Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
-| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, other builds of the machine also scheduled on those two cores), unit testbenches without inlining | stopped at 59 min before its end, so the whole time was not measured and is over 60 min. The system testbench was built at 23.2 min and the slice unit testbench, built beside it, took 1,094 s. Formal passed at 31.9 min. 8 of 9 unit tests had passed and 27 of 55 mutants were killed, and no system test, lint or elab had started | 60 min for the whole run | `make ci` |
-| Testbench build and run per mutant in that run, with the compiler cache of the unit builds | `slice`, 9 mutants, built in 134 s on average (677 s at most) and ran 43 s. `acc_cache`, 9 mutants, built in 48 s on average (236 s at most) and ran 7 s. `mesi_tu`, 3 mutants, built in 17 s on average (18 s at most) and ran 2 s. `regs`, 4 mutants, built in 10 s on average (12 s at most) and ran 1 s. `common`, 1 mutant, built in 18 s and ran 1 s. `mem_unit`, 1 mutant, built in 7 s and ran 0 s. | fits in the CI time | `make mutants-ci` |
+| CI run of a clean clone of the final tree on 6 cores (`taskset -c 2-7`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,706 s (81 checks passed, 0 failed, 1 listed known failure); formal at 287 s, lint and elab at 536 s, system testbench built at 570 s, system tests done at 723 s, mutants done at 1,705 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 6-core run above) | still running when last read at 71 min, so the whole time was not measured and is over 60 min. Formal passed at 19.5 min, every system test was done at 27 min and every unit test at 31 min; at 71 min 41 of 55 mutant rows were decided (every one killed), and lint, elab, the proof rows (M16, M20, M21, M27, M28), M06 and the last slice mutants were left | 60 min for the whole run | `make ci` |
+| Testbench build and run per mutant in an earlier 2-core run, with the compiler cache of the unit builds | `slice`, 9 mutants, built in 134 s on average (677 s at most) and ran 43 s. `acc_cache`, 9 mutants, built in 48 s on average (236 s at most) and ran 7 s. `mesi_tu`, 3 mutants, built in 17 s on average (18 s at most) and ran 2 s. `regs`, 4 mutants, built in 10 s on average (12 s at most) and ran 1 s. `common`, 1 mutant, built in 18 s and ran 1 s. `mem_unit`, 1 mutant, built in 7 s and ran 0 s. | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
@@ -204,7 +205,7 @@ The whole 64 KiB slice, synthesized and floorplanned by the layout flow and time
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
-| `.ci/run` does not finish within 60 minutes on 2 cores. The one measured run was stopped at 59 min with 27 of 55 mutants done and no system test started | some mutants still recompile their whole unit testbench (M06 took 677 s for the slice and M24 236 s for the accelerator cache), because a change to a generated class header reaches every generated file. Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. GNU make with `-j` did not start the jobs of `ci-checks` in the listed order, so the rows with proofs (M16, M20, M21, M27, M28, M41) and the system tests were left to the end. The system tests wait behind the mutants in that order, which still has to be changed |
+| `.ci/run` does not finish within 60 minutes on 2 cores. The run of the final tree had decided 41 of 55 mutant rows at 71 min, after every system and unit test had passed by 31 min | mutants that change a generated class header still recompile their whole unit testbench (M48 and M49 of `bbl_protocol.v` took 444 to 588 s each on six cores, M06 677 s in an earlier run), Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. Two attempts were made (the forked system test dispatch with small mutant copies, then unit testbenches without inlining); mutant schemata or a cheaper slice testbench for mutants are not tried |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
