@@ -23,10 +23,8 @@ bound checker under ``dv/sva/``, and it counts toward the unit of the module
 that its checker is bound into.
 
 Every instance of a module shares its points, and a point is hit when any
-instance in any run hit it. An RTL file that the mutant table
-(``dv/mutants/units.tsv``) does not list goes with the unit that instantiates
-it (``bbl_acc_flush`` and ``bbl_acc_fwdq`` with acc_cache, ``bbl_amo_alu`` with
-datapath, ``bbl_class_counters`` with regs). The other files, of which only
+instance in any run hit it. The unit of each RTL file is taken from
+``dv/mutants/units.tsv``. The files it does not list, of which only
 ``bbl_llc.v`` has points, form the row "other".
 
 Testbench code is kept out of line and toggle coverage by

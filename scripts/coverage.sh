@@ -60,13 +60,6 @@ for row in open(units_table):
     fields = row.rstrip('\n').split('\t')
     unit_of[fields[1]] = fields[0]
 
-# Files that the mutant table leaves out belong with the unit that instantiates them
-unit_of.update({
-    'rtl/agent/bbl_acc_flush.v': 'acc_cache',
-    'rtl/agent/bbl_acc_fwdq.v': 'acc_cache',
-    'rtl/llc/bbl_class_counters.v': 'regs',
-    'rtl/slice/bbl_amo_alu.v': 'datapath',
-})
 unit_of_module = {os.path.basename(path)[:-2]: unit for path, unit in unit_of.items()}
 
 # Give each checker file the unit of the first module it is bound into
