@@ -437,6 +437,9 @@ offset      name          access  reset         fields
                                                 2), 7:4 SLICES
 0x044       MAINT_STATUS  RO      0x00000000    3:0 BUSY, 7:4 DONE, one bit
                                                 per slice
+0x048       BUILD         RO      by build      0 AMO_EN, 1 ACC_EN, 2 PRED_EN,
+                                                15:8 release minor, 23:16
+                                                release major
 ==========  ============  ======  ============  ================================
 
 Weights are the lookups that a class may take per arbitration round, counted
@@ -490,7 +493,11 @@ value, and a write that sets ``ARMED`` in either cycle arms a new injection.
 
 The tag code word holds the tag in its low bits (23 bits in a 512-set slice),
 the valid bit above it and then the check bits. The directory code word holds
-the 100-bit entry in bits 99 to 0 and eight check bits above it. An ``ARRAY``
+the 100-bit entry in bits 99 to 0 and eight check bits above it, so
+``BIT`` may be 0 to 107. With ``ACC_EN`` 0 the directory code word holds the
+24-bit entry in bits 23 to 0 and six check bits above it, so ``BIT`` may be 0
+to 29, and its syndrome in ``ERR_INFO`` is the overall parity error in bit 5
+above the five-bit Hamming syndrome. An ``ARRAY``
 value of 3 names no array, so ``ARMED`` stays set until the register is
 written again.
 
@@ -610,6 +617,9 @@ offset          name    access  reset         fields
                                               9 CLEAR_ERROR (reads 0)
 0x8             STATUS  RO      0             0 idle, 1 sweep running, 2
                                               WRITE_ERROR
+0xC             BUILD   RO      by build      1 reads 1, 2 PRED_EN, 15:8
+                                              release minor, 23:16 release
+                                              major
 ==============  ======  ======  ============  ================================
 
 Writing 1 to ``CTRL.FLUSH`` drains the write-coalescing buffer and writes back
@@ -835,6 +845,74 @@ atomics to different lines                      0.33 per cycle     eight compute
                                                 faster             outstanding to distinct
                                                                    lines of one slice, all hits
 ==============================================  =================  =========================
+
+Build options
+-------------
+
+Three features are chosen when the block is built. Each is a parameter, 1
+by default, and every module of one SoC must be built with the same values.
+A feature that is off generates none of its logic or storage. Every port
+stays, and the outputs of a removed feature hold their idle values. The
+``BUILD`` register of ``bbl_llc`` and of ``bbl_acc_cache`` reports the
+values, so software and the testbench can check that the modules agree. This
+release is 0.9.
+
+=========  ===========================  ==================================================
+option     parameter of                 with the option 0
+=========  ===========================  ==================================================
+AMO_EN     ``bbl_llc``, ``bbl_slice``   ReqWTdata is illegal (ERR_TYPE)
+ACC_EN     ``bbl_llc``, ``bbl_slice``   ownership is line-granular, one owner per line;
+                                        the ACC class takes the CU request set; ReqO is
+                                        illegal (ERR_TYPE); ReqOdata and ReqWB with a
+                                        partial mask are illegal (ERR_MASK)
+PRED_EN    ``bbl_llc``, ``bbl_slice``,  the accelerator cache sends no FwdReqV or
+           ``bbl_acc_cache``            FwdWTfwd, keeps ``m_fwd_`` idle, reads the
+                                        prediction fields of ``CONFIG`` as zero and sends
+                                        ReqWT where ``W_TYPE`` asks for ReqWTfwd; the home
+                                        carries out ReqWTfwd as ReqWT
+=========  ===========================  ==================================================
+
+``PRED_EN`` 1 with ``ACC_EN`` 0 is not a legal build, and elaboration stops
+with an error. The six legal builds are ``AMO_EN`` 0 or 1 with (``ACC_EN``,
+``PRED_EN``) at (1, 1), (1, 0) or (0, 0).
+
+With ``ACC_EN`` 0 the accelerators attach without the cache, as write-through
+agents like the compute units: they read with ReqV, escalate a starving ReqV
+to ReqS and acknowledge every FwdInv. They keep the ACC class's own weight,
+quota and way mask. Only CPU clusters own words, and a CPU cluster owns a
+whole line, so the directory keeps one owner per line. Its entry is 24 bits.
+
+======  ==========================================
+bits    field
+======  ==========================================
+1:0     line state (V 0, S 1, O 2)
+2       dirty
+6:3     owner, meaningful in state O
+22:7    sharers
+23      fatal
+======  ==========================================
+
+A ReqWTfwd stays legal in every build for every class that may send it. With
+``PRED_EN`` 0 the home revokes the words of every owner as for ReqWT and sends
+no FwdWTfwd. A FwdWTfwd or a predicted FwdReqV that still reaches an
+accelerator cache built with ``PRED_EN`` 0 is nacked for the words it does
+not own and served otherwise, as in every build.
+
+Request types allowed per class and build:
+
+================  ===================  ===================================
+class             ``ACC_EN`` 1         ``ACC_EN`` 0
+================  ===================  ===================================
+CPU               ReqS, ReqOdata,      ReqS, ReqOdata, ReqWB (whole line)
+                  ReqWB (whole line)
+CU                ReqV, ReqS, ReqWT,   ReqV, ReqS, ReqWT, ReqWTdata,
+                  ReqWTdata, ReqWTfwd  ReqWTfwd
+ACC               ReqV, ReqWT, ReqO,   ReqV, ReqS, ReqWT, ReqWTdata,
+                  ReqOdata, ReqWB,     ReqWTfwd
+                  ReqWTfwd
+================  ===================  ===================================
+
+ReqWTdata is in these sets only with ``AMO_EN`` 1.
 
 Illegal requests
 ----------------

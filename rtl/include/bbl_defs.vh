@@ -153,6 +153,17 @@
 `define BBL_DIR_SHARERS_MSB 98
 `define BBL_DIR_FATAL_BIT 99
 
+// Directory entry with ACC_EN off: one owner per line
+`define BBL_DIRC_W 24
+`define BBL_DIRC_STATE_LSB 0
+`define BBL_DIRC_STATE_MSB 1
+`define BBL_DIRC_DIRTY_BIT 2
+`define BBL_DIRC_OWNER_LSB 3
+`define BBL_DIRC_OWNER_MSB 6
+`define BBL_DIRC_SHARERS_LSB 7
+`define BBL_DIRC_SHARERS_MSB 22
+`define BBL_DIRC_FATAL_BIT 23
+
 // SECDED: check bits for a given data width (Hamming plus overall parity)
 `define BBL_ECC_WORD_W 39
 `define BBL_ECC_WORD_CHECK 7
@@ -197,6 +208,7 @@
 `define BBL_REG_MAINT_LAST_H 12'h03C
 `define BBL_REG_MAINT_CMD 12'h040
 `define BBL_REG_MAINT_STATUS 12'h044
+`define BBL_REG_BUILD 12'h048
 `define BBL_REG_SLICE_BASE 12'h100
 `define BBL_REG_SLICE_STRIDE 12'h100
 `define BBL_SREG_STATUS 8'h00
@@ -211,6 +223,17 @@
 `define BBL_SREG_COUNTERS 8'h40
 `define BBL_SREG_CLASS_STRIDE 8'h20
 `define BBL_ID_VALUE 32'hBB11_0100
+
+// Build register: option bits and release number
+`define BBL_BUILD_AMO_BIT 0
+`define BBL_BUILD_ACC_BIT 1
+`define BBL_BUILD_PRED_BIT 2
+`define BBL_BUILD_MINOR_LSB 8
+`define BBL_BUILD_MINOR_MSB 15
+`define BBL_BUILD_MAJOR_LSB 16
+`define BBL_BUILD_MAJOR_MSB 23
+`define BBL_RELEASE_MAJOR 8'd0
+`define BBL_RELEASE_MINOR 8'd9
 
 // Register reset values
 `define BBL_WEIGHTS_RESET 32'h0004_0804
@@ -276,6 +299,7 @@
 `define BBL_ACC_REG_CONFIG 4'h0
 `define BBL_ACC_REG_CTRL 4'h4
 `define BBL_ACC_REG_STATUS 4'h8
+`define BBL_ACC_REG_BUILD 4'hC
 `define BBL_ACC_RETRY_RESET 8'd8
 `define BBL_ACC_CTRL_FLUSH_BIT 8
 `define BBL_ACC_CTRL_CLEAR_ERROR_BIT 9
