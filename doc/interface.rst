@@ -325,7 +325,10 @@ Ports of ``bbl_acc_cache``
 The accelerator cache has the same four NoC links as the translation unit
 plus a forward injection link ``m_fwd_`` for owner prediction, the
 ``agent_id`` strap, the quiesce pair, an APB4 slave ``s_apb_*`` (4-bit
-address, registers below) and the datapath port.
+address, registers below) and the datapath port. Its one build parameter is
+``PRED_EN``. With ``PRED_EN`` 0 the ``m_fwd_`` link stays down: ``valid``,
+``flit`` and ``tx_ready`` are held low and ``credit`` and ``rx_ready`` are
+ignored.
 
 ==========================  ====  =====  =====================================
 port                        dir   width  meaning
@@ -617,9 +620,9 @@ offset          name    access  reset         fields
                                               9 CLEAR_ERROR (reads 0)
 0x8             STATUS  RO      0             0 idle, 1 sweep running, 2
                                               WRITE_ERROR
-0xC             BUILD   RO      by build      1 reads 1, 2 PRED_EN, 15:8
-                                              release minor, 23:16 release
-                                              major
+0xC             BUILD   RO      by build      0 reads 0, 1 reads 1, 2
+                                              PRED_EN, 15:8 release minor,
+                                              23:16 release major
 ==============  ======  ======  ============  ================================
 
 Writing 1 to ``CTRL.FLUSH`` drains the write-coalescing buffer and writes back
@@ -640,7 +643,9 @@ or release (AMO with ``rl``) that completes after such a RspErr completes
 with ``m_dp_error`` set, so the datapath learns that a release did not reach
 the home.
 
-CONFIG follows Table 3.6 of the reference.
+CONFIG follows Table 3.6 of the reference. With ``PRED_EN`` 0 the fields
+R_OP, R_CID, W_OP and W_CID are not stored and read as zero, and the other
+fields read back as written.
 
 =======  ===========  =======================================================
 bits     field        meaning

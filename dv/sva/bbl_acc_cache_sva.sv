@@ -2,13 +2,17 @@
 
 `include "bbl_defs.vh"
 
-module bbl_acc_cache_sva (
+module bbl_acc_cache_sva #(
+    parameter int PRED_EN = 1
+) (
     input logic                        clk,
     input logic                        rst,
     input logic [    `BBL_AGENT_W-1:0] agent_id,
     input logic                        m_req_valid,
+    input logic [ `BBL_REQ_FLIT_W-1:0] m_req_flit,
     input logic                        m_rsp_valid,
     input logic                        m_fwd_valid,
+    input logic                        m_fwd_tx_ready,
     input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
     input logic                        s_dp_ready,
     input logic                        s_apb_pready,
@@ -58,6 +62,18 @@ module bbl_acc_cache_sva (
   predicted_fits :
   assert property (@(posedge clk) disable iff (rst) fwdq_push |-> fwdq_count < 2'd2);
 
+  // Without prediction the forward link stays down and no ReqWTfwd leaves
+  generate
+    if (PRED_EN == 0) begin : no_predict_gen
+      forward_link_idle :
+      assert property (@(posedge clk) !m_fwd_valid && !m_fwd_tx_ready);
+
+      no_forwarded_write :
+      assert property (@(posedge clk) disable iff (rst) m_req_valid |->
+                       m_req_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] != `BBL_REQ_WTFWD);
+    end
+  endgenerate
+
   // A flush holds the datapath, and its walk starts with nothing that could
   // bring back ownership
   flush_holds_datapath :
@@ -91,13 +107,17 @@ module bbl_acc_cache_sva (
 
 endmodule
 
-bind bbl_acc_cache bbl_acc_cache_sva cache_sva (
+bind bbl_acc_cache bbl_acc_cache_sva #(
+    .PRED_EN(PRED_EN)
+) cache_sva (
     .clk           (clk),
     .rst           (rst),
     .agent_id      (agent_id),
     .m_req_valid   (m_req_valid),
+    .m_req_flit    (m_req_flit),
     .m_rsp_valid   (m_rsp_valid),
     .m_fwd_valid   (m_fwd_valid),
+    .m_fwd_tx_ready(m_fwd_tx_ready),
     .m_fwd_flit    (m_fwd_flit),
     .s_dp_ready    (s_dp_ready),
     .s_apb_pready  (s_apb_pready),

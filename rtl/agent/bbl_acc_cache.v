@@ -3,6 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_acc_cache #(
+    parameter PRED_EN     = 1,
     parameter REQ_CREDITS = `BBL_REQ_POOL_CREDITS,
     parameter FWD_CREDITS = `BBL_FWD_CREDITS,
     parameter RSP_CREDITS = `BBL_RSP_CREDITS
@@ -38,8 +39,11 @@ module bbl_acc_cache #(
     output wire                        m_fwd_valid,
     output wire [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
     output wire                        m_fwd_tx_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The forward injection link is left idle where prediction is not built
     input  wire                        m_fwd_credit,
     input  wire                        m_fwd_rx_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Quiesce
     input  wire                        quiesce_req,
     output wire                        quiesce_ack,
@@ -375,7 +379,10 @@ module bbl_acc_cache #(
   wire                        fwd_space;
   wire [    FWDQ_COUNT_W-1:0] fwdq_count;
   wire                        fwdq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the checkers where prediction is not built
   wire                        fwdq_push;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Request injection
   wire                        req_push;
@@ -393,7 +400,9 @@ module bbl_acc_cache #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Registers
-  bbl_acc_regs regs (
+  bbl_acc_regs #(
+      .PRED_EN(PRED_EN)
+  ) regs (
       .clk          (clk),
       .rst          (rst),
       .s_apb_psel   (s_apb_psel),
@@ -585,6 +594,7 @@ module bbl_acc_cache #(
   );
 
   bbl_acc_lookup #(
+      .PRED_EN(PRED_EN),
       .SET_W  (SET_W),
       .WAYS   (WAYS),
       .WAY_W  (WAY_W),
@@ -806,6 +816,7 @@ module bbl_acc_cache #(
   );
 
   bbl_acc_mshr #(
+      .PRED_EN(PRED_EN),
       .ENTRIES(MSHR_N),
       .IDX_W  (IDX_W),
       .EPOCH_W(EPOCH_W),
@@ -1139,22 +1150,33 @@ module bbl_acc_cache #(
       .credits   (req_credits)
   );
 
-  bbl_acc_fwdq #(
-      .DEPTH  (FWDQ_DEPTH),
-      .CREDITS(FWD_CREDITS)
-  ) fwdq (
-      .clk           (clk),
-      .rst           (rst),
-      .push_valid    (fwdq_push),
-      .push_flit     (p2_req_flit),
-      .count         (fwdq_count),
-      .m_fwd_valid   (m_fwd_valid),
-      .m_fwd_flit    (m_fwd_flit),
-      .m_fwd_tx_ready(m_fwd_tx_ready),
-      .m_fwd_credit  (m_fwd_credit),
-      .m_fwd_rx_ready(m_fwd_rx_ready),
-      .empty         (fwdq_empty)
-  );
+  // Forward injection, idle where prediction is not built
+  generate
+    if (PRED_EN != 0) begin : predict_gen
+      bbl_acc_fwdq #(
+          .DEPTH  (FWDQ_DEPTH),
+          .CREDITS(FWD_CREDITS)
+      ) fwdq (
+          .clk           (clk),
+          .rst           (rst),
+          .push_valid    (fwdq_push),
+          .push_flit     (p2_req_flit),
+          .count         (fwdq_count),
+          .m_fwd_valid   (m_fwd_valid),
+          .m_fwd_flit    (m_fwd_flit),
+          .m_fwd_tx_ready(m_fwd_tx_ready),
+          .m_fwd_credit  (m_fwd_credit),
+          .m_fwd_rx_ready(m_fwd_rx_ready),
+          .empty         (fwdq_empty)
+      );
+    end else begin : no_predict_gen
+      assign fwdq_count     = {FWDQ_COUNT_W{1'b0}};
+      assign fwdq_empty     = 1'b1;
+      assign m_fwd_valid    = 1'b0;
+      assign m_fwd_flit     = {`BBL_HALF_FLIT_W{1'b0}};
+      assign m_fwd_tx_ready = 1'b0;
+    end
+  endgenerate
 
   // Quiesce: take no datapath request, close the forward link once nothing is
   // outstanding (a write-back still needs its FwdWBAck), then finish forwards

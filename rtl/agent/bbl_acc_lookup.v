@@ -3,6 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_acc_lookup #(
+    parameter PRED_EN = 1,
     parameter SET_W   = 6,
     parameter WAYS    = 4,
     parameter WAY_W   = 2,
@@ -17,7 +18,10 @@ module bbl_acc_lookup #(
 ) (
     input  wire                        clk,
     input  wire                        rst,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The agent and the prediction fields are read only where prediction is built
     input  wire [    `BBL_AGENT_W-1:0] agent_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Operation in P1
     input  wire                        p1_valid,
     input  wire [                 2:0] p1_kind,
@@ -33,7 +37,9 @@ module bbl_acc_lookup #(
     input  wire [    WAYS*STATE_W-1:0] states,
     input  wire [            WAYS-2:0] plru_bits,
     input  wire [         EPOCH_W-1:0] epoch,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                15:0] config_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Miss status
     input  wire                        mshr_hit,
     input  wire [           IDX_W-1:0] mshr_idx,
@@ -77,7 +83,10 @@ module bbl_acc_lookup #(
     // Queue space
     input  wire                        req_space,
     input  wire                        rsp_space,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Forward injection space matters only where prediction is built
     input  wire                        fwd_space,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Forward in P1
     input  wire [      `BBL_MSG_W-1:0] fwd_type,
     input  wire [     `BBL_NODE_W-1:0] fwd_src,
@@ -163,8 +172,8 @@ module bbl_acc_lookup #(
     output reg  [     `BBL_MASK_W-1:0] p2_req_mask,
     output reg  [      `BBL_TXN_W-1:0] p2_req_txn,
     output reg  [                 1:0] p2_req_src,
-    output reg                         p2_req_fwd,
-    output reg  [    `BBL_AGENT_W-1:0] p2_req_target,
+    output wire                        p2_req_fwd,
+    output wire [    `BBL_AGENT_W-1:0] p2_req_target,
     output reg                         p2_wb,
     output reg  [            WB_W-1:0] p2_wb_idx,
     output reg                         p2_job,
@@ -296,8 +305,11 @@ module bbl_acc_lookup #(
   reg     [     `BBL_MASK_W-1:0] req_mask_next;
   reg     [      `BBL_TXN_W-1:0] req_txn_next;
   reg     [                 1:0] req_src_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Registered only where prediction is built
   reg                            req_fwd_next;
   reg     [    `BBL_AGENT_W-1:0] req_target_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                            wb_next;
   reg                            job_next;
   reg                            job_a_valid_next;
@@ -330,22 +342,48 @@ module bbl_acc_lookup #(
   assign valid_code = {1'b1, epoch};
   assign read_odata     = config_word[`BBL_ACFG_R_EN_BIT] &&
                           (config_word[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] == `BBL_ACFG_RTYPE_ODATA);
-  assign write_forward  = config_word[`BBL_ACFG_W_EN_BIT] &&
-                          (config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WTFWD);
-  assign write_through  = write_forward || (config_word[`BBL_ACFG_W_EN_BIT] &&
-                          (config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WT));
+  assign write_through  = config_word[`BBL_ACFG_W_EN_BIT] &&
+                          (config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WTFWD ||
+                           config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WT);
 
-  // Predict only another accelerator of the reset class map
-  assign read_target = config_word[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB];
-  assign write_target = config_word[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB];
-  assign read_predict   = config_word[`BBL_ACFG_R_EN_BIT] && config_word[`BBL_ACFG_R_OP_BIT] &&
-                          (config_word[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] == `BBL_ACFG_RTYPE_V) &&
-                          accelerator(
-      read_target
-  ) && (read_target != agent_id);
-  assign write_predict = write_through && config_word[`BBL_ACFG_W_OP_BIT] && accelerator(
-      write_target
-  ) && (write_target != agent_id);
+  // Predict only another accelerator of the reset class map, and send ReqWT
+  // in place of ReqWTfwd where prediction is not built
+  generate
+    if (PRED_EN != 0) begin : predict_gen
+      reg                    req_fwd_reg;
+      reg [`BBL_AGENT_W-1:0] req_target_reg;
+
+      assign write_forward  = config_word[`BBL_ACFG_W_EN_BIT] &&
+                              (config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] == `BBL_ACFG_WTYPE_WTFWD);
+      assign read_target = config_word[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB];
+      assign write_target = config_word[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB];
+      assign read_predict   = config_word[`BBL_ACFG_R_EN_BIT] && config_word[`BBL_ACFG_R_OP_BIT] &&
+                              (config_word[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] == `BBL_ACFG_RTYPE_V) &&
+                              accelerator(
+          read_target
+      ) && (read_target != agent_id);
+      assign write_predict = write_through && config_word[`BBL_ACFG_W_OP_BIT] && accelerator(
+          write_target
+      ) && (write_target != agent_id);
+
+      always @(posedge clk) begin
+        req_fwd_reg    <= req_fwd_next;
+        req_target_reg <= req_target_next;
+      end
+
+      assign p2_req_fwd    = req_fwd_reg;
+      assign p2_req_target = req_target_reg;
+    end else begin : no_predict_gen
+      assign write_forward = 1'b0;
+      assign read_target   = {`BBL_AGENT_W{1'b0}};
+      assign write_target  = {`BBL_AGENT_W{1'b0}};
+      assign read_predict  = 1'b0;
+      assign write_predict = 1'b0;
+      assign p2_req_fwd    = 1'b0;
+      assign p2_req_target = {`BBL_AGENT_W{1'b0}};
+    end
+  endgenerate
+
   assign requester_node = {1'b0, fwd_req};
   assign is_dp = p1_valid && (p1_kind == KIND_DP);
   assign is_install = p1_valid && (p1_kind == KIND_INSTALL);
@@ -983,8 +1021,6 @@ module bbl_acc_lookup #(
     p2_req_mask        <= req_mask_next;
     p2_req_txn         <= req_txn_next;
     p2_req_src         <= req_src_next;
-    p2_req_fwd         <= req_fwd_next;
-    p2_req_target      <= req_target_next;
     p2_wb_idx          <= wb_free_idx;
     p2_job_a_valid     <= job_a_valid_next;
     p2_job_a_type      <= job_a_type_next;

@@ -3,6 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_acc_mshr #(
+    parameter PRED_EN = 1,
     parameter ENTRIES = 8,
     parameter IDX_W   = 3,
     parameter EPOCH_W = 3,
@@ -389,7 +390,7 @@ module bbl_acc_mshr #(
           own_reg[schedule_idx]     <= own_reg[schedule_idx] | refused_reg[schedule_idx];
         end
         if (write_kind[schedule_idx]) begin
-          send_type_reg[schedule_idx] <= schedule_limit ? `BBL_REQ_WT : `BBL_REQ_WTFWD;
+          send_type_reg[schedule_idx] <= (schedule_limit || PRED_EN == 0) ? `BBL_REQ_WT : `BBL_REQ_WTFWD;
         end else if (schedule_escalate || own_reg[schedule_idx] != {`BBL_MASK_W{1'b0}}) begin
           send_type_reg[schedule_idx] <= `BBL_REQ_ODATA;
         end else begin

@@ -2,7 +2,9 @@
 
 `include "bbl_defs.vh"
 
-module bbl_acc_regs (
+module bbl_acc_regs #(
+    parameter PRED_EN = 1
+) (
     input  wire        clk,
     input  wire        rst,
     input  wire        s_apb_psel,
@@ -28,9 +30,12 @@ module bbl_acc_regs (
 
   localparam CONFIG_W = 16;
   localparam [31:0] CTRL_RESET = {24'd0, `BBL_ACC_RETRY_RESET};
+  localparam [CONFIG_W-1:0] PREDICT_FIELDS = 16'hF2F2;
 
   reg  [CONFIG_W-1:0] config_reg;
   reg  [CONFIG_W-1:0] config_next;
+  wire [CONFIG_W-1:0] predict_word;
+  wire [        31:0] build_word;
   reg  [         7:0] retry_reg;
   reg  [         7:0] retry_next;
   reg                 ready_reg;
@@ -41,6 +46,7 @@ module bbl_acc_regs (
   wire                hit_config;
   wire                hit_ctrl;
   wire                hit_status;
+  wire                hit_build;
   wire                clear_error;
 
   assign s_apb_pready = ready_reg && !rst;
@@ -49,7 +55,8 @@ module bbl_acc_regs (
   assign hit_config = (s_apb_paddr == `BBL_ACC_REG_CONFIG);
   assign hit_ctrl = (s_apb_paddr == `BBL_ACC_REG_CTRL);
   assign hit_status = (s_apb_paddr == `BBL_ACC_REG_STATUS);
-  assign config_word = config_reg;
+  assign hit_build = (s_apb_paddr == `BBL_ACC_REG_BUILD);
+  assign config_word = config_reg | predict_word;
   assign retry_limit = retry_reg;
   assign flush_start  = write && hit_ctrl && s_apb_pstrb[1] &&
                         s_apb_pwdata[`BBL_ACC_CTRL_FLUSH_BIT] && !flush_busy;
@@ -58,7 +65,7 @@ module bbl_acc_regs (
 
   // Apply byte strobes
   always @* begin
-    config_next = config_reg;
+    config_next = config_word;
     retry_next  = retry_reg;
     if (write && hit_config) begin
       if (s_apb_pstrb[0]) begin
@@ -78,11 +85,13 @@ module bbl_acc_regs (
     s_apb_prdata  = 32'd0;
     s_apb_pslverr = 1'b0;
     if (hit_config) begin
-      s_apb_prdata = {16'd0, config_reg};
+      s_apb_prdata = {16'd0, config_word};
     end else if (hit_ctrl) begin
       s_apb_prdata = {23'd0, flush_busy, retry_reg};
     end else if (hit_status) begin
       s_apb_prdata = {29'd0, write_error_reg, status_sweep, status_idle};
+    end else if (hit_build) begin
+      s_apb_prdata = build_word;
     end else begin
       s_apb_pslverr = access;
     end
@@ -95,10 +104,38 @@ module bbl_acc_regs (
       retry_reg  <= CTRL_RESET[7:0];
     end else begin
       ready_reg  <= 1'b1;
-      config_reg <= config_next;
+      config_reg <= config_next & ~PREDICT_FIELDS;
       retry_reg  <= retry_next;
     end
   end
+
+  // Report the build: no home atomics here, and the cache is always present
+  assign build_word[`BBL_BUILD_AMO_BIT] = 1'b0;
+  assign build_word[`BBL_BUILD_ACC_BIT] = 1'b1;
+  assign build_word[`BBL_BUILD_PRED_BIT] = (PRED_EN != 0);
+  assign build_word[`BBL_BUILD_MINOR_LSB-1:`BBL_BUILD_PRED_BIT+1] = 5'd0;
+  assign build_word[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB] = `BBL_RELEASE_MINOR;
+  assign build_word[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB] = `BBL_RELEASE_MAJOR;
+  assign build_word[31:`BBL_BUILD_MAJOR_MSB+1] = 8'd0;
+
+  // Keep the prediction fields only where prediction is built
+  generate
+    if (PRED_EN != 0) begin : predict_gen
+      reg [CONFIG_W-1:0] predict_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          predict_reg <= {CONFIG_W{1'b0}};
+        end else begin
+          predict_reg <= config_next & PREDICT_FIELDS;
+        end
+      end
+
+      assign predict_word = predict_reg;
+    end else begin : no_predict_gen
+      assign predict_word = {CONFIG_W{1'b0}};
+    end
+  endgenerate
 
   // A new error in the cycle of the clearing write stays set
   always @(posedge clk) begin

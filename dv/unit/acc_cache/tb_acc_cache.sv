@@ -2,7 +2,9 @@
 
 `include "bbl_defs.vh"
 
-module tb_acc_cache;
+module tb_acc_cache #(
+    parameter int PRED_EN = 1
+);
 
   localparam int AGENT = 12;
   localparam int WATCHDOG_CYCLES = 4000000;
@@ -182,7 +184,9 @@ module tb_acc_cache;
   logic      [           31:0] m_dp_rdata;
   logic                        m_dp_error;
 
-  bbl_acc_cache dut (
+  bbl_acc_cache #(
+      .PRED_EN(PRED_EN)
+  ) dut (
       .clk           (clk),
       .rst           (rst),
       .agent_id      (4'(AGENT)),
@@ -824,6 +828,7 @@ module tb_acc_cache;
       $display("  trace [%0d] predicted %0h to %0d mask %h txn %0d half %0b", cycle, type_code,
                dst, mask, txn, half);
     end
+    if (PRED_EN == 0) error($sformatf("forward %0h sent without prediction built", type_code));
     if (src != AGENT || req != AGENT || htxn != 0 || txn >= 8) begin
       error($sformatf(
             "predicted forward header: src %0d req %0d txn %0d htxn %0d", src, req, txn, htxn));
@@ -909,6 +914,8 @@ module tb_acc_cache;
       error($sformatf("request header: src %0d req %0d dst %0d line %0h", src, req, dst, line));
     end
     if (mask == 0) error("request with an empty mask");
+    if (PRED_EN == 0 && type_code == `BBL_REQ_WTFWD)
+      error("ReqWTfwd sent without prediction built");
     if (flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] != 0) error("request carries poison");
     case (type_code)
       `BBL_REQ_V: begin
@@ -1247,6 +1254,7 @@ module tb_acc_cache;
     req_freed <= m_req_valid;
     fwd_out_freed <= m_fwd_valid;
     if (m_fwd_valid) predicted_forward(m_fwd_flit);
+    if (PRED_EN == 0 && m_fwd_tx_ready && !rst) error("forward injection link raised");
     if (m_req_valid) begin
       request_t entry;
       entry.flit = m_req_flit;
@@ -1651,6 +1659,16 @@ module tb_acc_cache;
     return count;
   endfunction
 
+  // Expected BUILD value: no home atomics, cache present, prediction by build
+  function automatic logic [31:0] build_word();
+    logic [31:0] value = '0;
+    value[`BBL_BUILD_ACC_BIT] = 1'b1;
+    value[`BBL_BUILD_PRED_BIT] = (PRED_EN != 0);
+    value[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB] = `BBL_RELEASE_MINOR;
+    value[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB] = `BBL_RELEASE_MAJOR;
+    return value;
+  endfunction
+
   // Start from a clean model and a freshly reset cache
   task automatic fresh_start(logic [31:0] config_word);
     rst <= 1'b1;
@@ -1729,8 +1747,16 @@ module tb_acc_cache;
     fresh_start(32'h0);
     apb_read(`BBL_ACC_REG_CTRL, value, slverr);
     if (value != 32'h8 || slverr) error($sformatf("CTRL reset value %08h", value));
-    apb_read(4'hC, value, slverr);
-    if (!slverr || value != 0) error("unmapped register did not answer with an error");
+    apb_read(`BBL_ACC_REG_BUILD, value, slverr);
+    if (slverr || value != build_word()) begin
+      error($sformatf("BUILD reads %08h, expected %08h", value, build_word()));
+    end
+    apb_write(`BBL_ACC_REG_CONFIG, 32'hFFFF_FFFF);
+    apb_read(`BBL_ACC_REG_CONFIG, value, slverr);
+    if (slverr || value != (PRED_EN != 0 ? 32'h0000_FFFF : 32'h0000_0D0D)) begin
+      error($sformatf("CONFIG reads back %08h", value));
+    end
+    apb_write(`BBL_ACC_REG_CONFIG, 32'h0);
     since = cycle;
     load(lines[0], 1);
     drain("read miss");
@@ -2264,12 +2290,22 @@ module tb_acc_cache;
     drain("predicted read");
     // The load completes with the target's word, before the re-send is answered
     wait_cycles(40);
-    if (count_requests(`BBL_FWD_REQ_V, line, since) != 1) error("no predicted FwdReqV");
-    else if (last_request_mask(`BBL_FWD_REQ_V) != 16'hFFFF)
-      error("FwdReqV did not ask for the line");
-    if (count_requests(`BBL_REQ_V, line, since) != 1) error("refused words not read from the home");
-    else if (last_request_mask(`BBL_REQ_V) != 16'hFF6B) begin
-      error($sformatf("ReqV after the prediction asked for %h", last_request_mask(`BBL_REQ_V)));
+    if (PRED_EN == 0) begin
+      // Without prediction the whole line goes to the home
+      if (count_requests(`BBL_FWD_REQ_V, -1, since) != 0) error("FwdReqV sent");
+      if (count_requests(`BBL_REQ_V, line, since) != 1) error("miss did not send one ReqV");
+      else if (last_request_mask(`BBL_REQ_V) != 16'hFFFF) begin
+        error($sformatf("ReqV asked for %h", last_request_mask(`BBL_REQ_V)));
+      end
+    end else begin
+      if (count_requests(`BBL_FWD_REQ_V, line, since) != 1) error("no predicted FwdReqV");
+      else if (last_request_mask(`BBL_FWD_REQ_V) != 16'hFFFF)
+        error("FwdReqV did not ask for the line");
+      if (count_requests(`BBL_REQ_V, line, since) != 1)
+        error("refused words not read from the home");
+      else if (last_request_mask(`BBL_REQ_V) != 16'hFF6B) begin
+        error($sformatf("ReqV after the prediction asked for %h", last_request_mask(`BBL_REQ_V)));
+      end
     end
     since = cycle;
     load(line, 4);
@@ -2285,7 +2321,7 @@ module tb_acc_cache;
     wait_cycles(40);
     if (count_requests(
             `BBL_FWD_REQ_V, lines[15], since
-        ) != 1 || count_requests(
+        ) != (PRED_EN != 0 ? 1 : 0) || count_requests(
             `BBL_REQ_V, lines[15], since
         ) != 1) begin
       error("mispredicted read not re-sent to the home once");
@@ -2326,11 +2362,12 @@ module tb_acc_cache;
     since = cycle;
     load(line, 3);
     drain("predicted read to the limit");
+    // Without prediction the first round goes to the home as well
     if (count_requests(
             `BBL_FWD_REQ_V, line, since
-        ) != 1 || count_requests(
+        ) != (PRED_EN != 0 ? 1 : 0) || count_requests(
             `BBL_REQ_V, line, since
-        ) != limit - 1 || count_requests(
+        ) != (PRED_EN != 0 ? limit - 1 : limit) || count_requests(
             `BBL_REQ_ODATA, line, since
         ) != 1) begin
       error($sformatf(
@@ -2358,7 +2395,20 @@ module tb_acc_cache;
     store(line, 2);
     fence(2'b10, 2'b00);
     drain("predicted write to the limit");
-    if (count_requests(
+    if (PRED_EN == 0) begin
+      // ReqWTfwd becomes ReqWT, which the home never refuses
+      if (count_requests(
+              `BBL_FWD_WTFWD, -1, since
+          ) != 0 || count_requests(
+              `BBL_REQ_WTFWD, -1, since
+          ) != 0 || count_requests(
+              `BBL_REQ_WT, line, since
+          ) != 1) begin
+        error("write not sent once as ReqWT");
+      end else if (last_request_mask(`BBL_REQ_WT) != 16'h0005) begin
+        error($sformatf("ReqWT carries %h", last_request_mask(`BBL_REQ_WT)));
+      end
+    end else if (count_requests(
             `BBL_FWD_WTFWD, line, since
         ) != 1 || count_requests(
             `BBL_REQ_WTFWD, line, since
@@ -2400,6 +2450,23 @@ module tb_acc_cache;
     for (int word = 0; word < 8; word += 2) store(line, word);
     fence(2'b10, 2'b00);
     drain("ReqWTfwd release");
+    if (PRED_EN == 0) begin
+      // Sent as ReqWT, so the home revokes every owner and writes every word
+      if (count_requests(
+              `BBL_REQ_WTFWD, -1, since
+          ) != 0 || count_requests(
+              `BBL_REQ_WT, line, since
+          ) != 1) begin
+        error("write not sent once as ReqWT");
+      end
+      for (int word = 0; word < 8; word += 2) begin
+        if (home_val[word_key(line, word)] != acc_latest(word_key(line, word))) begin
+          error($sformatf("word %0d not written at the home", word));
+        end
+      end
+      report("ReqWTfwd sent as ReqWT without prediction", start_errors);
+      return;
+    end
     if (count_requests(
             `BBL_REQ_WTFWD, line, since
         ) != 2 || count_requests(
@@ -2465,6 +2532,37 @@ module tb_acc_cache;
     report("predicted forwards to an owner whose data has not arrived", start_errors);
   endtask
 
+  // Without prediction a full buffer and a release write every line as ReqWT
+  task automatic release_home_write(longint line_a, longint line_b);
+    longint        since;
+    logic   [15:0] mask_a = '0;
+    int            writes_a = 0;
+    give_to(line_b, 16'h0005, 14);
+    store(line_b, 0);
+    store(line_b, 2);
+    for (int index = 1; index < 8; index++) store(line_b + index, 2);
+    drain("fill the buffer");
+    since = cycle;
+    store(line_a, 0);
+    store(line_a, 6);
+    fence(2'b10, 2'b00);
+    drain("release after the buffer drains");
+    foreach (request_log[index]) begin
+      if (request_log[index].at >= since && request_log[index].line == line_a) begin
+        writes_a++;
+        mask_a = request_log[index].mask;
+      end
+    end
+    if (count_requests(`BBL_FWD_WTFWD, -1, since) != 0) error("FwdWTfwd sent");
+    if (count_requests(`BBL_REQ_WT, line_b, since) != 1) error("B was not written out once");
+    if (writes_a != 1 || mask_a != 16'h0041) error($sformatf("partial line A sent %h", mask_a));
+    for (int word = 0; word < 4; word += 2) begin
+      if (home_val[word_key(line_b, word)] != acc_latest(word_key(line_b, word))) begin
+        error($sformatf("word %0d of B not written at the home", word));
+      end
+    end
+  endtask
+
   task automatic test_release_predicted_write();
     int     start_errors = errors;
     longint line_b = 34'h0_3100;
@@ -2473,6 +2571,11 @@ module tb_acc_cache;
     int     waited = 0;
     fresh_start(32'h0000_E300);
     predict_target = 14;
+    if (PRED_EN == 0) begin
+      release_home_write(line_a, line_b);
+      report("release of a partial line without prediction", start_errors);
+      return;
+    end
 
     // ACC14 owns line B's words; its answers wait until the test lets them go
     give_to(line_b, 16'h0005, 14);
@@ -2524,8 +2627,35 @@ module tb_acc_cache;
     longint        since;
     logic   [15:0] masks                 [$];
     logic   [15:0] expect_masks          [$] = '{16'h0101, 16'h0100, 16'h0011, 16'h0010};
+    logic   [15:0] home_masks            [$] = '{16'h0101, 16'h0011};
     fresh_start(32'h0000_E300);
     predict_target = 14;
+    if (PRED_EN == 0) begin
+      // Both writes of the line go to the home, in program order
+      give_to(line_b, 16'h0005, 14);
+      since = cycle;
+      store(line_b, 0);
+      store(line_b, 8);
+      fence(2'b10, 2'b00);
+      store(line_b, 4);
+      store(line_b, 0);
+      fence(2'b10, 2'b00);
+      drain("releases of one line");
+      foreach (request_log[index]) begin
+        if (request_log[index].at >= since && request_log[index].line == line_b) begin
+          masks.push_back(request_log[index].mask);
+          if (request_log[index].type_code != `BBL_REQ_WT) error("write of the line not a ReqWT");
+        end
+      end
+      if (masks != home_masks) begin
+        error($sformatf("writes of the line in order %p, expected 0101 then 0011", masks));
+      end
+      if (home_val[word_key(line_b, 0)] != acc_latest(word_key(line_b, 0))) begin
+        error("home did not end with the last write of word 0");
+      end
+      report("two releases of one line without prediction", start_errors);
+      return;
+    end
 
     // ACC14 owns words 0 and 2 and holds its answers
     give_to(line_b, 16'h0005, 14);
