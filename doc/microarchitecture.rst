@@ -860,3 +860,84 @@ take the S4 events above and the headers of the slice's own forward and
 response injection links. A forward message is counted on its first flit,
 and a response message is counted as an error once, on its first poisoned
 flit or on its RspErr flit.
+
+Accelerator cache
+-----------------
+
+``bbl_acc_cache`` runs every operation through a three-stage pipeline. In P0
+``bbl_acc_issue`` picks one operation and reads the tags and word states of
+its set. The order is the reset walk, an install, a forward, a write-through
+re-send, a buffer write-out, a ``CTRL.FLUSH`` set visit, and then the epoch
+sweep and datapath requests in turn. In P1 ``bbl_acc_lookup`` compares the
+tags, decides the protocol action, writes tags and states, reads or writes
+the data array, reads the write-coalescing buffer and the write-back copies,
+and allocates MSHR entries. In P2 ``bbl_acc_finish`` builds the completion
+word, the atomic result, the install row, the request flit and the response
+job from the rows read in P1.
+
+An install, a buffer write-out, a flush set visit and an atomic write data or
+make a write-back copy in P2, so the issue stage leaves P1 empty behind each
+of them. A data-array read in P1 therefore never comes with a write, which
+lets the array merge a write that is still in its write register from that
+register alone, and a write-back copy is never read in the cycle it is
+written.
+
+Storage
+~~~~~~~
+
+Storage that is read by index sits in register files behind
+``bbl_ram_1r1w``. Fields that are compared or updated in every cycle stay in
+flops. Each line of data is held once: a request or response flit is queued
+whole in a register file, and the write-back copies are the only copy of an
+evicted line.
+
+=======================  ===============  ==============  ==========================
+storage                  entries x bits   kept in         read
+=======================  ===============  ==============  ==========================
+data array               256 x 528        register file   by set and way in P1
+tags, word states        64 x 112,        register files  by set in P0
+                         64 x 256
+replacement bits         64 x 3           flops           by set in P1
+MSHR line buffer         8 x 528          register file   by entry in P1
+MSHR install fields      8 x 49           register file   by the entry chosen in P0
+MSHR lines and masks     8 x 154          flops           compared every cycle
+buffer data              8 x 512          register file   by entry in P1, one word
+                                                          written per store
+buffer lines and masks   8 x 52           flops           compared every cycle
+write-back copies        16 x (4 x 33)    register files  one bank per word, each
+                                                          word by its own copy
+datapath payload         8 x 70           register file   next issue entry
+request queue            4 x 612          register file   head
+response job queue       4 x 632          register file   head
+forward queue            4 x 331          register file   head
+forward injection queue  2 x 612          register file   head, ``PRED_EN`` 1 only
+deferred forwards        8 x 82           flops           by ready entry
+=======================  ===============  ==============  ==========================
+
+The datapath payload (line, store data, atomic code) is read one cycle ahead
+at the next issue pointer, so the entry that issues is at the RAM output. An
+entry written in the cycle it is read ahead is kept in a bypass register for
+that cycle, as in ``bbl_ram_fifo``. The MSHR install fields (epoch, buffer
+entry, datapath entry, atomic code, operand and word) are read by the entry
+that P0 picks for an install or a re-send, and are at the RAM output in P1.
+An entry is never picked in the cycle it is allocated.
+
+Queues
+~~~~~~
+
+The four queues are ``bbl_ram_fifo`` queues, so a place costs a register-file
+row and no flops. P1 claims a place before it pushes in P2, counting the
+queue, the push in P2 and, for the request queue, a retry taken in the same
+cycle. One push per cycle while the link sends one message per cycle needs
+three places: the head that leaves in the cycle, the push in P2 and the push
+that P1 decides. The request queue has a fourth place for the retry, and the
+response job queue a fourth that keeps P1 going while the head job sends its
+second flit. The forward queue takes every flit that the link has a credit
+for, so its depth is ``BBL_FWD_CREDITS`` (4). The forward injection queue
+takes only predicted forwards, at most one per read miss or buffer
+write-out, and has two places. A P1 operation that finds no place waits or
+is retried, as for any other resource.
+
+With ``PRED_EN`` 0 the forward injection queue, the prediction fields of
+``CONFIG`` and the P2 target of a predicted forward are not built, and the
+lookup never chooses a predicted forward or ReqWTfwd.

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/bbl_fifo.v
+rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
 rtl/common/bbl_ram_1r1w.v

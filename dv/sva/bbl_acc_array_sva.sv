@@ -11,6 +11,8 @@ module bbl_acc_array_sva #(
     input logic                    clk,
     input logic                    rst,
     input logic                    rd_en,
+    input logic                    data_rd_en,
+    input logic                    data_wr_en,
     input logic [       SET_W-1:0] read_set,
     input logic [WAYS*STATE_W-1:0] rd_states,
     input logic [       SET_W-1:0] plru_set,
@@ -60,6 +62,11 @@ module bbl_acc_array_sva #(
   assert property (@(posedge clk) disable iff (rst)
       read_seen_reg && (plru_set == read_set) |-> ((needed & ~written_reg[plru_set]) == '0));
 
+  // A data read never comes with a new write, so the write register still
+  // holds the row that the read merges in the next cycle
+  read_without_write :
+  assert property (@(posedge clk) disable iff (rst) data_rd_en |-> !data_wr_en);
+
 endmodule
 
 bind bbl_acc_array bbl_acc_array_sva #(
@@ -68,13 +75,15 @@ bind bbl_acc_array bbl_acc_array_sva #(
     .WAY_W  (WAY_W),
     .STATE_W(STATE_W)
 ) array_sva (
-    .clk      (clk),
-    .rst      (rst),
-    .rd_en    (rd_en),
-    .read_set (read_set_reg),
-    .rd_states(rd_states),
-    .plru_set (plru_set),
-    .touch_en (touch_en),
-    .touch_set(touch_set),
-    .touch_way(touch_way)
+    .clk       (clk),
+    .rst       (rst),
+    .rd_en     (rd_en),
+    .data_rd_en(data_rd_en),
+    .data_wr_en(data_wr_en),
+    .read_set  (read_set_reg),
+    .rd_states (rd_states),
+    .plru_set  (plru_set),
+    .touch_en  (touch_en),
+    .touch_set (touch_set),
+    .touch_way (touch_way)
 );

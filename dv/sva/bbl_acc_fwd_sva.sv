@@ -8,7 +8,7 @@ module bbl_acc_fwd_sva #(
     input logic               rst,
     input logic               fwd_valid,
     input logic               pop,
-    input logic [COUNT_W-1:0] count_reg,
+    input logic [COUNT_W-1:0] count,
     input logic               take,
     input logic               cand_valid,
     input logic               inflight_reg,
@@ -19,10 +19,10 @@ module bbl_acc_fwd_sva #(
 
   // Credits keep the queue from overrunning
   room_on_arrival :
-  assert property (@(posedge clk) disable iff (rst) fwd_valid |-> count_reg < DEPTH);
+  assert property (@(posedge clk) disable iff (rst) fwd_valid |-> count < DEPTH);
 
   pop_needs_entry :
-  assert property (@(posedge clk) disable iff (rst) pop |-> count_reg != 0);
+  assert property (@(posedge clk) disable iff (rst) pop |-> count != 0);
 
   // One forward in the pipeline at a time
   take_offered :
@@ -48,7 +48,7 @@ bind bbl_acc_fwd bbl_acc_fwd_sva #(
     .rst          (rst),
     .fwd_valid    (fwd_valid),
     .pop          (pop),
-    .count_reg    (count_reg),
+    .count        (count),
     .take         (take),
     .cand_valid   (cand_valid),
     .inflight_reg (inflight_reg),

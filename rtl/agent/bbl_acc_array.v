@@ -60,7 +60,6 @@ module bbl_acc_array #(
   reg     [  `BBL_WORDS-1:0] write_mask_reg;
   reg     [       ROW_W-1:0] write_row_reg;
   reg     [  `BBL_WORDS-1:0] merge_mask_reg;
-  reg     [       ROW_W-1:0] merge_row_reg;
 
   reg     [      PLRU_W-1:0] plru_reg          [0:SETS-1];
   reg     [      PLRU_W-1:0] plru_next;
@@ -141,7 +140,9 @@ module bbl_acc_array #(
   end
 
   // Register the data write, so that the wide mask fans out from flops, and
-  // merge it into a read of the same row in the cycle it is written
+  // merge it into a read of the same row in the cycle it is written. A read
+  // never comes with a new write, so the row register still holds that write
+  // when the read data is used.
   always @(posedge clk) begin
     if (rst) begin
       write_valid_reg <= 1'b0;
@@ -155,16 +156,15 @@ module bbl_acc_array #(
     end
     write_addr_reg <= data_wr_addr;
     write_mask_reg <= data_wr_mask;
-    write_row_reg  <= data_wr_row;
-    if (data_rd_en) begin
-      merge_row_reg <= write_row_reg;
+    if (data_wr_en) begin
+      write_row_reg <= data_wr_row;
     end
   end
 
   always @* begin
     for (lane_index = 0; lane_index < `BBL_WORDS; lane_index = lane_index + 1) begin
       data_rd_row[lane_index*LANE_W+:LANE_W] = merge_mask_reg[lane_index] ?
-          merge_row_reg[lane_index*LANE_W+:LANE_W] : ram_row[lane_index*LANE_W+:LANE_W];
+          write_row_reg[lane_index*LANE_W+:LANE_W] : ram_row[lane_index*LANE_W+:LANE_W];
     end
   end
 

@@ -145,6 +145,7 @@ module bbl_acc_cache #(
   wire [     `BBL_WORD_W-1:0] p1_wdata;
   wire [      `BBL_AMO_W-1:0] p1_amo;
   wire                        p1_init;
+  wire [           IDX_W-1:0] p0_idx;
   wire                        issue_busy;
   wire                        resend_valid;
   wire [           IDX_W-1:0] resend_idx;
@@ -248,7 +249,6 @@ module bbl_acc_cache #(
   wire [      `BBL_TXN_W-1:0] p2_job_htxn;
   wire [     `BBL_MASK_W-1:0] p2_job_cache;
   wire [     `BBL_MASK_W-1:0] p2_job_copy;
-  wire [ WB_W*`BBL_WORDS-1:0] p2_job_select;
 
   // P2 results
   wire                        complete_valid;
@@ -337,7 +337,6 @@ module bbl_acc_cache #(
 
   // Write-back copies
   wire [     `BBL_MASK_W-1:0] copy_mask;
-  wire [ WB_W*`BBL_WORDS-1:0] copy_select;
   wire                        wb_free_any;
   wire [            WB_W-1:0] wb_free_idx;
   wire [      WB_COUNT_W-1:0] wb_free_count;
@@ -377,11 +376,11 @@ module bbl_acc_cache #(
   wire                        req_space;
   wire                        rsp_space;
   wire                        fwd_space;
-  wire [    FWDQ_COUNT_W-1:0] fwdq_count;
   wire                        fwdq_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the checkers where prediction is not built
   wire                        fwdq_push;
+  wire [    FWDQ_COUNT_W-1:0] fwdq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Request injection
@@ -561,6 +560,7 @@ module bbl_acc_cache #(
       .p1_wdata      (p1_wdata),
       .p1_amo        (p1_amo),
       .p1_init       (p1_init),
+      .p0_idx        (p0_idx),
       .busy          (issue_busy)
   );
 
@@ -653,7 +653,6 @@ module bbl_acc_cache #(
       .wcb_free_any      (wcb_free_any),
       .wcb_free_idx      (wcb_free_idx),
       .copy_mask         (copy_mask),
-      .copy_select       (copy_select),
       .wb_free_any       (wb_free_any),
       .wb_free_idx       (wb_free_idx),
       .wb_spare          (wb_spare),
@@ -757,8 +756,7 @@ module bbl_acc_cache #(
       .p2_job_txn        (p2_job_txn),
       .p2_job_htxn       (p2_job_htxn),
       .p2_job_cache      (p2_job_cache),
-      .p2_job_copy       (p2_job_copy),
-      .p2_job_select     (p2_job_select)
+      .p2_job_copy       (p2_job_copy)
   );
 
   bbl_acc_finish #(
@@ -883,6 +881,7 @@ module bbl_acc_cache #(
       .install_done      (install_done),
       .install_reject    (install_reject),
       .install_result_idx(p1_idx),
+      .entry_read_idx    (p0_idx),
       .entry_idx         (p1_idx),
       .entry_kind        (entry_kind),
       .entry_req_mask    (entry_req_mask),
@@ -947,28 +946,26 @@ module bbl_acc_cache #(
       .ENTRIES(WB_N),
       .IDX_W  (WB_W)
   ) wb (
-      .clk          (clk),
-      .rst          (rst),
-      .lookup_line  (p1_line),
-      .lookup_mask  (copy_mask),
-      .lookup_select(copy_select),
-      .free_any     (wb_free_any),
-      .free_idx     (wb_free_idx),
-      .free_count   (wb_free_count),
-      .clear_en     (wb_clear_en),
-      .clear_mask   (wb_clear_mask),
-      .ack_en       (wb_ack_en),
-      .ack_idx      (wb_ack_idx),
-      .fail_en      (wb_fail),
-      .fail_idx     (wb_fail_idx),
-      .alloc_en     (wb_alloc_en),
-      .alloc_idx    (wb_alloc_idx),
-      .alloc_line   (wb_alloc_line),
-      .alloc_mask   (wb_alloc_mask),
-      .alloc_row    (wb_alloc_row),
-      .read_select  (p2_job_select),
-      .read_row     (copy_row),
-      .empty        (wb_empty)
+      .clk        (clk),
+      .rst        (rst),
+      .lookup_line(p1_line),
+      .lookup_mask(copy_mask),
+      .free_any   (wb_free_any),
+      .free_idx   (wb_free_idx),
+      .free_count (wb_free_count),
+      .clear_en   (wb_clear_en),
+      .clear_mask (wb_clear_mask),
+      .ack_en     (wb_ack_en),
+      .ack_idx    (wb_ack_idx),
+      .fail_en    (wb_fail),
+      .fail_idx   (wb_fail_idx),
+      .alloc_en   (wb_alloc_en),
+      .alloc_idx  (wb_alloc_idx),
+      .alloc_line (wb_alloc_line),
+      .alloc_mask (wb_alloc_mask),
+      .alloc_row  (wb_alloc_row),
+      .read_row   (copy_row),
+      .empty      (wb_empty)
   );
 
   // A slot is spare when it is free, not promised to an ownership request,
@@ -1094,13 +1091,11 @@ module bbl_acc_cache #(
   // Space for one more push after the one already in P2
   assign rsp_space  = ({1'b0, job_count} + {3'b000, p2_job}) < RSP_DEPTH;
   assign req_space  = ({1'b0, req_count} + {3'b000, p2_req} + {3'b000, retry_take}) < REQ_DEPTH;
-  assign fwd_space  = ({1'b0, fwdq_count} + {2'b00, p2_req && p2_req_fwd}) < FWDQ_DEPTH;
 
   // Request injection: P2 first, then retries; a predicted forward leaves on
   // the forward injection link instead
   assign retry_take = retry_valid && !p2_req_valid && req_fifo_ready;
   assign req_push   = (p2_req_valid && !p2_req_fwd) || retry_take;
-  assign fwdq_push  = p2_req_valid && p2_req_fwd;
 
   always @* begin
     req_push_flit = p2_req_flit;
@@ -1118,7 +1113,7 @@ module bbl_acc_cache #(
     end
   end
 
-  bbl_fifo #(
+  bbl_ram_fifo #(
       .WIDTH(`BBL_REQ_FLIT_W),
       .DEPTH(REQ_DEPTH)
   ) req_fifo (
@@ -1153,6 +1148,9 @@ module bbl_acc_cache #(
   // Forward injection, idle where prediction is not built
   generate
     if (PRED_EN != 0) begin : predict_gen
+      assign fwd_space = ({1'b0, fwdq_count} + {2'b00, p2_req && p2_req_fwd}) < FWDQ_DEPTH;
+      assign fwdq_push = p2_req_valid && p2_req_fwd;
+
       bbl_acc_fwdq #(
           .DEPTH  (FWDQ_DEPTH),
           .CREDITS(FWD_CREDITS)
@@ -1170,6 +1168,8 @@ module bbl_acc_cache #(
           .empty         (fwdq_empty)
       );
     end else begin : no_predict_gen
+      assign fwd_space      = 1'b0;
+      assign fwdq_push      = 1'b0;
       assign fwdq_count     = {FWDQ_COUNT_W{1'b0}};
       assign fwdq_empty     = 1'b1;
       assign m_fwd_valid    = 1'b0;

@@ -66,6 +66,7 @@ module bbl_acc_dpq #(
 );
 
   localparam PTR_W = IDX_W + 1;
+  localparam PAYLOAD_W = `BBL_LINE_ADDR_W + `BBL_WORD_W + `BBL_AMO_W;
   localparam [2:0] OP_LOAD = 3'd0;
   localparam [2:0] OP_AMO = 3'd2;
   localparam [2:0] OP_FENCE = 3'd3;
@@ -78,40 +79,43 @@ module bbl_acc_dpq #(
   localparam READ_BIT = 0;
   localparam WRITE_BIT = 1;
 
-  reg     [                 2:0] op_reg          [0:ENTRIES-1];
-  reg     [`BBL_LINE_ADDR_W-1:0] line_reg        [0:ENTRIES-1];
-  reg     [ `BBL_WORD_IDX_W-1:0] word_reg        [0:ENTRIES-1];
-  reg     [     `BBL_WORD_W-1:0] wdata_reg       [0:ENTRIES-1];
-  reg     [      `BBL_AMO_W-1:0] amo_reg         [0:ENTRIES-1];
-  reg     [         ENTRIES-1:0] release_reg;
-  reg     [         ENTRIES-1:0] acquire_reg;
-  reg     [         ENTRIES-1:0] serial_reg;
-  reg     [                 1:0] status_reg      [0:ENTRIES-1];
-  reg     [     `BBL_WORD_W-1:0] result_reg      [0:ENTRIES-1];
-  reg     [         ENTRIES-1:0] error_reg;
-  reg     [          MSHR_W-1:0] wait_mshr_reg   [0:ENTRIES-1];
+  reg     [                2:0] op_reg             [0:ENTRIES-1];
+  reg     [`BBL_WORD_IDX_W-1:0] word_reg           [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] release_reg;
+  reg     [        ENTRIES-1:0] acquire_reg;
+  reg     [        ENTRIES-1:0] serial_reg;
+  reg     [                1:0] status_reg         [0:ENTRIES-1];
+  reg     [    `BBL_WORD_W-1:0] result_reg         [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] error_reg;
+  reg     [         MSHR_W-1:0] wait_mshr_reg      [0:ENTRIES-1];
 
-  reg     [           PTR_W-1:0] head_reg;
-  reg     [           PTR_W-1:0] issue_reg;
-  reg     [           PTR_W-1:0] tail_reg;
-  reg     [       BACKOFF_W-1:0] backoff_reg;
-  reg                            ready_reg;
+  reg     [          PTR_W-1:0] head_reg;
+  reg     [          PTR_W-1:0] issue_reg;
+  reg     [          PTR_W-1:0] issue_next;
+  reg                           payload_bypass_reg;
+  reg     [      PAYLOAD_W-1:0] payload_hold_reg;
+  wire    [      PAYLOAD_W-1:0] payload_in;
+  wire    [      PAYLOAD_W-1:0] payload_read;
+  wire                          payload_bypass;
+  reg     [          PTR_W-1:0] tail_reg;
+  reg     [      BACKOFF_W-1:0] backoff_reg;
+  reg                           ready_reg;
 
-  wire    [           IDX_W-1:0] head_idx;
-  wire    [           IDX_W-1:0] tail_idx;
-  wire    [           PTR_W-1:0] used;
-  wire                           accept;
-  wire                           issue_at_head;
-  wire                           head_done;
-  wire                           head_bypass;
-  wire                           pop;
-  wire                           pop_release;
-  reg                            write_error_reg;
-  reg                            fence_done;
-  reg                            fence_error;
-  reg                            acquire_done;
+  wire    [          IDX_W-1:0] head_idx;
+  wire    [          IDX_W-1:0] tail_idx;
+  wire    [          PTR_W-1:0] used;
+  wire                          accept;
+  wire                          issue_at_head;
+  wire                          head_done;
+  wire                          head_bypass;
+  wire                          pop;
+  wire                          pop_release;
+  reg                           write_error_reg;
+  reg                           fence_done;
+  reg                           fence_error;
+  reg                           acquire_done;
 
-  integer                        entry;
+  integer                       entry;
 
   assign used          = tail_reg - head_reg;
   assign s_dp_ready    = ready_reg && !rst && !s_dp_hold && (used != FULL_COUNT);
@@ -123,10 +127,7 @@ module bbl_acc_dpq #(
   assign empty         = (used == {PTR_W{1'b0}});
 
   assign issue_op      = op_reg[issue_idx][1:0];
-  assign issue_line    = line_reg[issue_idx];
   assign issue_word    = word_reg[issue_idx];
-  assign issue_wdata   = wdata_reg[issue_idx];
-  assign issue_amo     = amo_reg[issue_idx];
 
   // Decide whether the next entry may enter the pipeline
   always @* begin
@@ -224,13 +225,56 @@ module bbl_acc_dpq #(
         backoff_reg <= backoff_reg - 1'b1;
       end
       if (result_valid && result_reject) begin
-        issue_reg   <= head_reg + {1'b0, result_idx - head_idx};
         backoff_reg <= BACKOFF_COUNT;
-      end else if (issue_take || fence_done) begin
-        issue_reg <= issue_reg + 1'b1;
       end
+      issue_reg <= issue_next;
     end
   end
+
+  // Step the issue pointer, or take it back to a rejected entry
+  always @* begin
+    issue_next = issue_reg;
+    if (result_valid && result_reject) begin
+      issue_next = head_reg + {1'b0, result_idx - head_idx};
+    end else if (issue_take || fence_done) begin
+      issue_next = issue_reg + 1'b1;
+    end
+  end
+
+  // Keep line, data and atomic code in a register file that reads next
+  // cycle's issue entry ahead. An entry written in the cycle it is read is
+  // held in the bypass register instead.
+  assign payload_in     = {s_dp_addr[`BBL_ADDR_W-1:`BBL_OFFSET_W], s_dp_wdata, s_dp_amo};
+  assign payload_bypass = accept && (tail_idx == issue_next[IDX_W-1:0]);
+
+  bbl_ram_1r1w #(
+      .WIDTH     (PAYLOAD_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) payload_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(issue_next[IDX_W-1:0]),
+      .rd_data(payload_read),
+      .wr_en  (accept),
+      .wr_addr(tail_idx),
+      .wr_data(payload_in),
+      .wr_mask(1'b1)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      payload_bypass_reg <= 1'b0;
+    end else begin
+      payload_bypass_reg <= payload_bypass;
+    end
+    if (payload_bypass) begin
+      payload_hold_reg <= payload_in;
+    end
+  end
+
+  assign {issue_line, issue_wdata, issue_amo} = payload_bypass_reg ? payload_hold_reg : payload_read;
 
   // Update entries
   always @(posedge clk) begin
@@ -271,10 +315,7 @@ module bbl_acc_dpq #(
   always @(posedge clk) begin
     if (accept) begin
       op_reg[tail_idx]      <= s_dp_op;
-      line_reg[tail_idx]    <= s_dp_addr[`BBL_ADDR_W-1:`BBL_OFFSET_W];
       word_reg[tail_idx]    <= s_dp_addr[`BBL_OFFSET_W-1:2];
-      wdata_reg[tail_idx]   <= s_dp_wdata;
-      amo_reg[tail_idx]     <= s_dp_amo;
       release_reg[tail_idx] <= (s_dp_op == OP_FENCE) ? s_dp_pred[WRITE_BIT] : s_dp_rl;
       serial_reg[tail_idx]  <= (s_dp_op == OP_AMO) && (s_dp_aq || s_dp_rl);
       result_reg[tail_idx]  <= {`BBL_WORD_W{1'b0}};

@@ -68,8 +68,10 @@ module bbl_acc_finish #(
   localparam [1:0] REQ_FROM_VICTIM = 2'd2;
 
   reg     [      ROW_W-1:0] wcb_lanes;
-  reg     [      ROW_W-1:0] amo_row;
   reg     [     LANE_W-1:0] old_lane;
+  reg     [     LANE_W-1:0] cache_lane;
+  reg     [     LANE_W-1:0] buffer_lane;
+  reg     [`BBL_WORD_W-1:0] wcb_word;
   wire    [`BBL_WORD_W-1:0] new_value;
   wire                      illegal;
   reg     [`BBL_LINE_W-1:0] req_data;
@@ -82,8 +84,21 @@ module bbl_acc_finish #(
     for (word = 0; word < `BBL_WORDS; word = word + 1) begin
       wcb_lanes[word*LANE_W+:LANE_W] = {1'b0, wcb_row[word*`BBL_WORD_W+:`BBL_WORD_W]};
     end
-    amo_row  = (p2_amo && !p2_amo_from_buffer) ? cache_row : buffer_row;
-    old_lane = amo_row[p2_word*LANE_W+:LANE_W];
+  end
+
+  // Pick the word of the operation from each row
+  always @* begin
+    cache_lane  = {LANE_W{1'b0}};
+    buffer_lane = {LANE_W{1'b0}};
+    wcb_word    = {`BBL_WORD_W{1'b0}};
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      if (p2_word == word[`BBL_WORD_IDX_W-1:0]) begin
+        cache_lane  = cache_row[word*LANE_W+:LANE_W];
+        buffer_lane = buffer_row[word*LANE_W+:LANE_W];
+        wcb_word    = wcb_row[word*`BBL_WORD_W+:`BBL_WORD_W];
+      end
+    end
+    old_lane = (p2_amo && !p2_amo_from_buffer) ? cache_lane : buffer_lane;
   end
 
   bbl_acc_alu alu (
@@ -100,11 +115,11 @@ module bbl_acc_finish #(
     complete_error = p2_complete_error;
     case (p2_complete_src)
       FROM_CACHE: begin
-        complete_data  = cache_row[p2_word*LANE_W+:`BBL_WORD_W];
-        complete_error = cache_row[p2_word*LANE_W+`BBL_WORD_W];
+        complete_data  = cache_lane[`BBL_WORD_W-1:0];
+        complete_error = cache_lane[`BBL_WORD_W];
       end
       FROM_WCB: begin
-        complete_data = wcb_row[p2_word*`BBL_WORD_W+:`BBL_WORD_W];
+        complete_data = wcb_word;
       end
       FROM_AMO: begin
         complete_data  = old_lane[`BBL_WORD_W-1:0];
@@ -119,11 +134,14 @@ module bbl_acc_finish #(
   assign complete_valid = p2_complete;
   assign complete_idx   = p2_complete_idx;
 
-  // Install or atomic write
+  // Install or atomic write. An atomic on a hit writes only its own word, so
+  // the rest of the row may come from the line buffer.
   always @* begin
-    write_row = p2_write_from_wcb ? wcb_lanes : amo_row;
-    if (p2_amo && !illegal) begin
-      write_row[p2_word*LANE_W+:LANE_W] = {old_lane[`BBL_WORD_W], new_value};
+    write_row = p2_write_from_wcb ? wcb_lanes : buffer_row;
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      if (p2_amo && p2_word == word[`BBL_WORD_IDX_W-1:0]) begin
+        write_row[word*LANE_W+:LANE_W] = illegal ? old_lane : {old_lane[`BBL_WORD_W], new_value};
+      end
     end
   end
 

@@ -12,7 +12,10 @@ module bbl_acc_fwd #(
     input  wire                        rst,
     // Forward ejection
     input  wire                        fwd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Destination, atomic code and poison of a forward are not needed
     input  wire [`BBL_HALF_FLIT_W-1:0] fwd_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                        fwd_freed,
     // Operation offered to the pipeline
     output reg                         cand_valid,
@@ -26,8 +29,8 @@ module bbl_acc_fwd #(
     output reg  [    `BBL_AGENT_W-1:0] cur_req,
     output reg  [      `BBL_TXN_W-1:0] cur_txn,
     output reg  [      `BBL_TXN_W-1:0] cur_htxn,
-    output reg                         cur_half,
-    output reg  [     `BBL_HALF_W-1:0] cur_data,
+    output wire                        cur_half,
+    output wire [     `BBL_HALF_W-1:0] cur_data,
     output wire                        defer_ok,
     // Result in P1
     input  wire                        result_valid,
@@ -40,24 +43,32 @@ module bbl_acc_fwd #(
     output wire                        empty
 );
 
-  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam integer LAST_INDEX = DEPTH - 1;
-  localparam [PTR_W-1:0] PTR_LAST = LAST_INDEX[PTR_W-1:0];
+  localparam FIELDS_W = `BBL_MSG_W + `BBL_NODE_W + `BBL_LINE_ADDR_W + `BBL_MASK_W +
+                        `BBL_AGENT_W + 2 * `BBL_TXN_W + 1 + `BBL_HALF_W;
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_WAIT = 2'd1;
   localparam [1:0] ST_READY = 2'd2;
   localparam [1:0] ST_ISSUED = 2'd3;
 
-  // Queue of arrived flits
-  reg     [`BBL_HALF_FLIT_W-1:0] fifo_mem         [   0:DEPTH-1];
-  reg     [           PTR_W-1:0] head_reg;
-  reg     [           PTR_W-1:0] tail_reg;
-  reg     [         COUNT_W-1:0] count_reg;
+  // Queue of arrived flits, without destination, atomic code and poison
   /* verilator lint_off UNUSEDSIGNAL */
-  // Destination, atomic code and poison of a forward are not needed
-  wire    [`BBL_HALF_FLIT_W-1:0] head_flit;
+  // The link's credits keep the queue from filling; the count is for the checker
+  wire                           push_ready;
+  wire    [         COUNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [        FIELDS_W-1:0] push_fields;
+  wire    [        FIELDS_W-1:0] head_fields;
+  wire    [      `BBL_MSG_W-1:0] head_type;
+  wire    [     `BBL_NODE_W-1:0] head_src;
+  wire    [`BBL_LINE_ADDR_W-1:0] head_line;
+  wire    [     `BBL_MASK_W-1:0] head_mask;
+  wire    [    `BBL_AGENT_W-1:0] head_req;
+  wire    [      `BBL_TXN_W-1:0] head_txn;
+  wire    [      `BBL_TXN_W-1:0] head_htxn;
+  wire                           head_half;
+  wire    [     `BBL_HALF_W-1:0] head_data;
+  wire                           head_valid;
   wire                           pop;
 
   // Deferred table
@@ -82,11 +93,40 @@ module bbl_acc_fwd #(
 
   integer                        entry;
 
-  assign head_flit = fifo_mem[head_reg];
-  assign pop       = result_valid && !cur_deferred_reg && (result_accept || result_defer);
+  assign push_fields = {
+    fwd_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB],
+    fwd_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB],
+    fwd_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB],
+    fwd_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB],
+    fwd_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB],
+    fwd_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB],
+    fwd_flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB],
+    fwd_flit[`BBL_HDR_HALF_BIT],
+    fwd_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB]
+  };
+
+  bbl_ram_fifo #(
+      .WIDTH(FIELDS_W),
+      .DEPTH(DEPTH)
+  ) flit_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(fwd_valid),
+      .s_data (push_fields),
+      .s_ready(push_ready),
+      .m_valid(head_valid),
+      .m_data (head_fields),
+      .m_ready(pop),
+      .count  (count)
+  );
+
+  assign {head_type, head_src, head_line, head_mask, head_req, head_txn, head_htxn, head_half,
+          head_data} = head_fields;
+
+  assign pop = result_valid && !cur_deferred_reg && (result_accept || result_defer);
   assign fwd_freed = pop;
-  assign defer_ok  = cur_deferred_reg || free_any;
-  assign empty     = (count_reg == {COUNT_W{1'b0}}) && table_empty && !inflight_reg;
+  assign defer_ok = cur_deferred_reg || free_any;
+  assign empty = !head_valid && table_empty && !inflight_reg;
 
   // Find ready and free entries
   always @* begin
@@ -111,11 +151,15 @@ module bbl_acc_fwd #(
 
   // Deferred forwards go first
   always @* begin
-    cand_valid = !inflight_reg && (ready_any || count_reg != {COUNT_W{1'b0}});
+    cand_valid = !inflight_reg && (ready_any || head_valid);
   end
 
-  assign cand_line = ready_any ? line_reg[ready_idx] :
-                                 head_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB];
+  assign cand_line = ready_any ? line_reg[ready_idx] : head_line;
+
+  // A forward from the queue stays at its head until P1 has decided it, so
+  // its half and data are read there. A deferred forward carries no data.
+  assign cur_half  = !cur_deferred_reg && head_half;
+  assign cur_data  = head_data;
 
   // Hold the taken forward for P1
   always @(posedge clk) begin
@@ -130,48 +174,28 @@ module bbl_acc_fwd #(
         cur_req  <= req_reg[ready_idx];
         cur_txn  <= txn_reg[ready_idx];
         cur_htxn <= htxn_reg[ready_idx];
-        cur_half <= 1'b0;
-        cur_data <= {`BBL_HALF_W{1'b0}};
       end else begin
-        cur_type <= head_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
-        cur_src  <= head_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB];
-        cur_line <= head_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB];
-        cur_mask <= head_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
-        cur_req  <= head_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB];
-        cur_txn  <= head_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
-        cur_htxn <= head_flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB];
-        cur_half <= head_flit[`BBL_HDR_HALF_BIT];
-        cur_data <= head_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+        cur_type <= head_type;
+        cur_src  <= head_src;
+        cur_line <= head_line;
+        cur_mask <= head_mask;
+        cur_req  <= head_req;
+        cur_txn  <= head_txn;
+        cur_htxn <= head_htxn;
       end
     end
   end
 
-  // Move the queue
+  // Track the forward in the pipeline
   always @(posedge clk) begin
     if (rst) begin
-      head_reg     <= {PTR_W{1'b0}};
-      tail_reg     <= {PTR_W{1'b0}};
-      count_reg    <= {COUNT_W{1'b0}};
       inflight_reg <= 1'b0;
     end else begin
-      if (fwd_valid) begin
-        tail_reg <= (tail_reg == PTR_LAST) ? {PTR_W{1'b0}} : tail_reg + 1'b1;
-      end
-      if (pop) begin
-        head_reg <= (head_reg == PTR_LAST) ? {PTR_W{1'b0}} : head_reg + 1'b1;
-      end
-      count_reg <= count_reg + fwd_valid - pop;
       if (take) begin
         inflight_reg <= 1'b1;
       end else if (result_valid) begin
         inflight_reg <= 1'b0;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fwd_valid) begin
-      fifo_mem[tail_reg] <= fwd_flit;
     end
   end
 

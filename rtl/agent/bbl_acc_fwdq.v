@@ -44,7 +44,7 @@ module bbl_acc_fwdq #(
   wire [       CREDIT_W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bbl_fifo #(
+  bbl_ram_fifo #(
       .WIDTH(`BBL_REQ_FLIT_W),
       .DEPTH(DEPTH)
   ) flit_fifo (

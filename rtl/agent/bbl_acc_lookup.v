@@ -76,7 +76,6 @@ module bbl_acc_lookup #(
     input  wire [           IDX_W-1:0] wcb_free_idx,
     // Write-back copies
     input  wire [     `BBL_MASK_W-1:0] copy_mask,
-    input  wire [ WB_W*`BBL_WORDS-1:0] copy_select,
     input  wire                        wb_free_any,
     input  wire [            WB_W-1:0] wb_free_idx,
     input  wire                        wb_spare,
@@ -192,8 +191,7 @@ module bbl_acc_lookup #(
     output reg  [      `BBL_TXN_W-1:0] p2_job_txn,
     output reg  [      `BBL_TXN_W-1:0] p2_job_htxn,
     output reg  [     `BBL_MASK_W-1:0] p2_job_cache,
-    output reg  [     `BBL_MASK_W-1:0] p2_job_copy,
-    output reg  [ WB_W*`BBL_WORDS-1:0] p2_job_select
+    output reg  [     `BBL_MASK_W-1:0] p2_job_copy
 );
 
   // Operation kinds and datapath codes
@@ -253,6 +251,11 @@ module bbl_acc_lookup #(
   reg     [           WAY_W-1:0] plru_way;
   reg                            victim_found;
   reg     [     `BBL_MASK_W-1:0] victim_owned;
+  reg     [           TAG_W-1:0] victim_tag;
+  reg     [           TAG_W-1:0] clean_tag;
+  reg     [         STATE_W-1:0] clean_state;
+  reg                            way_write;
+  reg     [           WAY_W-1:0] write_way;
 
   // Configuration
   wire                           read_odata;
@@ -427,7 +430,12 @@ module bbl_acc_lookup #(
         hit_way = way[WAY_W-1:0];
       end
     end
-    hit_state = states[hit_way*STATE_W+:STATE_W];
+    hit_state = {STATE_W{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      if (hit_way == way[WAY_W-1:0]) begin
+        hit_state = states[way*STATE_W+:STATE_W];
+      end
+    end
     for (word = 0; word < `BBL_WORDS; word = word + 1) begin
       owned[word]     = hit && (hit_state[word*4+:4] == WORD_OWNED);
       valid_now[word] = hit && (hit_state[word*4+:4] == valid_code);
@@ -467,16 +475,40 @@ module bbl_acc_lookup #(
       end
     end
     victim_owned = way_owned[victim_way];
+    victim_tag   = {TAG_W{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      if (victim_way == way[WAY_W-1:0]) begin
+        victim_tag = tags[way*TAG_W+:TAG_W];
+      end
+    end
   end
 
   // Lowest way that still owns words, for the flush walk
   always @* begin
-    clean_any = 1'b0;
-    clean_way = {WAY_W{1'b0}};
+    clean_any   = 1'b0;
+    clean_way   = {WAY_W{1'b0}};
+    clean_tag   = tags[TAG_W-1:0];
+    clean_state = states[STATE_W-1:0];
     for (way = WAYS - 1; way >= 0; way = way - 1) begin
       if (used[way] && way_owned[way] != {`BBL_MASK_W{1'b0}}) begin
-        clean_any = 1'b1;
-        clean_way = way[WAY_W-1:0];
+        clean_any   = 1'b1;
+        clean_way   = way[WAY_W-1:0];
+        clean_tag   = tags[way*TAG_W+:TAG_W];
+        clean_state = states[way*STATE_W+:STATE_W];
+      end
+    end
+  end
+
+  // Write data: a forwarded half on both halves, or the store word in every
+  // lane, with the mask choosing the words
+  always @* begin
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      if (is_forward) begin
+        data_wr_row[word*LANE_W+:LANE_W] = {
+          1'b0, fwd_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+        };
+      end else begin
+        data_wr_row[word*LANE_W+:LANE_W] = {1'b0, p1_wdata};
       end
     end
   end
@@ -486,6 +518,8 @@ module bbl_acc_lookup #(
     tag_wr_en            = 1'b0;
     tag_wr_tags          = tags;
     tag_wr_states        = states;
+    way_write            = 1'b0;
+    write_way            = hit_way;
     touch_en             = 1'b0;
     touch_way            = hit_way;
     data_rd_en           = 1'b0;
@@ -493,7 +527,6 @@ module bbl_acc_lookup #(
     data_wr_en           = 1'b0;
     data_wr_addr         = {set, hit_way};
     data_wr_mask         = {`BBL_MASK_W{1'b0}};
-    data_wr_row          = {ROW_W{1'b0}};
     dp_result_valid      = 1'b0;
     dp_reject            = 1'b0;
     dp_wait              = 1'b0;
@@ -645,7 +678,6 @@ module bbl_acc_lookup #(
       end else if (owned[p1_word]) begin
         data_wr_en    = 1'b1;
         data_wr_mask  = word_bit;
-        data_wr_row   = {`BBL_WORDS{1'b0, p1_wdata}};
         touch_en      = 1'b1;
         complete_next = 1'b1;
       end else if (wcb_free_any) begin
@@ -745,8 +777,8 @@ module bbl_acc_lookup #(
         end
         if (write_words != {`BBL_MASK_W{1'b0}}) begin
           tag_wr_en = 1'b1;
-          tag_wr_tags[target_way*TAG_W+:TAG_W] = tag;
-          tag_wr_states[target_way*STATE_W+:STATE_W] = new_state;
+          way_write = 1'b1;
+          write_way = target_way;
           touch_en = 1'b1;
           touch_way = target_way;
           write_next = 1'b1;
@@ -761,7 +793,7 @@ module bbl_acc_lookup #(
           data_rd_addr  = {set, victim_way};
           req_next      = 1'b1;
           req_type_next = `BBL_REQ_WB;
-          req_line_next = {tags[victim_way*TAG_W+:TAG_W], set};
+          req_line_next = {victim_tag, set};
           req_mask_next = victim_owned;
           req_txn_next  = WB_TXN_BASE + {{(`BBL_TXN_W - WB_W) {1'b0}}, wb_free_idx};
           req_src_next  = REQ_FROM_VICTIM;
@@ -843,19 +875,20 @@ module bbl_acc_lookup #(
         data_rd_addr  = {set, clean_way};
         req_next      = 1'b1;
         req_type_next = `BBL_REQ_WB;
-        req_line_next = {tags[clean_way*TAG_W+:TAG_W], set};
+        req_line_next = {clean_tag, set};
         req_mask_next = way_owned[clean_way];
         req_txn_next  = WB_TXN_BASE + {{(`BBL_TXN_W - WB_W) {1'b0}}, wb_free_idx};
         req_src_next  = REQ_FROM_VICTIM;
         wb_next       = 1'b1;
-        new_state     = states[clean_way*STATE_W+:STATE_W];
+        new_state     = clean_state;
         for (word = 0; word < `BBL_WORDS; word = word + 1) begin
           if (way_owned[clean_way][word]) begin
             new_state[word*4+:4] = valid_code;
           end
         end
         tag_wr_en = 1'b1;
-        tag_wr_states[clean_way*STATE_W+:STATE_W] = new_state;
+        way_write = 1'b1;
+        write_way = clean_way;
       end
     end
 
@@ -945,9 +978,8 @@ module bbl_acc_lookup #(
               end
             end
             if ((fwd_mask & own_words) != {`BBL_MASK_W{1'b0}}) begin
-              tag_wr_en                               = 1'b1;
-              tag_wr_tags[hit_way*TAG_W+:TAG_W]       = tag;
-              tag_wr_states[hit_way*STATE_W+:STATE_W] = new_state;
+              tag_wr_en = 1'b1;
+              way_write = 1'b1;
             end
           end
         end
@@ -965,11 +997,6 @@ module bbl_acc_lookup #(
             job_b_mask_next  = refuse;
             data_wr_en       = (give != {`BBL_MASK_W{1'b0}});
             data_wr_mask     = give;
-            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-              data_wr_row[word*LANE_W+:LANE_W] = {
-                1'b0, fwd_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
-              };
-            end
           end
         end
         default: begin
@@ -983,6 +1010,17 @@ module bbl_acc_lookup #(
       tag_wr_en      = 1'b1;
       tag_wr_states  = p1_init ? {WAYS * STATE_W{1'b0}} : swept;
       walk_last_done = (set == LAST_SET);
+    end
+
+    // Write the new state of one way, and its tag unless the flush walk,
+    // whose line holds only the set, is writing
+    for (way = 0; way < WAYS; way = way + 1) begin
+      if (way_write && write_way == way[WAY_W-1:0]) begin
+        if (!is_clean) begin
+          tag_wr_tags[way*TAG_W+:TAG_W] = tag;
+        end
+        tag_wr_states[way*STATE_W+:STATE_W] = new_state;
+      end
     end
 
   end
@@ -1038,7 +1076,6 @@ module bbl_acc_lookup #(
     p2_job_htxn        <= fwd_htxn;
     p2_job_cache       <= job_cache_next;
     p2_job_copy        <= job_copy_next;
-    p2_job_select      <= copy_select;
   end
 
 endmodule

@@ -83,7 +83,8 @@ module bbl_acc_mshr #(
     input  wire                        install_done,
     input  wire                        install_reject,
     input  wire [           IDX_W-1:0] install_result_idx,
-    // Entry fields for the install in P1
+    // Entry fields for the install in P1, read from the entry chosen in P0
+    input  wire [           IDX_W-1:0] entry_read_idx,
     input  wire [           IDX_W-1:0] entry_idx,
     output wire [                 1:0] entry_kind,
     output wire [     `BBL_MASK_W-1:0] entry_req_mask,
@@ -108,6 +109,7 @@ module bbl_acc_mshr #(
     output wire                        empty
 );
 
+  localparam FIELDS_W = EPOCH_W + WCB_W + DPQ_W + `BBL_AMO_W + `BBL_WORD_W + `BBL_WORD_IDX_W;
   localparam [1:0] KIND_READ = 2'd0;
   localparam [1:0] KIND_FLUSH_WT = 2'd3;
   localparam BACKOFF_W = $clog2(BACKOFF + 1);
@@ -132,14 +134,9 @@ module bbl_acc_mshr #(
   reg     [         ENTRIES-1:0] blocked_reg;
   reg     [         ENTRIES-1:0] pin_reg;
   reg     [      `BBL_MSG_W-1:0] send_type_reg     [0:ENTRIES-1];
-  reg     [         EPOCH_W-1:0] epoch_reg         [0:ENTRIES-1];
-  reg     [           WCB_W-1:0] wcb_reg           [0:ENTRIES-1];
   reg     [           WAY_W-1:0] pin_way_reg       [0:ENTRIES-1];
-  reg     [           DPQ_W-1:0] dp_idx_reg        [0:ENTRIES-1];
-  reg     [      `BBL_AMO_W-1:0] amo_reg           [0:ENTRIES-1];
-  reg     [     `BBL_WORD_W-1:0] operand_reg       [0:ENTRIES-1];
-  reg     [ `BBL_WORD_IDX_W-1:0] word_reg          [0:ENTRIES-1];
   reg     [       BACKOFF_W-1:0] backoff_reg;
+  wire    [        FIELDS_W-1:0] entry_fields;
 
   // Response decode
   wire    [      `BBL_MSG_W-1:0] rsp_type;
@@ -236,6 +233,26 @@ module bbl_acc_mshr #(
       .wr_data(sink_row),
       .wr_mask(sink_data_words)
   );
+
+  // Keep the fields that only an install or re-send reads in a register
+  // file. An entry is never chosen in P0 in the cycle it is allocated.
+  bbl_ram_1r1w #(
+      .WIDTH     (FIELDS_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) field_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(entry_read_idx),
+      .rd_data(entry_fields),
+      .wr_en  (alloc_en),
+      .wr_addr(free_idx),
+      .wr_data({alloc_epoch, alloc_wcb, alloc_dp_idx, alloc_amo, alloc_operand, alloc_word}),
+      .wr_mask(1'b1)
+  );
+
+  assign {entry_epoch, entry_wcb, entry_dp_idx, entry_amo, entry_operand, entry_word} = entry_fields;
 
   // Look up the line, the set pins and the free entry
   always @* begin
@@ -336,13 +353,7 @@ module bbl_acc_mshr #(
   assign entry_got_mask     = got_reg[entry_idx];
   assign entry_err_mask     = err_reg[entry_idx];
   assign entry_own_mask     = own_reg[entry_idx];
-  assign entry_epoch        = epoch_reg[entry_idx];
   assign entry_reserve      = reserve_reg[entry_idx];
-  assign entry_wcb          = wcb_reg[entry_idx];
-  assign entry_dp_idx       = dp_idx_reg[entry_idx];
-  assign entry_amo          = amo_reg[entry_idx];
-  assign entry_operand      = operand_reg[entry_idx];
-  assign entry_word         = word_reg[entry_idx];
   assign entry_send_type    = send_type_reg[entry_idx];
   assign entry_refused_mask = refused_reg[entry_idx];
 
@@ -452,12 +463,6 @@ module bbl_acc_mshr #(
         installing_reg[free_idx] <= 1'b0;
         pin_reg[free_idx]        <= alloc_pin;
         pin_way_reg[free_idx]    <= alloc_pin_way;
-        epoch_reg[free_idx]      <= alloc_epoch;
-        wcb_reg[free_idx]        <= alloc_wcb;
-        dp_idx_reg[free_idx]     <= alloc_dp_idx;
-        amo_reg[free_idx]        <= alloc_amo;
-        operand_reg[free_idx]    <= alloc_operand;
-        word_reg[free_idx]       <= alloc_word;
       end
     end
   end

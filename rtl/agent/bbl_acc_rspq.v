@@ -97,7 +97,7 @@ module bbl_acc_rspq #(
     job_row
   };
 
-  bbl_fifo #(
+  bbl_ram_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(DEPTH)
   ) job_fifo (
@@ -158,10 +158,13 @@ module bbl_acc_rspq #(
     poison    = {`BBL_HALF_WORDS{1'b0}};
     if (message[0]) begin
       for (word = 0; word < `BBL_HALF_WORDS; word = word + 1) begin
-        if (half_mask[word+(half?`BBL_HALF_WORDS : 0)]) begin
+        if (half && half_mask[word+`BBL_HALF_WORDS]) begin
           payload[word*`BBL_WORD_W+:`BBL_WORD_W] =
-              head_row[(word+(half ? `BBL_HALF_WORDS : 0))*LANE_W+:`BBL_WORD_W];
-          poison[word] = head_row[(word+(half?`BBL_HALF_WORDS : 0))*LANE_W+`BBL_WORD_W];
+              head_row[(word+`BBL_HALF_WORDS)*LANE_W+:`BBL_WORD_W];
+          poison[word] = head_row[(word+`BBL_HALF_WORDS)*LANE_W+`BBL_WORD_W];
+        end else if (!half && half_mask[word]) begin
+          payload[word*`BBL_WORD_W+:`BBL_WORD_W] = head_row[word*LANE_W+:`BBL_WORD_W];
+          poison[word] = head_row[word*LANE_W+`BBL_WORD_W];
         end
       end
     end

@@ -14,7 +14,6 @@ module bbl_acc_wb #(
     // Line lookup in P1
     input  wire [`BBL_LINE_ADDR_W-1:0] lookup_line,
     output reg  [     `BBL_MASK_W-1:0] lookup_mask,
-    output reg  [IDX_W*`BBL_WORDS-1:0] lookup_select,
     output reg                         free_any,
     output reg  [           IDX_W-1:0] free_idx,
     output reg  [         COUNT_W-1:0] free_count,
@@ -33,16 +32,15 @@ module bbl_acc_wb #(
     input  wire [`BBL_LINE_ADDR_W-1:0] alloc_line,
     input  wire [     `BBL_MASK_W-1:0] alloc_mask,
     input  wire [           ROW_W-1:0] alloc_row,
-    // Copy data in P2
-    input  wire [IDX_W*`BBL_WORDS-1:0] read_select,
-    output reg  [           ROW_W-1:0] read_row,
+    // Copy data in P2 for the line looked up in P1
+    output wire [           ROW_W-1:0] read_row,
     output wire                        empty
 );
 
   reg     [         ENTRIES-1:0] valid_reg;
-  reg     [`BBL_LINE_ADDR_W-1:0] line_reg    [0:ENTRIES-1];
-  reg     [     `BBL_MASK_W-1:0] mask_reg    [0:ENTRIES-1];
-  reg     [           ROW_W-1:0] row_reg     [0:ENTRIES-1];
+  reg     [IDX_W*`BBL_WORDS-1:0] lookup_select;
+  reg     [`BBL_LINE_ADDR_W-1:0] line_reg      [0:ENTRIES-1];
+  reg     [     `BBL_MASK_W-1:0] mask_reg      [0:ENTRIES-1];
   reg     [         ENTRIES-1:0] line_match;
   reg     [         ENTRIES-1:0] alloc_match;
 
@@ -77,12 +75,29 @@ module bbl_acc_wb #(
     end
   end
 
-  // Assemble the copy words
-  always @* begin
-    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-      read_row[word*LANE_W+:LANE_W] = row_reg[read_select[word*IDX_W+:IDX_W]][word*LANE_W+:LANE_W];
+  // Keep each word of the copies in its own register file, so that every
+  // word of a row can come from a different copy. A copy is written only in
+  // P2 of an operation that leaves P1 empty, so no read meets the write.
+  genvar bank;
+  generate
+    for (bank = 0; bank < `BBL_WORDS; bank = bank + 1) begin : bank_gen
+      bbl_ram_1r1w #(
+          .WIDTH     (LANE_W),
+          .DEPTH     (ENTRIES),
+          .WMASK_W   (1),
+          .FLOP_LIMIT(0)
+      ) word_ram (
+          .clk    (clk),
+          .rd_en  (1'b1),
+          .rd_addr(lookup_select[bank*IDX_W+:IDX_W]),
+          .rd_data(read_row[bank*LANE_W+:LANE_W]),
+          .wr_en  (alloc_en),
+          .wr_addr(alloc_idx),
+          .wr_data(alloc_row[bank*LANE_W+:LANE_W]),
+          .wr_mask(1'b1)
+      );
     end
-  end
+  endgenerate
 
   // Words of a newer copy of the same line leave the older one
   always @(posedge clk) begin
@@ -113,7 +128,6 @@ module bbl_acc_wb #(
   always @(posedge clk) begin
     if (alloc_en) begin
       line_reg[alloc_idx] <= alloc_line;
-      row_reg[alloc_idx]  <= alloc_row;
     end
   end
 

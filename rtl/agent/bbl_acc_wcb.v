@@ -222,10 +222,12 @@ module bbl_acc_wcb #(
     store_row             = {`BBL_WORDS{store_data}};
   end
 
+  // Keep the lines in a register file, whose write mask takes one store word
   bbl_ram_1r1w #(
-      .WIDTH  (`BBL_LINE_W),
-      .DEPTH  (ENTRIES),
-      .WMASK_W(`BBL_WORDS)
+      .WIDTH     (`BBL_LINE_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (`BBL_WORDS),
+      .FLOP_LIMIT(0)
   ) data_ram (
       .clk    (clk),
       .rd_en  (read_en),

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/bbl_fifo.v
+rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
 rtl/common/bbl_ram_1r1w.v
@@ -20,6 +21,7 @@ rtl/agent/bbl_acc_fwdq.v
 rtl/agent/bbl_acc_flush.v
 rtl/agent/bbl_acc_cache.v
 dv/sva/bbl_fifo_sva.sv
+dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
 dv/sva/bbl_acc_array_sva.sv

@@ -1563,7 +1563,7 @@ module tb_acc_cache #(
                entry, dut.fwd.state_reg[entry], dut.fwd.wait_reg[entry]);
     end
     $display("  dump: wcb request %b inflight %b backoff %0d, fwd count %0d inflight %b",
-             dut.wcb.request_reg, dut.wcb.inflight_reg, dut.wcb.backoff_reg, dut.fwd.count_reg,
+             dut.wcb.request_reg, dut.wcb.inflight_reg, dut.wcb.backoff_reg, dut.fwd.count,
              dut.fwd.inflight_reg);
     $display("  dump: dpq head %0d issue %0d tail %0d, wb valid %b, epoch %0d sweep %b",
              dut.dpq.head_reg, dut.dpq.issue_reg, dut.dpq.tail_reg, dut.wb.valid_reg,
