@@ -941,3 +941,19 @@ is retried, as for any other resource.
 With ``PRED_EN`` 0 the forward injection queue, the prediction fields of
 ``CONFIG`` and the P2 target of a predicted forward are not built, and the
 lookup never chooses a predicted forward or ReqWTfwd.
+
+Synthesis
+~~~~~~~~~
+
+``syn/unit_timing.sh bbl_acc_cache`` synthesizes the default build alone,
+with every ``bbl_ram_1r1w`` as register-file macros, and times it at the
+slow corner with only data pins timed. A macro counts as one cell.
+
+=================  ======  =====  ======================================  ============
+build              cells   flops  macros                                  setup slack
+=================  ======  =====  ======================================  ============
+``PRED_EN`` 1      63,238  7,126  18 x 128x64, 6 x 64x64, 94 x 32x46       +168 ps
+=================  ======  =====  ======================================  ============
+
+Each of the 94 small register files holds eight entries or fewer, so the
+macros take 14,080 of the block's 21,900 square microns.
