@@ -35,3 +35,6 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION   = 35
 export PLACE_DENSITY      = 0.55
 export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
+
+# Slack per corner for pnr_report.sh
+export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
