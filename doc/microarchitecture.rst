@@ -799,10 +799,17 @@ Fatal lines and retired ways
 An uncorrectable directory entry is found in S2 for the hit line or the
 victim. S4 then writes the entry back correctly encoded with only its
 ``FATAL`` bit set, sets the way's bit in the fatal mark RAM, and replays the
-operation. The mark RAM (``SETS`` x ``WAYS`` bits with a bit write mask, beside
-the NRU bits in ``bbl_tag_array``) is read with the tags in S0, because the
-victim is chosen in S1, before the directory is read. A way is fatal while its
-mark is set and its tag is valid.
+operation. The marks (one bit per way) are read with the tags in S0, because
+the victim is chosen in S1, before the directory is read. A way is fatal while
+its mark is set and its tag is valid.
+
+``bbl_tag_array`` keeps the tags, the NRU bits and the fatal marks of a set in
+one row of a ``bbl_ram_1r1w`` with a bit write mask. A row is 16 SECDED-coded
+tag entries, then 16 NRU bits, then 16 marks (576 bits at 64 sets), so the NRU
+bits and marks fill the spare columns of the tag register files and take no
+flops. The tag, NRU and mark writes of S4 all address the set of the operation
+in S4 (``wr_set``) and share the write port in one cycle, each under its own
+part of the mask. The reset walk writes whole rows of zeros.
 
 An uncorrectable tag is found in S1. S4 writes the reserved entry, valid 0
 with every tag bit set, correctly encoded over the way, through the port that

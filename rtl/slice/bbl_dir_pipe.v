@@ -413,10 +413,8 @@ module bbl_dir_pipe #(
       .wr_entry_valid (tag_wr_entry_valid),
       .wr_entry_tag   (tag_wr_entry_tag),
       .used_wr_en     (used_wr_en),
-      .used_wr_set    (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
       .used_wr_data   (used_wr_data),
       .mark_wr_en     (mark_wr_en),
-      .mark_wr_set    (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
       .mark_wr_way    (mark_wr_way),
       .mark_wr_fatal  (s4_dir_fatal_reg)
   );

@@ -39,19 +39,17 @@ module bbl_tag_array #(
     output reg  [          WAY_W-1:0] err_way,
     output wire [`BBL_SYNDROME_W-1:0] err_syndrome,
 
-    // Write in S4
+    // Writes in S4, all three to the set in wr_set
     input wire             wr_en,
     input wire [SET_W-1:0] wr_set,
     input wire [WAY_W-1:0] wr_way,
     input wire             wr_entry_valid,
     input wire [TAG_W-1:0] wr_entry_tag,
     input wire             used_wr_en,
-    input wire [SET_W-1:0] used_wr_set,
     input wire [ WAYS-1:0] used_wr_data,
 
     // Fatal line marks, written in S4
     input wire             mark_wr_en,
-    input wire [SET_W-1:0] mark_wr_set,
     input wire [WAY_W-1:0] mark_wr_way,
     input wire             mark_wr_fatal
 );
@@ -59,9 +57,12 @@ module bbl_tag_array #(
   localparam DATA_W = TAG_W + 1;
   localparam CHECK_W = $clog2(DATA_W + $clog2(DATA_W) + 1) + 1;
   localparam ENTRY_W = DATA_W + CHECK_W;
+  localparam TAGS_W = WAYS * ENTRY_W;
+  localparam ROW_W = TAGS_W + 2 * WAYS;
   localparam integer LAST_SET_INT = SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_SET_INT[SET_W-1:0];
   localparam [ENTRY_W-1:0] ONE = {{(ENTRY_W - 1) {1'b0}}, 1'b1};
+  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
   localparam HAM_W = CHECK_W - 1;
   localparam POSITION_W = `BBL_SYNDROME_W - 2;
 
@@ -96,12 +97,9 @@ module bbl_tag_array #(
       .check(enc_check)
   );
 
-  wire [WAYS*ENTRY_W-1:0] tag_wr_data;
-  wire [WAYS*ENTRY_W-1:0] tag_rd_data;
-  wire [        WAYS-1:0] tag_wr_mask;
-  wire [     ENTRY_W-1:0] flip_single;
-  wire [     ENTRY_W-1:0] flip;
-  wire                    inject_hit;
+  wire [ENTRY_W-1:0] flip_single;
+  wire [ENTRY_W-1:0] flip;
+  wire               inject_hit;
 
   // Flip stored bits when the write reaches the armed way. The reset walk
   // writes every way and is not a write in this sense.
@@ -110,56 +108,54 @@ module bbl_tag_array #(
   assign inject_hit = inject_armed && (inject_way == wr_way) && !init_busy_reg;
   assign inject_applied = inject_hit && wr_en;
 
-  assign tag_wr_data = {WAYS{{enc_check, enc_data} ^ (inject_hit ? flip : {ENTRY_W{1'b0}})}};
-  assign tag_wr_mask = init_busy_reg ? {WAYS{1'b1}} : ({{(WAYS - 1) {1'b0}}, 1'b1} << wr_way);
+  // One row holds the tags, then the NRU bits, then the fatal marks. The
+  // three writes of S4 share the row's write port through a bit mask, so the
+  // NRU bits and marks fill the spare columns of the tag register files.
+  wire [  WAYS-1:0] tag_ways;
+  wire [  WAYS-1:0] mark_ways;
+  wire [ ROW_W-1:0] row_wr_data;
+  wire [ ROW_W-1:0] row_wr_mask;
+  wire [ ROW_W-1:0] row_rd_data;
+  wire [TAGS_W-1:0] tag_rd_data;
+  wire [  WAYS-1:0] mark_rd_data;
+
+  assign tag_ways = init_busy_reg ? {WAYS{1'b1}} : wr_en ? (WAY_ONE << wr_way) : {WAYS{1'b0}};
+  assign mark_ways = init_busy_reg ? {WAYS{1'b1}} :
+      mark_wr_en ? (WAY_ONE << mark_wr_way) : {WAYS{1'b0}};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < WAYS; lane = lane + 1) begin : lane_gen
+      assign row_wr_mask[lane*ENTRY_W+:ENTRY_W] = {ENTRY_W{tag_ways[lane]}};
+    end
+  endgenerate
+
+  assign row_wr_mask[TAGS_W+:WAYS] = {WAYS{init_busy_reg || used_wr_en}};
+  assign row_wr_mask[TAGS_W+WAYS+:WAYS] = mark_ways;
+  assign row_wr_data = {
+    init_busy_reg ? {WAYS{1'b0}} : {WAYS{mark_wr_fatal}},
+    init_busy_reg ? {WAYS{1'b0}} : used_wr_data,
+    {WAYS{{enc_check, enc_data} ^ (inject_hit ? flip : {ENTRY_W{1'b0}})}}
+  };
 
   bbl_ram_1r1w #(
-      .WIDTH  (WAYS * ENTRY_W),
+      .WIDTH  (ROW_W),
       .DEPTH  (SETS),
-      .WMASK_W(WAYS)
+      .WMASK_W(ROW_W)
   ) tag_ram (
       .clk    (clk),
       .rd_en  (rd_en),
       .rd_addr(rd_set),
-      .rd_data(tag_rd_data),
-      .wr_en  (wr_en || init_busy_reg),
+      .rd_data(row_rd_data),
+      .wr_en  (wr_en || used_wr_en || mark_wr_en || init_busy_reg),
       .wr_addr(init_busy_reg ? init_set_reg : wr_set),
-      .wr_data(tag_wr_data),
-      .wr_mask(tag_wr_mask)
+      .wr_data(row_wr_data),
+      .wr_mask(row_wr_mask)
   );
 
-  bbl_ram_1r1w #(
-      .WIDTH  (WAYS),
-      .DEPTH  (SETS),
-      .WMASK_W(1)
-  ) used_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_set),
-      .rd_data(way_used),
-      .wr_en  (used_wr_en || init_busy_reg),
-      .wr_addr(init_busy_reg ? init_set_reg : used_wr_set),
-      .wr_data(init_busy_reg ? {WAYS{1'b0}} : used_wr_data),
-      .wr_mask(1'b1)
-  );
-
-  // Fatal marks, one bit per way beside the NRU bits
-  wire [WAYS-1:0] mark_rd_data;
-
-  bbl_ram_1r1w #(
-      .WIDTH  (WAYS),
-      .DEPTH  (SETS),
-      .WMASK_W(WAYS)
-  ) mark_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_set),
-      .rd_data(mark_rd_data),
-      .wr_en  (mark_wr_en || init_busy_reg),
-      .wr_addr(init_busy_reg ? init_set_reg : mark_wr_set),
-      .wr_data(init_busy_reg ? {WAYS{1'b0}} : {WAYS{mark_wr_fatal}}),
-      .wr_mask(init_busy_reg ? {WAYS{1'b1}} : ({{(WAYS - 1) {1'b0}}, 1'b1} << mark_wr_way))
-  );
+  assign tag_rd_data = row_rd_data[0+:TAGS_W];
+  assign way_used = row_rd_data[TAGS_W+:WAYS];
+  assign mark_rd_data = row_rd_data[TAGS_W+WAYS+:WAYS];
 
   // Compare raw tags while SECDED checks them
   wire [ WAYS*DATA_W-1:0] corrected;
