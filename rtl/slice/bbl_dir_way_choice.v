@@ -99,7 +99,6 @@ module bbl_dir_way_choice #(
   // Let a walk pass take the lowest wanted way from the start way in its way
   // field, in place of a victim
   wire [WAY_W-1:0] pick_way;
-  wire [TAG_W-1:0] pick_tag;
 
   bbl_maint_pick #(
       .WAYS (WAYS),
@@ -118,7 +117,6 @@ module bbl_dir_way_choice #(
       .way_fatal     (way_fatal),
       .way_held      (way_held),
       .pick_way      (pick_way),
-      .pick_tag      (pick_tag),
       .s2_live       (s2_pick_live),
       .s3_found_reg  (s3_pick_found),
       .s3_held_reg   (s3_pick_held),
@@ -128,6 +126,11 @@ module bbl_dir_way_choice #(
   // Work on the entry's own way, the hit way, the victim or the walked way
   assign way = (((op_kind == OP_DONE) && !hit) || (op_kind == OP_AMO)) ? op_way :
       hit ? hit_way : walk ? pick_way : victim_way;
-  assign victim_tag = walk ? pick_tag : way_tag[victim_way*TAG_W+:TAG_W];
+
+  // Read the tag of the victim or the walked way through one mux
+  wire [WAY_W-1:0] tag_way;
+
+  assign tag_way = walk ? pick_way : victim_way;
+  assign victim_tag = way_tag[tag_way*TAG_W+:TAG_W];
 
 endmodule

@@ -23,8 +23,7 @@ module bbl_maint_pick #(
     input wire [      WAYS-1:0] way_held,
 
     // S1 choice
-    output reg  [WAY_W-1:0] pick_way,
-    output wire [TAG_W-1:0] pick_tag,
+    output reg [WAY_W-1:0] pick_way,
 
     // Directory read in S2 is of a valid line, and the S3 outcome
     output wire s2_live,
@@ -62,8 +61,6 @@ module bbl_maint_pick #(
       end
     end
   end
-
-  assign pick_tag = way_tag[pick_way*TAG_W+:TAG_W];
 
   // Carry the outcome to S3
   reg s2_found_reg;
