@@ -13,7 +13,8 @@ export VERILOG_DEFINES       = -DBBL_ASAP7_MACROS
 export VERILOG_TOP_PARAMS    = SETS 64
 export SDC_FILE              = $(BBL_ROOT)/syn/constraint.sdc
 
-# Synthesis
+# Synthesis, flat
+export SYNTH_HIERARCHICAL = 0
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
