@@ -3,6 +3,7 @@
 module bbl_ram_fifo_sva #(
     parameter WIDTH   = 8,
     parameter DEPTH   = 4,
+    parameter BYPASS  = 1,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -12,7 +13,8 @@ module bbl_ram_fifo_sva #(
     input logic               m_valid,
     input logic [  WIDTH-1:0] m_data,
     input logic               m_ready,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic               head_late
 );
 
   logic push;
@@ -41,9 +43,11 @@ module bbl_ram_fifo_sva #(
       pop
   ));
 
-  // The head holds while stalled, although the RAM output does not
+  // The head holds while stalled, although the RAM output does not. Without
+  // the bypass a head pushed in the cycle before is not shown yet.
   hold_head :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      m_valid && !m_ready && (BYPASS != 0 || !head_late) |=> m_valid && $stable(
       m_data
   ));
 
@@ -58,14 +62,16 @@ endmodule
 bind bbl_ram_fifo bbl_ram_fifo_sva #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
+    .BYPASS (BYPASS),
     .COUNT_W(COUNT_W)
 ) ram_fifo_sva (
-    .clk    (clk),
-    .rst    (rst),
-    .s_valid(s_valid),
-    .s_ready(s_ready),
-    .m_valid(m_valid),
-    .m_data (m_data),
-    .m_ready(m_ready),
-    .count  (count)
+    .clk      (clk),
+    .rst      (rst),
+    .s_valid  (s_valid),
+    .s_ready  (s_ready),
+    .m_valid  (m_valid),
+    .m_data   (m_data),
+    .m_ready  (m_ready),
+    .count    (count),
+    .head_late(head_late_reg)
 );

@@ -4,6 +4,8 @@ module bbl_ram_fifo #(
     parameter WIDTH      = 64,
     parameter DEPTH      = 8,
     parameter FLOP_LIMIT = 0,
+    // With 0 the user holds an entry that reaches the head right after its push
+    parameter BYPASS     = 1,
     parameter COUNT_W    = $clog2(DEPTH + 1)
 ) (
     input  wire               clk,
@@ -29,8 +31,10 @@ module bbl_ram_fifo #(
   reg  [  PTR_W-1:0] rd_ptr_next;
   reg  [COUNT_W-1:0] count_reg;
   reg  [COUNT_W-1:0] count_next;
-  reg                bypass_sel_reg;
-  reg  [  WIDTH-1:0] bypass_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Without the bypass only the bound checker reads it
+  reg                head_late_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire               push;
   wire               pop;
@@ -95,21 +99,30 @@ module bbl_ram_fifo #(
       .wr_mask(1'b1)
   );
 
-  // Keep the bypassed entry
+  // Mark a head that the RAM output does not show yet
   always @(posedge clk) begin
     if (rst) begin
-      bypass_sel_reg <= 1'b0;
+      head_late_reg <= 1'b0;
     end else begin
-      bypass_sel_reg <= bypass;
+      head_late_reg <= bypass;
     end
   end
 
-  always @(posedge clk) begin
-    if (bypass) begin
-      bypass_reg <= s_data;
-    end
-  end
+  // Keep the bypassed entry
+  generate
+    if (BYPASS) begin : bypass_gen
+      reg [WIDTH-1:0] bypass_reg;
 
-  assign m_data = bypass_sel_reg ? bypass_reg : ram_data;
+      always @(posedge clk) begin
+        if (bypass) begin
+          bypass_reg <= s_data;
+        end
+      end
+
+      assign m_data = head_late_reg ? bypass_reg : ram_data;
+    end else begin : direct_gen
+      assign m_data = ram_data;
+    end
+  endgenerate
 
 endmodule

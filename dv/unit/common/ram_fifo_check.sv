@@ -4,7 +4,8 @@ module ram_fifo_check #(
     parameter string NAME       = "ram_fifo",
     parameter int    WIDTH      = 16,
     parameter int    DEPTH      = 8,
-    parameter int    FLOP_LIMIT = 0
+    parameter int    FLOP_LIMIT = 0,
+    parameter int    BYPASS     = 1
 ) (
     input  logic clk,
     input  logic rst,
@@ -31,6 +32,9 @@ module ram_fifo_check #(
   int                 full_cycles = 0;
   int                 push_rate;
   int                 pop_rate;
+  logic               late_reg;
+  logic [  WIDTH-1:0] late_data_reg;
+  logic [  WIDTH-1:0] head_data;
 
   bbl_fifo #(
       .WIDTH(WIDTH),
@@ -50,7 +54,8 @@ module ram_fifo_check #(
   bbl_ram_fifo #(
       .WIDTH     (WIDTH),
       .DEPTH     (DEPTH),
-      .FLOP_LIMIT(FLOP_LIMIT)
+      .FLOP_LIMIT(FLOP_LIMIT),
+      .BYPASS    (BYPASS)
   ) dut (
       .clk    (clk),
       .rst    (rst),
@@ -80,16 +85,26 @@ module ram_fifo_check #(
     end
   end
 
+  // Hold a push that is the head in the next cycle, as a user of the FIFO
+  // without bypass must
+  always @(posedge clk) begin
+    late_reg <= !rst && s_valid && flop_s_ready &&
+        ((flop_count == 0) || ((flop_count == 1) && m_ready && flop_m_valid));
+    late_data_reg <= s_data;
+  end
+
+  assign head_data = ((BYPASS == 0) && late_reg) ? late_data_reg : ram_m_data;
+
   // Compare both FIFOs, then draw the next inputs
   task automatic step();
     @(negedge clk);
     if (ram_m_valid !== flop_m_valid || ram_s_ready !== flop_s_ready ||
-        ram_count !== flop_count || (flop_m_valid && ram_m_data !== flop_m_data)) begin
+        ram_count !== flop_count || (flop_m_valid && head_data !== flop_m_data)) begin
       errors++;
       if (errors <= 5) begin
         $display("  %s: valid %b/%b ready %b/%b count %0d/%0d data %h/%h (ram/flop)", NAME,
                  ram_m_valid, flop_m_valid, ram_s_ready, flop_s_ready, ram_count, flop_count,
-                 ram_m_data, flop_m_data);
+                 head_data, flop_m_data);
       end
     end
     s_valid = ($urandom_range(99) < push_rate);

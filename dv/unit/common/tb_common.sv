@@ -494,8 +494,8 @@ module tb_common;
   // RAM-backed FIFOs cycle by cycle against the flop FIFO
 
   logic ram_fifo_start;
-  logic ram_fifo_done  [3];
-  int   ram_fifo_errors[3];
+  logic ram_fifo_done  [4];
+  int   ram_fifo_errors[4];
 
   ram_fifo_check #(
       .NAME ("ram fifo 16x5 regfile 32x46"),
@@ -534,12 +534,27 @@ module tb_common;
       .errors(ram_fifo_errors[2])
   );
 
+  ram_fifo_check #(
+      .NAME  ("ram fifo 697x16 regfile 32x46 without bypass"),
+      .WIDTH (697),
+      .DEPTH (16),
+      .BYPASS(0)
+  ) ram_fifo_rows (
+      .clk   (clk),
+      .rst   (rst),
+      .start (ram_fifo_start),
+      .done  (ram_fifo_done[3]),
+      .errors(ram_fifo_errors[3])
+  );
+
   task automatic test_ram_fifo();
     ram_fifo_start = 1'b1;
-    wait (ram_fifo_done[0] && ram_fifo_done[1] && ram_fifo_done[2]);
+    wait (ram_fifo_done[0] && ram_fifo_done[1] && ram_fifo_done[2] && ram_fifo_done[3]);
     report("ram fifo matches flop fifo, 16x5 on a register file", ram_fifo_errors[0]);
     report("ram fifo matches flop fifo, 348x8 on register files", ram_fifo_errors[1]);
     report("ram fifo matches flop fifo, 39x32 in flops", ram_fifo_errors[2]);
+    report("ram fifo without bypass matches flop fifo, 697x16 on register files",
+           ram_fifo_errors[3]);
   endtask
 
   // ---------------------------------------------------------------------
