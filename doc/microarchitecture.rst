@@ -79,9 +79,10 @@ module                     ports
                            covering ``WIDTH/WMASK_W`` bits). A read and a
                            write of the same address in one cycle return the
                            old data.
-``bbl_ram_fifo``           ``WIDTH``, ``DEPTH``, ``FLOP_LIMIT`` (0); the ports
-                           of ``bbl_fifo``, with the same cycle behaviour. The
-                           entries are in a ``bbl_ram_1r1w``.
+``bbl_ram_fifo``           ``WIDTH``, ``DEPTH``, ``FLOP_LIMIT`` (0),
+                           ``BYPASS`` (1); the ports of ``bbl_fifo``, with the
+                           same cycle behaviour. The entries are in a
+                           ``bbl_ram_1r1w``.
 ``bbl_secded_enc``         ``DATA_W``; ``data``, ``check``. Check width is
                            ``$clog2(DATA_W + $clog2(DATA_W) + 1) + 1``.
 ``bbl_secded_dec``         ``DATA_W``; ``data``, ``check``, ``data_out``,
@@ -100,7 +101,10 @@ a register file does not hold its output. A push that lands on that head in
 the same cycle is not seen by the read, so it is kept in a bypass register of
 ``WIDTH`` flops that drives ``m_data`` for one cycle. Data pushed into an
 empty queue is at the head in the next cycle, and one push and one pop can
-happen in every cycle, exactly as in ``bbl_fifo``.
+happen in every cycle, exactly as in ``bbl_fifo``. With ``BYPASS`` 0 the
+register is left out, and ``m_data`` is not valid in the cycle after a push
+that lands on the head. The user must then hold that entry itself, as the
+response links do.
 
 Operations in the pipeline
 --------------------------
@@ -644,10 +648,15 @@ the memory unit in S5, and the two response links. It reports
 ``rsp_flit_sent`` and the corrected and uncorrectable counts.
 
 Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 16 flits
-ahead of a ``bbl_credit_tx``. The flits go to two banks in turn, so both flits
-of a message are written in the cycle it arrives, and each bank is a
-``bbl_ram_fifo`` of eight 348-bit flits on 32x46 register files. A flit leaves
-in S6 at the earliest, the cycle after S5 writes it.
+ahead of a ``bbl_credit_tx``. A message takes one row of a ``bbl_ram_fifo``
+without bypass (16 rows of 697 bits on 32x46 register files), which holds both
+348-bit flits and a flit count, so both flits are written in the cycle the
+message arrives. Every message has at least one flit, so 16 rows always hold
+the 16 reserved flits. A flit leaves in S6 at the earliest, the cycle after S5
+writes it. The register file shows a row one cycle after its write, so when a
+message arrives at an empty link (or at one whose last row leaves in that
+cycle), its first flit and flit count are kept in flops for that one cycle. A
+second flit is sent from the row, one cycle later.
 
 The depth covers the reservation loop of ingress. A place is taken at
 selection, two per operation, and is given back when S4 releases an unused

@@ -10,7 +10,8 @@ module bbl_rsp_links_sva #(
     input logic       s_valid,
     input logic       s_link,
     input logic       s_two,
-    input logic [1:0] rsp_flit_sent
+    input logic [1:0] rsp_flit_sent,
+    input logic [1:0] row_ready
 );
 
   // Shadow each link's occupancy. Space is reserved at S0, so a message must
@@ -35,6 +36,9 @@ module bbl_rsp_links_sva #(
       assert property (@(posedge clk) disable iff (rst)
           push |-> occupancy_reg + (s_two ? 2 : 1) - rsp_flit_sent[link] <= RSP_FIFO_DEPTH);
 
+      room_for_row :
+      assert property (@(posedge clk) disable iff (rst) push |-> row_ready[link]);
+
       sent_from_stored :
       assert property (@(posedge clk) disable iff (rst) rsp_flit_sent[link] |-> occupancy_reg > 0);
     end
@@ -50,5 +54,6 @@ bind bbl_rsp_links bbl_rsp_links_sva #(
     .s_valid      (s_valid),
     .s_link       (s_link),
     .s_two        (s_two),
-    .rsp_flit_sent(rsp_flit_sent)
+    .rsp_flit_sent(rsp_flit_sent),
+    .row_ready    ({link_gen[1].row_ready, link_gen[0].row_ready})
 );

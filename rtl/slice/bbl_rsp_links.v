@@ -22,86 +22,100 @@ module bbl_rsp_links #(
 );
 
   localparam FLIT_W = `BBL_HALF_FLIT_W;
-  localparam BANK_DEPTH = RSP_FIFO_DEPTH / 2;
-  localparam BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+  localparam ROW_W = 2 * FLIT_W + 1;
+  localparam COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam CREDIT_W = $clog2(RSP_CREDITS + 1);
+  localparam [COUNT_W-1:0] ROWS_NONE = 0;
+  localparam [COUNT_W-1:0] ROWS_ONE = 1;
 
-  // Each link is one FIFO built from two banks that take alternate flits, so
-  // both flits of a message are written in the cycle it arrives. The banks
-  // are register files even below the wrapper's flop limit.
+  // Each link queues whole messages, one row per message with both flits and
+  // the flit count, so both flits are written in the cycle the message
+  // arrives. Every message has at least one flit, so RSP_FIFO_DEPTH rows hold
+  // the flits that S0 reserves. The rows are in register files.
   genvar link;
   generate
     for (link = 0; link < 2; link = link + 1) begin : link_gen
-      reg                     write_bank_reg;
-      reg                     write_bank_next;
-      reg                     read_bank_reg;
-      reg                     read_bank_next;
-      wire                    push;
-      wire                    pop;
-      wire                    head_valid;
-      wire [      FLIT_W-1:0] head_flit;
-
-      wire                    bank0_push;
-      wire [      FLIT_W-1:0] bank0_data;
-      wire                    bank0_valid;
-      wire [      FLIT_W-1:0] bank0_flit;
-      wire                    bank1_push;
-      wire [      FLIT_W-1:0] bank1_data;
-      wire                    bank1_valid;
-      wire [      FLIT_W-1:0] bank1_flit;
-
+      reg                 second_reg;
+      reg                 second_next;
+      reg                 late_reg;
+      reg                 late_two_reg;
+      reg  [  FLIT_W-1:0] late_flit_reg;
+      wire                push;
+      wire                late;
+      wire                pop;
+      wire                row_pop;
+      wire                head_valid;
+      wire [   ROW_W-1:0] head_row;
+      wire                head_two;
+      wire [  FLIT_W-1:0] head_flit;
+      wire [ COUNT_W-1:0] rows;
       /* verilator lint_off UNUSEDSIGNAL */
-      // Space is reserved at S0, so readiness, counts and link state are read
-      // only by the checker
-      wire                    bank0_ready;
-      wire                    bank1_ready;
-      wire [BANK_COUNT_W-1:0] bank0_count;
-      wire [BANK_COUNT_W-1:0] bank1_count;
-      wire                    head_ready;
-      wire                    link_up;
-      wire [    CREDIT_W-1:0] credits;
+      // Space is reserved at S0, so readiness and link state are read only by
+      // the checker
+      wire                row_ready;
+      wire                head_ready;
+      wire                link_up;
+      wire [CREDIT_W-1:0] credits;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign push = s_valid && (s_link == link);
 
-      // Write the first flit to the current bank, the second to the other
-      assign bank0_push = push && (!write_bank_reg || s_two);
-      assign bank1_push = push && (write_bank_reg || s_two);
-      assign bank0_data = write_bank_reg ? s_second : s_first;
-      assign bank1_data = write_bank_reg ? s_first : s_second;
-
       bbl_ram_fifo #(
-          .WIDTH(FLIT_W),
-          .DEPTH(BANK_DEPTH)
-      ) bank0 (
+          .WIDTH (ROW_W),
+          .DEPTH (RSP_FIFO_DEPTH),
+          .BYPASS(0)
+      ) queue (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(bank0_push),
-          .s_data (bank0_data),
-          .s_ready(bank0_ready),
-          .m_valid(bank0_valid),
-          .m_data (bank0_flit),
-          .m_ready(pop && !read_bank_reg),
-          .count  (bank0_count)
+          .s_valid(push),
+          .s_data ({s_two, s_second, s_first}),
+          .s_ready(row_ready),
+          .m_valid(head_valid),
+          .m_data (head_row),
+          .m_ready(row_pop),
+          .count  (rows)
       );
 
-      bbl_ram_fifo #(
-          .WIDTH(FLIT_W),
-          .DEPTH(BANK_DEPTH)
-      ) bank1 (
-          .clk    (clk),
-          .rst    (rst),
-          .s_valid(bank1_push),
-          .s_data (bank1_data),
-          .s_ready(bank1_ready),
-          .m_valid(bank1_valid),
-          .m_data (bank1_flit),
-          .m_ready(pop && read_bank_reg),
-          .count  (bank1_count)
-      );
+      // Keep the first flit of a message that is the head in the next cycle,
+      // because the register file shows the row one cycle later. Its second
+      // flit goes out a cycle later still, from the row.
+      assign late = push && ((rows == ROWS_NONE) || ((rows == ROWS_ONE) && row_pop));
 
-      assign head_valid = read_bank_reg ? bank1_valid : bank0_valid;
-      assign head_flit  = read_bank_reg ? bank1_flit : bank0_flit;
+      always @(posedge clk) begin
+        if (rst) begin
+          late_reg <= 1'b0;
+        end else begin
+          late_reg <= late;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (late) begin
+          late_two_reg  <= s_two;
+          late_flit_reg <= s_first;
+        end
+      end
+
+      // Send the head row's flits in order
+      assign head_two = late_reg ? late_two_reg : head_row[ROW_W-1];
+      assign head_flit = late_reg ? late_flit_reg :
+          second_reg ? head_row[FLIT_W+:FLIT_W] : head_row[0+:FLIT_W];
+      assign row_pop = pop && (second_reg || !head_two);
+
+      always @* begin
+        second_next = second_reg;
+        if (pop) begin
+          second_next = !row_pop;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          second_reg <= 1'b0;
+        end else begin
+          second_reg <= second_next;
+        end
+      end
 
       bbl_credit_tx #(
           .POOLS  (1),
@@ -123,28 +137,6 @@ module bbl_rsp_links #(
       assign m_rsp_valid[link] = pop;
       assign m_rsp_flit[link*FLIT_W+:FLIT_W] = head_flit;
       assign rsp_flit_sent[link] = pop;
-
-      // Alternate banks
-      always @* begin
-        write_bank_next = write_bank_reg;
-        read_bank_next  = read_bank_reg;
-        if (push && !s_two) begin
-          write_bank_next = !write_bank_reg;
-        end
-        if (pop) begin
-          read_bank_next = !read_bank_reg;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          write_bank_reg <= 1'b0;
-          read_bank_reg  <= 1'b0;
-        end else begin
-          write_bank_reg <= write_bank_next;
-          read_bank_reg  <= read_bank_next;
-        end
-      end
     end
   endgenerate
 
