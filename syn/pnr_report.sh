@@ -82,7 +82,7 @@ echo "== cells"
 netlist=$results/6_final.v
 if [ -f "$netlist" ]; then
   awk '
-    /^[ \t]*(module|endmodule|input|output|inout|wire|assign)\b/ {next}
+    /^[ \t]*(module|endmodule|input|output|inout|wire|assign)([ \t(;]|$)/ {next}
     /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[^ \t(]+[ \t]*\(/ {
       cell = $1
       if (cell ~ /^fake/) macros++
