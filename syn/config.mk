@@ -13,7 +13,8 @@ export VERILOG_DEFINES       = -DBBL_ASAP7_MACROS
 export VERILOG_TOP_PARAMS    = SETS 64
 export SDC_FILE              = $(BBL_ROOT)/syn/constraint.sdc
 
-# Synthesis
+# Synthesis, flat
+export SYNTH_HIERARCHICAL = 0
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
@@ -35,3 +36,6 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION   = 35
 export PLACE_DENSITY      = 0.55
 export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
+
+# Slack per corner for pnr_report.sh
+export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
