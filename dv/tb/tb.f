@@ -13,3 +13,4 @@ dv/tb/bbl_cu_bfm.sv
 dv/tb/bbl_l2_bfm.sv
 dv/tb/bbl_acc_driver.sv
 dv/tb/tb_sys.sv
+-f dv/cov/cov.f
