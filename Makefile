@@ -165,6 +165,9 @@ timing-units:
 pnr:
 	@$(MAKE) -C syn pnr
 
+# Compile the covergroups of dv/cov into the coverage builds only
+VFLAGS_COVERAGE += +define+BBL_FCOV
+
 # Coverage of every unit test and of each system test at its first listed seed
 COVERAGE_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF && !seen[$$1]++ {print $$1"-"$$2}')
 COVERAGE := $(BUILD)/coverage
