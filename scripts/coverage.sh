@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Merge coverage data and report it per RTL file and unit
+# Merge coverage data and report it per RTL file, unit and covergroup
 set -euo pipefail
 dir=${1:-build/coverage}
 shift || true
@@ -45,6 +45,7 @@ printf 'not included: %s\n' "${left_out[@]}" "${failed[@]}" | grep -v ': $' >> "
 # Report line, toggle and user coverage per file and unit
 python3 - "$dir/merged.dat" dv/mutants/units.tsv "$dir" dv/coverage_exclusions.tsv <<'PY'
 import collections
+import fnmatch
 import glob
 import os
 import re
@@ -90,14 +91,26 @@ def excluded(source, kind, line):
 # one module share their points, and a point counts as hit when any instance
 # in any run hit it.
 points = {}
+bins = {}
 entry = re.compile(r"^C '(.*)' (\d+)$")
-for text in open(merged, encoding='utf-8', errors='replace'):
-    match = entry.match(text.rstrip('\n'))
-    if not match:
+for number, text in enumerate(open(merged, encoding='utf-8', errors='replace'), 1):
+    text = text.rstrip('\n')
+    if text.startswith('#') and number == 1:
         continue
+    match = entry.match(text)
+    if not match:
+        sys.exit(f"coverage: cannot parse line {number} of {merged}: {text[:80]!r}")
     keys = dict(part.split('\x02', 1) for part in match.group(1).split('\x01') if '\x02' in part)
     source = keys.get('f', '')
     kind = keys.get('page', '').split('/')[0]
+
+    # Collect covergroup bins by group and name; ignore bins do not count
+    if kind == 'v_covergroup':
+        if keys.get('bin_type', '') in ('ignore', 'illegal'):
+            continue
+        group = keys['page'].split('/', 1)[1]
+        bins[(group, keys['h'])] = bins.get((group, keys['h']), 0) + int(match.group(2))
+        continue
     if kind != 'v_user' and not source.startswith('rtl/'):
         continue
     name = (source, kind, int(keys.get('l', 0)), keys.get('n', ''), keys.get('o', ''))
@@ -146,13 +159,49 @@ lines.append(f"user cover points hit: {units['all']['user_hit']} of {units['all'
 rtl_found = any(counts['line_total'] for counts in files.values())
 if not rtl_found:
     lines.append('no RTL coverage points were found')
+
+# Report every covergroup of dv/cov, and fail on one that left no bins
+declared = sorted(set(re.findall(r'^\s*covergroup\s+(\w+)', ''.join(
+    open(path).read() for path in glob.glob('dv/cov/*.sv')), re.M)))
+groups = collections.defaultdict(collections.Counter)
+unhit = []
+for (group, name), count in sorted(bins.items()):
+    groups[group]['total'] += 1
+    groups[group]['hit'] += count > 0
+    if count == 0:
+        unhit.append(name)
+empty = [group for group in declared if not groups[group]['total']]
+
+# Every bin not hit must be named in the document, alone or by a pattern
+named = re.findall(r'``(cg_[\w.*\[\]]+)``', open('doc/coverage.rst').read())
+unexplained = [name for name in unhit
+               if not any(fnmatch.fnmatchcase(name, pattern) for pattern in named)]
+lines.append('')
+lines.append(f"{'covergroup':24} {'bins hit':>9} {'total':>6}")
+for group in sorted(set(declared) | set(groups)):
+    counts = groups[group]
+    lines.append(f"{group:24} {counts['hit']:>9} {counts['total']:>6}")
+all_hit = sum(counts['hit'] for counts in groups.values())
+all_total = sum(counts['total'] for counts in groups.values())
+lines.append(f"{'all':24} {all_hit:>9} {all_total:>6}")
+lines.append(f"bins not hit: {len(unhit)}")
+lines.extend(f"  not hit: {name}" for name in unhit)
+lines.append(f"bins not hit and without a reason in doc/coverage.rst: {len(unexplained)}")
+lines.extend(f"  no reason: {name}" for name in unexplained)
+for group in empty:
+    lines.append(f"covergroup {group} has no bins in the coverage data")
+if not declared:
+    lines.append('no covergroup found under dv/cov')
+
 open(os.path.join(out_dir, 'report.txt'), 'w').write('\n'.join(lines) + '\n')
 open(os.path.join(out_dir, 'missed.txt'), 'w').write('\n'.join(missed) + '\n')
+open(os.path.join(out_dir, 'bins_missed.txt'), 'w').write('\n'.join(unhit) + '\n')
 print('\n'.join(lines))
-if not rtl_found:
+if not rtl_found or empty or not declared or unexplained:
     sys.exit(1)
 PY
 echo "coverage: report in $dir/report.txt, missed lines, branches and cover points in $dir/missed.txt"
+echo "coverage: covergroup bins not hit in $dir/bins_missed.txt"
 
 # Fail when a run failed or left no data
 if [ ${#failed[@]} -gt 0 ]; then
