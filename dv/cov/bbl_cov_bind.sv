@@ -142,20 +142,28 @@ bind bbl_acc_wcb bbl_cov_acc_wcb #(
     .busy (busy_vector)
 );
 
-bind bbl_acc_mshr bbl_cov_acc_retry #(
+bind bbl_acc_mshr bbl_cov_acc_escalation #(
     .ENTRIES(ENTRIES),
     .IDX_W  (IDX_W)
-) cov_acc_retry (
+) cov_acc_escalation (
     .clk         (clk),
-    .rsp_valid   (rsp_known),
-    .rsp_type    (rsp_type),
-    .rsp_idx     (rsp_idx),
     .schedule    (schedule_go),
     .schedule_idx(schedule_idx),
     .escalate    (schedule_escalate),
     .limit       (schedule_limit),
-    .write_kind  (write_kind),
-    .send_type   (send_type_reg)
+    .write_kind  (write_kind)
+);
+
+// Predicted forwards and their answers at the cache's ports
+bind bbl_acc_cache bbl_cov_acc_predict cov_acc_predict (
+    .clk      (clk),
+    .rst      (rst),
+    .fwd_valid(m_fwd_valid),
+    .fwd_flit (m_fwd_flit),
+    .req_valid(m_req_valid),
+    .req_flit (m_req_flit),
+    .rsp_valid(s_rsp_valid),
+    .rsp_flit (s_rsp_flit)
 );
 
 `endif

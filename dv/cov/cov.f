@@ -10,5 +10,6 @@ dv/cov/bbl_cov_mesi_l2.sv
 dv/cov/bbl_cov_mesi_fwd.sv
 dv/cov/bbl_cov_acc_op.sv
 dv/cov/bbl_cov_acc_wcb.sv
-dv/cov/bbl_cov_acc_retry.sv
+dv/cov/bbl_cov_acc_escalation.sv
+dv/cov/bbl_cov_acc_predict.sv
 dv/cov/bbl_cov_bind.sv
