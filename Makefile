@@ -168,8 +168,11 @@ pnr:
 # Compile the covergroups of dv/cov into the coverage builds only
 VFLAGS_COVERAGE += +define+BBL_FCOV
 
-# Coverage of every unit test and of each system test at its first listed seed
-COVERAGE_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF && !seen[$$1]++ {print $$1"-"$$2}')
+# Coverage of every unit test, of each system test at its first listed seed
+# and of the further seeds that reach covergroup bins
+COVERAGE_SEEDS := $(shell grep -v '^\#' dv/tests/cases/coverage_seeds.txt | awk 'NF {print $$1"-"$$2}')
+COVERAGE_FIRST := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF && !seen[$$1]++ {print $$1"-"$$2}')
+COVERAGE_SYS := $(COVERAGE_FIRST) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_SEEDS))
 COVERAGE := $(BUILD)/coverage
 COVERAGE_RUNS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(COVERAGE_SYS))
 
