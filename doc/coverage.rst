@@ -1,15 +1,17 @@
-Code coverage
-=============
+Coverage
+========
 
 Coverage is collected by Verilator from every unit test and from the system
-tests, and is reported per RTL file and per unit. You run it with::
+tests. Line, branch and toggle coverage are reported per RTL file and per
+unit, and functional coverage per covergroup. You run it with::
 
    make coverage JOBS=2
 
 The target builds each unit testbench and the system testbench with line,
 toggle and user coverage, runs every unit test at seed 1 and each system test
-at the first seed listed for it in ``dv/tb/tests.txt``, merges the data and
-prints one row per RTL file and one per unit. The figures of the current tree
+at the first seed listed for it in ``dv/tb/tests.txt`` and at the further
+seeds of ``dv/tests/cases/coverage_seeds.txt``, merges the data and prints one
+row per RTL file and one per unit, then one per covergroup. The figures of the current tree
 are in the coverage table of the README.
 
 What is counted
@@ -152,3 +154,554 @@ file and line                point           reachable   case
 
 Every line and branch of common, datapath, fwd_engine, mem_unit, regs and tsb
 was reached. ``bbl_llc.v`` has toggle points only.
+
+Functional coverage
+-------------------
+
+Covergroups count the decisions of the home, the translation unit and the
+accelerator cache in the system testbench. Each group sits in a small monitor
+under ``dv/cov/`` that ``dv/cov/bbl_cov_bind.sv`` binds into an RTL module,
+and ``dv/tb/tb.f`` lists the files through ``dv/cov/cov.f``. The monitors
+read RTL signals and drive nothing.
+
+Every monitor and every bind statement is inside ``ifdef BBL_FCOV``, and
+only ``VFLAGS_COVERAGE`` sets the define. The build of ``make test`` and
+``make ci`` therefore contains no covergroup and runs at its usual speed, and
+only the coverage build of the system testbench samples the groups. The unit
+testbenches contain no monitors.
+
+Verilator returns 0 from ``get_coverage()`` and ignores ``binsof``, so every
+cross is a plain cross of all its coverpoint bins, and the report counts the
+bins in the coverage data file. A bin is one bin of a coverpoint or one
+combination of a cross, and both count. A bin is hit when any instance of its
+monitor hit it in any run. Combinations that the design cannot produce stay in
+the crosses and are listed below with their reason.
+
+=====================  ======================  ==========================================  ======================================
+covergroup             bound into              sampled                                     bins
+=====================  ======================  ==========================================  ======================================
+``cg_home_lookup``     ``bbl_dir_pipe``        first pass of each legal agent request in   request type x line state x hit
+                                               S3 (REQ or WAKE), not replayed
+``cg_home_owner``      ``bbl_dir_pipe``        as above, on a hit of a line that is not    request type x owner situation
+                                               fatal
+``cg_home_mask``       ``bbl_dir_pipe``        as ``cg_home_lookup``                       request type x mask shape
+``cg_home_fwd``        ``bbl_dir_pipe``        each forward job at ``fwd_job_valid``       forward type x number of targets
+``cg_home_retry``      ``bbl_dir_pipe``        waits and wakes in S3, replays in S4        event x class
+``cg_home_walk``       ``bbl_dir_pipe``        first pass of a walk over a way that        operation x line state x held
+                                               holds a line
+``cg_home_amo``        ``bbl_amo_alu``         each atomic at ``in_valid``                 operation x width x poisoned
+``cg_errors``          ``bbl_slice``           each error pulse of the three arrays        array x correctable x owned words
+``cg_tsb_quota``       ``bbl_slice``           each TSB allocation                         occupancy x quota reached, per class
+``cg_tsb_wake``        ``bbl_tsb``             each retirement that wakes a waiter         wake kind
+``cg_mesi_l2``         ``bbl_mesi_tu_mshr``    each L2 request taken                       L2 request x unit state
+``cg_mesi_fwd``        ``bbl_mesi_tu_fwd``     each forward as the unit decides it         forward type x unit state
+``cg_acc_op``          ``bbl_acc_lookup``      each datapath operation in P1               operation x word state
+``cg_acc_wcb``         ``bbl_acc_wcb``         each store into the buffer                  occupancy x coalesce or allocate
+``cg_acc_escalation``  ``bbl_acc_mshr``        each escalated re-send                      read as ReqOdata, write as ReqWT
+``cg_acc_predict``     ``bbl_acc_cache``       answers to a predicted forward and the      read or write x applied, nacked,
+                                               re-send of its refused words, at the ports  re-sent through the home
+=====================  ======================  ==========================================  ======================================
+
+Bin definitions
+~~~~~~~~~~~~~~~
+
+The request types are the eight agent requests, ReqV to ReqWTfwd. Illegal
+requests, scrubs, walks and atomic write passes are not sampled as requests.
+
+=========================  ===============================================================
+coverpoint                 bins
+=========================  ===============================================================
+line state                 ``valid``, ``shared``, ``owned`` from the directory entry read
+                           in S3. On a miss the entry is that of the victim way, and
+                           ``none`` means the victim way is free or no way was found
+                           (a set waiter).
+owner situation            ``none`` (no owned word), ``requester`` (only the requester
+                           owns words), ``cpu`` (another owner is of class CPU),
+                           ``one_other`` and ``several`` (other owners, none of class
+                           CPU). The whole line is classified, not only the mask.
+mask shape                 ``one_word``, ``one_half`` (two to eight words, all in one
+                           half), ``both_halves`` (words in both halves, not all 16),
+                           ``whole_line``
+number of targets          agents reached by one forward job: the sharers of a
+                           multicast, the distinct owners of the mask for a split, one
+                           for a single forward. Bins ``one``, ``two``, ``several``.
+retry event                ``line_wait`` (the line is held by a TSB entry),
+                           ``set_wait`` (no permitted way is free), ``wake`` (a woken
+                           waiter in S3), ``replay`` (an operation sent back after a
+                           corrected tag or directory entry), ``escalation`` (ReqOdata
+                           from an ACC-class agent or ReqS from a CU-class agent)
+walk line state            ``clean`` and ``dirty`` Valid lines, ``shared``, ``owned``,
+                           ``fatal``
+owned words (errors)       the directory entry of the line names an owned word. For a
+                           tag or directory error the entry is the one in S3 when the
+                           operation that found the error arrives there, and for a data
+                           error the entry of the S4 pass that read the words.
+TSB occupancy              ``busy_count`` as the entry is allocated: ``empty``,
+                           ``low`` 1 to 8, ``mid`` 9 to 16, ``high`` 17 to 28,
+                           ``reserved`` 29 to 32
+quota reached              ingress holds as many entries for the class as its capped
+                           quota (``held_reg`` >= ``quota_cap``)
+unit state (L2 request)    state of the translation unit's entry for the line:
+                           ``none``, ``wait_data``, ``done``, ``handed``, ``replay``,
+                           ``write_back``, ``write_back_acked``
+unit state (forward)       ``none``, ``invalid_to_shared`` (GetS outstanding),
+                           ``to_modified`` (GetM outstanding), ``write_back_owned`` and
+                           ``write_back_released`` (PutM outstanding, with or without
+                           the words still owned). A forward to a busy entry stalls and
+                           is sampled when it is decided.
+word state                 ``pending`` (a miss is outstanding for the line),
+                           ``buffered`` (the word is in the write-coalescing buffer),
+                           ``owned``, ``valid``, ``invalid`` (line present, word not
+                           valid in this epoch), ``miss``, in this order of priority
+prediction outcome         a predicted FwdReqV or FwdWTfwd marks its ``txn``. An
+                           RspV or RspWT for a marked ``txn`` is ``applied``, an
+                           RspNack ``nacked``, and the next request to the home with
+                           that ``txn`` after a nack ``re-sent``. The miss entry keeps
+                           no record of a predicted round, so the ports are used.
+=========================  ===============================================================
+
+Signals the monitors use
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most monitors read ports or the pipeline stage registers. When an RTL change
+renames one of these, you re-point the connection in ``dv/cov/bbl_cov_bind.sv``.
+
+======================  =================================================================
+module                  signals
+======================  =================================================================
+``bbl_dir_pipe``        ``s3_valid_reg``, ``s3_fix_reg``, ``s3_dir_fatal_reg``,
+                        ``s3_op_reg`` (fields ``O_KIND``, ``O_TYPE``, ``O_SRC``,
+                        ``O_CLASS``, ``O_MASK``, ``O_ILLEGAL``, ``O_AMO``),
+                        ``s3_hit_reg``, ``s3_victim_found_reg``,
+                        ``s3_victim_valid_reg``, ``s3_dir_reg``, ``s3_maint``,
+                        ``s3_pick_found``, ``s3_pick_held``, ``p_wait_line``,
+                        ``p_wait_set``, ``s4_hit_reg``, ``s4_dir_old_reg``, and the
+                        ports ``class_map``, ``replay_valid``, ``replay_class``,
+                        ``s4_data_en`` and ``fwd_job_*``
+``bbl_slice``           ports ``tag_ce_pulse``, ``tag_ue_pulse``, ``dir_ce_pulse``,
+                        ``dir_ue_pulse``, ``data_ce_pulse``, ``data_ue_pulse``;
+                        ``tsb.s4_tsb_alloc``, ``tsb.busy_count``,
+                        ``ingress.held_reg``, ``ingress.quota_cap``
+``bbl_tsb``             ``wake_line_member``, ``wake_victim_member``,
+                        ``victim_has_ready``, ``wake_set_member``
+``bbl_amo_alu``         ports ``in_valid``, ``in_code``, ``in_wide``, ``in_odd``,
+                        ``in_old_poison``, ``in_operand_poison``
+``bbl_mesi_tu_mshr``    ports ``s_l2req_*``, ``state_flat``, ``addr_flat``
+``bbl_mesi_tu_fwd``     ``dec_fire``, ``from_replay``, ``cand_type`` and the ports
+                        ``lookup_hit``, ``lookup_gets``, ``lookup_getm``,
+                        ``lookup_wb``, ``lookup_owned``
+``bbl_acc_lookup``      ``hit``, ``owned``, ``valid_now`` and the ports ``p1_valid``,
+                        ``p1_kind``, ``p1_op``, ``p1_word``, ``mshr_hit``,
+                        ``wcb_hit``, ``wcb_mask``
+``bbl_acc_wcb``         ``busy_vector`` and the ports ``store_en``, ``store_alloc``
+``bbl_acc_mshr``        ``schedule_go``, ``schedule_idx``, ``schedule_escalate``,
+                        ``schedule_limit``, ``write_kind``
+``bbl_acc_cache``       ports ``m_fwd_valid``, ``m_fwd_flit``, ``m_req_valid``,
+                        ``m_req_flit``, ``s_rsp_valid``, ``s_rsp_flit`` (type and
+                        ``txn`` of the header)
+======================  =================================================================
+
+Further seeds
+~~~~~~~~~~~~~
+
+Some bins are reached only by seeds of the random tests other than the first
+one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
+``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
+``dv/tb/tests.txt``), and each row there is a row of ``dv/tb/tests.txt`` that
+``make test`` already runs.
+
+Report
+~~~~~~
+
+``make coverage`` prints the bins hit and the total of every covergroup after
+the line and toggle table, then every bin not hit by its full name
+(``group.coverpoint.bin`` or ``group.cross.bin``). The same names go to
+``build/coverage/bins_missed.txt``. The report fails when the data file cannot
+be parsed, when a covergroup declared under ``dv/cov/`` has no bins in the
+data, and when a bin that was not hit is not named in the tables below, alone
+or by a pattern with ``*``.
+
+Bins not hit
+~~~~~~~~~~~~
+
+These are the figures of the measured tree. The runs were the whole ``make
+coverage`` (every unit test and the first seed of every system test), the
+mixed_soak seed 103, and, for ``cg_acc_predict`` only, eight system tests
+that use owner prediction. Those eight (drf_random 1, drf_atomics 1,
+mixed_soak 101, predicted_read_pending_owner, release_during_predicted_write,
+model_wb_copy_predicted_read, model_wtfwd_during_writeback and
+wtfwd_in_writeback) were run again after the group was changed to follow
+predicted forwards at the cache's ports, and the first version of the group is
+not counted. "Reachable" means that a legal stimulus can produce the bin and a
+test is missing.
+
+==========================  ========  =====
+covergroup                  bins hit  total
+==========================  ========  =====
+``cg_acc_escalation``              1      2
+``cg_acc_op``                     27     27
+``cg_acc_predict``                11     11
+``cg_acc_wcb``                    15     17
+``cg_errors``                     17     19
+``cg_home_amo``                   36     49
+``cg_home_fwd``                   29     35
+``cg_home_lookup``                66     78
+``cg_home_mask``                  37     44
+``cg_home_owner``                 51     53
+``cg_home_retry``                 21     23
+``cg_home_walk``                  21     29
+``cg_mesi_fwd``                   34     53
+``cg_mesi_l2``                    11     39
+``cg_tsb_quota``                  32     41
+``cg_tsb_wake``                    3      3
+all                              412    523
+==========================  ========  =====
+
+cg_acc_escalation
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_acc_escalation.cp_escalation.write_as_req_wt``
+     - yes
+     - A forwarded write-through whose every round is nacked up to the retry
+       limit, then sent as ReqWT. No test keeps an accelerator's
+       write-throughs refused that long.
+
+cg_acc_wcb
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_acc_wcb.x_used_store.empty_x_coalesce``
+     - no
+     - A store into an empty buffer always opens an entry.
+   * - ``cg_acc_wcb.x_used_store.full_x_allocate``
+     - no
+     - A store that needs a new entry waits while all eight are in use.
+
+cg_errors
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_errors.x_array_kind_owned.tag_x_correctable_x_no_owned_words``,
+       ``cg_errors.x_array_kind_owned.tag_x_uncorrectable_x_no_owned_words``
+     - yes
+     - A tag error where the directory entry read in S1 names no owned word.
+       That entry is the one of the way the lookup read, which need not be
+       the line with the error, and in every tag error of the tests it named
+       owned words.
+
+cg_home_amo
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_amo.x_op_width_poison.and_op_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.and_op_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.max_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.max_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.maxu_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.min_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.min_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.minu_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.minu_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.or_op_x_pair_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.or_op_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.swap_x_word_x_poisoned``,
+       ``cg_home_amo.x_op_width_poison.xor_op_x_word_x_poisoned``
+     - yes
+     - An atomic of this operation and width on a poisoned old value or
+       operand. Only ADD, XOR, SWAP and MAXU met poison in the tests.
+
+cg_home_fwd
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_fwd.x_type_targets.fwd_req_o_x_several``,
+       ``cg_home_fwd.x_type_targets.fwd_req_o_x_two``
+     - yes
+     - A ReqO whose mask covers words of two or more other owners. The tests
+       move ownership between two agents at a time.
+   * - ``cg_home_fwd.x_type_targets.fwd_wb_ack_x_several``,
+       ``cg_home_fwd.x_type_targets.fwd_wb_ack_x_two``
+     - no
+     - FwdWBAck is a single forward to the sender of the ReqWB.
+   * - ``cg_home_fwd.x_type_targets.fwd_wtfwd_x_several``,
+       ``cg_home_fwd.x_type_targets.fwd_wtfwd_x_two``
+     - yes
+     - A ReqWTfwd over words owned by two or more other accelerators. No test
+       splits a line's ownership between accelerators before a forwarded
+       write-through.
+
+cg_home_lookup
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_lookup.x_type_state_hit.*_x_none_x_hit``
+     - no
+     - A hit reads a directory entry in Valid, Shared or Owned, so ``none``
+       goes only with a miss.
+   * - ``cg_home_lookup.x_type_state_hit.req_o_x_shared_x_miss``
+     - yes
+     - A ReqO that misses and evicts a Shared line. No test fills a set with
+       Shared lines before an accelerator's ReqO misses in it.
+   * - ``cg_home_lookup.x_type_state_hit.req_wb_x_none_x_miss``,
+       ``cg_home_lookup.x_type_state_hit.req_wb_x_shared_x_miss``
+     - yes
+     - A ReqWB that misses, which needs the line to leave the LLC while its
+       owner's write-back is on the way. Only the owned victim case occurred.
+   * - ``cg_home_lookup.x_type_state_hit.req_wtfwd_x_valid_x_miss``
+     - yes
+     - A miss of this type whose victim way holds a line in this state. No
+       test fills the set before this request type misses in it.
+
+cg_home_mask
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_mask.x_type_shape.req_s_x_both_halves``,
+       ``cg_home_mask.x_type_shape.req_s_x_one_half``,
+       ``cg_home_mask.x_type_shape.req_s_x_one_word``
+     - no
+     - A translation unit asks for whole lines, and a compute unit escalates
+       with a ReqS for the whole line. No agent sends a ReqS for part of a
+       line.
+   * - ``cg_home_mask.x_type_shape.req_wt_x_whole_line``,
+       ``cg_home_mask.x_type_shape.req_wtfwd_x_whole_line``
+     - yes
+     - A write-through of all 16 words of a line. The accelerator tests never
+       fill a whole line in the write-coalescing buffer before a release, and
+       the compute units write single words.
+   * - ``cg_home_mask.x_type_shape.req_wtdata_x_both_halves``,
+       ``cg_home_mask.x_type_shape.req_wtdata_x_whole_line``
+     - no
+     - A ReqWTdata covers one word or an aligned pair, which is one half. Any
+       other mask is illegal and is not sampled.
+
+cg_home_owner
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_owner.x_type_owner.req_s_x_requester``
+     - no
+     - Only the translation units and the compute units send ReqS. A cluster
+       that owns a line holds it in M and sends no GetS, and a compute unit
+       owns no words.
+   * - ``cg_home_owner.x_type_owner.req_wtdata_x_requester``
+     - no
+     - Only the compute units send ReqWTdata (the accelerator cache runs its
+       atomics on owned words), and a compute unit owns no words.
+
+cg_home_retry
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_retry.x_event_class.escalation_x_cpu``
+     - no
+     - An escalation is defined as a ReqOdata from an ACC-class agent or a
+       ReqS from a CU-class agent.
+   * - ``cg_home_retry.x_event_class.replay_x_acc``
+     - yes
+     - A replay after a corrected tag or directory entry of an accelerator
+       request. The error tests look up the injected lines from CPU clusters
+       and compute units.
+
+cg_home_walk
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_home_walk.x_op_line_held.flush_x_clean_x_held``,
+       ``cg_home_walk.x_op_line_held.flush_x_dirty_x_held``,
+       ``cg_home_walk.x_op_line_held.flush_x_shared_x_held``,
+       ``cg_home_walk.x_op_line_held.invalidate_x_clean_x_held``,
+       ``cg_home_walk.x_op_line_held.invalidate_x_dirty_x_held``
+     - yes
+     - A walk that meets a line held by a TSB entry in this state. Walks
+       under traffic meet held lines rarely, and no test holds a line on
+       purpose while a walk reaches it.
+   * - ``cg_home_walk.x_op_line_held.flush_x_fatal_x_free``,
+       ``cg_home_walk.x_op_line_held.flush_x_fatal_x_held``,
+       ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held``
+     - yes
+     - A walk over a line whose directory entry is uncorrectable.
+
+cg_mesi_fwd
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_mesi_fwd.cp_type.fwd_wtfwd``
+     - no
+     - The home never forwards a write-through to a CPU-class owner, and an
+       accelerator predicts only agents that are accelerators in the reset
+       class map, so a translation unit receives no FwdWTfwd.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_req_o_x_invalid_to_shared``,
+       ``cg_mesi_fwd.x_type_unit.fwd_req_odata_x_invalid_to_shared``,
+       ``cg_mesi_fwd.x_type_unit.fwd_req_s_x_invalid_to_shared``,
+       ``cg_mesi_fwd.x_type_unit.fwd_rvk_o_x_invalid_to_shared``
+     - no
+     - The home sends owner forwards only to owners, and a unit with a GetS
+       outstanding owns nothing.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_req_o_x_write_back_released``,
+       ``cg_mesi_fwd.x_type_unit.fwd_req_odata_x_write_back_released``,
+       ``cg_mesi_fwd.x_type_unit.fwd_req_s_x_write_back_released``,
+       ``cg_mesi_fwd.x_type_unit.fwd_req_v_x_write_back_released``,
+       ``cg_mesi_fwd.x_type_unit.fwd_rvk_o_x_write_back_released``
+     - yes
+     - An owner forward that reaches the unit after the home has taken its
+       ReqWB words away and before the FwdWBAck. The forward must be sent in
+       the short window before the home handles the write-back.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_req_v_x_invalid_to_shared``
+     - no
+     - The home sends FwdReqV, FwdReqS, FwdReqO, FwdReqOdata and FwdRvkO only
+       to owners, and a unit with a GetS outstanding owns nothing. The
+       accelerators predict only accelerators.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_invalid_to_shared``,
+       ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_to_modified``
+     - no
+     - FwdWBAck answers the unit's own ReqWB, so its entry is in the
+       write-back window.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_none``
+     - no
+     - FwdWBAck answers the unit's own ReqWB, so its entry is in the
+       write-back window.
+   * - ``cg_mesi_fwd.x_type_unit.fwd_wtfwd_x_*``
+     - no
+     - As above, a translation unit receives no FwdWTfwd.
+
+cg_mesi_l2
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_mesi_l2.cp_state.done``,
+       ``cg_mesi_l2.cp_state.handed``,
+       ``cg_mesi_l2.cp_state.wait_data``,
+       ``cg_mesi_l2.cp_state.write_back``,
+       ``cg_mesi_l2.cp_state.write_back_acked``,
+       ``cg_mesi_l2.x_request_state.getm_x_done``,
+       ``cg_mesi_l2.x_request_state.getm_x_handed``,
+       ``cg_mesi_l2.x_request_state.getm_x_replay``,
+       ``cg_mesi_l2.x_request_state.getm_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.getm_x_write_back``,
+       ``cg_mesi_l2.x_request_state.getm_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.gets_x_done``,
+       ``cg_mesi_l2.x_request_state.gets_x_handed``,
+       ``cg_mesi_l2.x_request_state.gets_x_replay``,
+       ``cg_mesi_l2.x_request_state.gets_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.gets_x_write_back``,
+       ``cg_mesi_l2.x_request_state.gets_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.putm_x_done``,
+       ``cg_mesi_l2.x_request_state.putm_x_handed``,
+       ``cg_mesi_l2.x_request_state.putm_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.putm_x_write_back``,
+       ``cg_mesi_l2.x_request_state.putm_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.puts_x_done``,
+       ``cg_mesi_l2.x_request_state.puts_x_handed``,
+       ``cg_mesi_l2.x_request_state.puts_x_replay``,
+       ``cg_mesi_l2.x_request_state.puts_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.puts_x_write_back``,
+       ``cg_mesi_l2.x_request_state.puts_x_write_back_acked``
+     - yes
+     - An L2 request for a line that the unit still holds an entry for in
+       this state. The L2 model keeps one transaction per line and sends
+       nothing for a line until its answer is taken, so only the short tail
+       of an entry after its answer is reached. A model option that
+       re-requests a line at once is missing.
+
+cg_tsb_quota
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 40
+
+   * - bins
+     - reachable
+     - case
+   * - ``cg_tsb_quota.x_busy_*.empty_x_reached``
+     - yes
+     - A class quota reached while the TSB is empty, which needs a quota of 0
+       in QUOTAS. No test writes a zero quota.
+   * - ``cg_tsb_quota.x_busy_acc.low_x_reached``,
+       ``cg_tsb_quota.x_busy_cpu.low_x_reached``,
+       ``cg_tsb_quota.x_busy_cpu.mid_x_reached``
+     - yes
+     - The class at its quota while the TSB holds this few entries. With the
+       reset quota of 12 this needs the other classes to hold few entries
+       while this class fills its quota, or a lower quota in QUOTAS. No test
+       does either for this class.
+   * - ``cg_tsb_quota.x_busy_*.reserved_x_open``
+     - yes
+     - More than 28 entries in use while this class is below its quota.
+       Entries above 28 come only from walks, scrubs and wakes, and no test
+       runs a walk or scrub while the TSB is that full without this class at
+       its quota.
