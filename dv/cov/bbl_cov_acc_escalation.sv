@@ -3,7 +3,7 @@
 `ifdef BBL_FCOV
 module bbl_cov_acc_escalation #(
     parameter ENTRIES = 8,
-    parameter IDX_W = 3
+    parameter IDX_W   = 3
 ) (
     input logic               clk,
     input logic               schedule,
@@ -15,8 +15,7 @@ module bbl_cov_acc_escalation #(
 
   covergroup cg_acc_escalation with function sample (logic write);
     cp_escalation: coverpoint write {
-      bins read_as_req_odata = {1'b0};
-      bins write_as_req_wt = {1'b1};
+      bins read_as_req_odata = {1'b0}; bins write_as_req_wt = {1'b1};
     }
   endgroup
 

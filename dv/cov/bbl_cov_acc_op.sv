@@ -33,9 +33,7 @@ module bbl_cov_acc_op (
 
   covergroup cg_acc_op with function sample (logic [1:0] operation, word_t state);
     cp_op: coverpoint operation {
-      bins load = {DP_LOAD};
-      bins store = {DP_STORE};
-      bins amo = {DP_AMO};
+      bins load = {DP_LOAD}; bins store = {DP_STORE}; bins amo = {DP_AMO};
     }
     cp_word: coverpoint state {
       bins miss = {WORD_MISS};

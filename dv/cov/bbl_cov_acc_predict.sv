@@ -23,10 +23,7 @@ module bbl_cov_acc_predict (
   } outcome_t;
 
   covergroup cg_acc_predict with function sample (logic write, outcome_t outcome);
-    cp_direction: coverpoint write {
-      bins read = {1'b0};
-      bins write = {1'b1};
-    }
+    cp_direction: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
     cp_outcome: coverpoint outcome {
       bins applied = {OUTCOME_APPLIED};
       bins nacked = {OUTCOME_NACKED};

@@ -18,10 +18,7 @@ module bbl_cov_acc_wcb #(
       bins many = {[5 : ENTRIES - 1]};
       bins full = {ENTRIES};
     }
-    cp_store: coverpoint new_entry {
-      bins coalesce = {1'b0};
-      bins allocate = {1'b1};
-    }
+    cp_store: coverpoint new_entry {bins coalesce = {1'b0}; bins allocate = {1'b1};}
     x_used_store: cross cp_used, cp_store;
   endgroup
 

@@ -13,8 +13,9 @@ module bbl_cov_amo (
     input logic [           1:0] operand_poison
 );
 
-  covergroup cg_home_amo with function sample (logic [`BBL_AMO_W-1:0] op, logic pair,
-                                               logic poisoned);
+  covergroup cg_home_amo with function sample (
+      logic [`BBL_AMO_W-1:0] op, logic pair, logic poisoned
+  );
     cp_op: coverpoint op {
       bins swap = {`BBL_AMO_SWAP};
       bins add = {`BBL_AMO_ADD};
@@ -26,22 +27,16 @@ module bbl_cov_amo (
       bins minu = {`BBL_AMO_MINU};
       bins maxu = {`BBL_AMO_MAXU};
     }
-    cp_width: coverpoint pair {
-      bins word = {1'b0};
-      bins pair = {1'b1};
-    }
-    cp_poison: coverpoint poisoned {
-      bins clean = {1'b0};
-      bins poisoned = {1'b1};
-    }
+    cp_width: coverpoint pair {bins word = {1'b0}; bins pair = {1'b1};}
+    cp_poison: coverpoint poisoned {bins clean = {1'b0}; bins poisoned = {1'b1};}
     x_op_width_poison: cross cp_op, cp_width, cp_poison;
   endgroup
 
-  cg_home_amo amo_cov = new();
+  cg_home_amo       amo_cov = new();
 
   // Count poison only in the words the atomic uses
-  logic [1:0] used;
-  logic       poisoned;
+  logic       [1:0] used;
+  logic             poisoned;
 
   assign used = wide ? 2'b11 : odd ? 2'b10 : 2'b01;
   assign poisoned = ((old_poison | operand_poison) & used) != '0;

@@ -25,43 +25,37 @@ module bbl_cov_errors (
 
   covergroup cg_errors with function sample (array_t array, logic correctable, logic owned);
     cp_array: coverpoint array {
-      bins tag = {ARRAY_TAG};
-      bins directory = {ARRAY_DIR};
-      bins data = {ARRAY_DATA};
+      bins tag = {ARRAY_TAG}; bins directory = {ARRAY_DIR}; bins data = {ARRAY_DATA};
     }
-    cp_correctable: coverpoint correctable {
-      bins uncorrectable = {1'b0};
-      bins correctable = {1'b1};
-    }
-    cp_owned: coverpoint owned {
-      bins no_owned_words = {1'b0};
-      bins owned_words = {1'b1};
-    }
+    cp_correctable: coverpoint correctable {bins uncorrectable = {1'b0}; bins correctable = {1'b1};}
+    cp_owned: coverpoint owned {bins no_owned_words = {1'b0}; bins owned_words = {1'b1};}
     x_array_kind_owned: cross cp_array, cp_correctable, cp_owned;
   endgroup
 
-  cg_errors error_cov = new();
+  cg_errors       error_cov = new();
 
   // Align each error pulse with the directory entry of its line. A tag error
   // is flagged in S1 and a directory error in S2, and the entry reaches S3
   // two and one cycles later. A data error is flagged two cycles after its
   // read in S4.
-  logic [1:0] tag_ce_delay;
-  logic [1:0] tag_ue_delay;
-  logic       dir_ce_delay;
-  logic       dir_ue_delay;
-  logic [1:0] data_owned_delay;
-  logic       s3_owned;
+  logic     [1:0] tag_ce_delay;
+  logic     [1:0] tag_ue_delay;
+  logic           dir_ce_delay;
+  logic           dir_ue_delay;
+  logic     [1:0] data_owned_delay;
+  logic           s3_owned;
 
   assign s3_owned = (s3_dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB] != '0);
 
   always @(posedge clk) begin
-    tag_ce_delay     <= {tag_ce_delay[0], tag_ce};
-    tag_ue_delay     <= {tag_ue_delay[0], tag_ue};
-    dir_ce_delay     <= dir_ce;
-    dir_ue_delay     <= dir_ue;
-    data_owned_delay <= {data_owned_delay[0], s4_valid && s4_hit &&
-                         (s4_dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB] != '0)};
+    tag_ce_delay <= {tag_ce_delay[0], tag_ce};
+    tag_ue_delay <= {tag_ue_delay[0], tag_ue};
+    dir_ce_delay <= dir_ce;
+    dir_ue_delay <= dir_ue;
+    data_owned_delay <= {
+      data_owned_delay[0],
+      s4_valid && s4_hit && (s4_dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB] != '0)
+    };
   end
 
   always @(posedge clk) begin

@@ -40,9 +40,7 @@ module bbl_cov_home_fwd (
       bins fwd_wtfwd = {`BBL_FWD_WTFWD};
     }
     cp_targets: coverpoint count {
-      bins one = {1};
-      bins two = {2};
-      bins several = {[3 : `BBL_AGENTS]};
+      bins one = {1}; bins two = {2}; bins several = {[3 : `BBL_AGENTS]};
     }
     x_type_targets: cross cp_type, cp_targets;
   endgroup

@@ -4,18 +4,18 @@
 `include "bbl_defs.vh"
 
 module bbl_cov_home_req (
-    input logic                      clk,
-    input logic                      valid,
-    input logic [               2:0] kind,
-    input logic [    `BBL_MSG_W-1:0] req_type,
-    input logic [  `BBL_AGENT_W-1:0] src,
-    input logic [  `BBL_CLASS_W-1:0] req_class,
-    input logic [   `BBL_MASK_W-1:0] mask,
-    input logic [    `BBL_AMO_W-1:0] illegal,
-    input logic                      hit,
-    input logic                      victim_found,
-    input logic                      victim_valid,
-    input logic [    `BBL_DIR_W-1:0] dir,
+    input logic                     clk,
+    input logic                     valid,
+    input logic [              2:0] kind,
+    input logic [   `BBL_MSG_W-1:0] req_type,
+    input logic [ `BBL_AGENT_W-1:0] src,
+    input logic [ `BBL_CLASS_W-1:0] req_class,
+    input logic [  `BBL_MASK_W-1:0] mask,
+    input logic [   `BBL_AMO_W-1:0] illegal,
+    input logic                     hit,
+    input logic                     victim_found,
+    input logic                     victim_valid,
+    input logic [   `BBL_DIR_W-1:0] dir,
     input logic [2*`BBL_AGENTS-1:0] class_map
 );
 
@@ -33,8 +33,8 @@ module bbl_cov_home_req (
   // Classify the owners of a present line as seen by the requester
   function automatic logic [2:0] owner_situation(input logic [`BBL_DIR_W-1:0] entry,
                                                  input logic [`BBL_AGENT_W-1:0] requester);
-    logic [`BBL_AGENTS-1:0] others;
-    logic                   cpu;
+    logic [ `BBL_AGENTS-1:0] others;
+    logic                    cpu;
     logic [`BBL_AGENT_W-1:0] owner;
     others = '0;
     cpu = 1'b0;
@@ -79,10 +79,7 @@ module bbl_cov_home_req (
       bins owned = {`BBL_LSTATE_O};
       bins none = {STATE_NONE};
     }
-    cp_hit: coverpoint present {
-      bins miss = {1'b0};
-      bins hit = {1'b1};
-    }
+    cp_hit: coverpoint present {bins miss = {1'b0}; bins hit = {1'b1};}
     x_type_state_hit: cross cp_type, cp_state, cp_hit;
   endgroup
 
@@ -127,14 +124,14 @@ module bbl_cov_home_req (
     x_type_shape: cross cp_type, cp_shape;
   endgroup
 
-  cg_home_lookup lookup_cov = new();
-  cg_home_owner  owner_cov = new();
-  cg_home_mask   mask_cov = new();
+  cg_home_lookup       lookup_cov = new();
+  cg_home_owner        owner_cov = new();
+  cg_home_mask         mask_cov = new();
 
   // Sample the first pass of every legal agent request
-  logic       request;
-  logic       present;
-  logic [1:0] state;
+  logic                request;
+  logic                present;
+  logic          [1:0] state;
 
   assign request = valid && ((kind == `BBL_OP_REQ) || (kind == `BBL_OP_WAKE)) &&
       (req_class != 2'd3) && (illegal == '0);

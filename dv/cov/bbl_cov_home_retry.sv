@@ -33,9 +33,7 @@ module bbl_cov_home_retry (
       bins escalation = {EVENT_ESCALATION};
     }
     cp_class: coverpoint code {
-      bins cpu = {`BBL_CLASS_CPU};
-      bins cu = {`BBL_CLASS_CU};
-      bins acc = {`BBL_CLASS_ACC};
+      bins cpu = {`BBL_CLASS_CPU}; bins cu = {`BBL_CLASS_CU}; bins acc = {`BBL_CLASS_ACC};
     }
     x_event_class: cross cp_event, cp_class;
   endgroup
@@ -55,7 +53,8 @@ module bbl_cov_home_retry (
     if (request && wait_line) retry_cov.sample(EVENT_LINE_WAIT, req_class);
     if (request && wait_set) retry_cov.sample(EVENT_SET_WAIT, req_class);
     if (request && (kind == `BBL_OP_WAKE)) retry_cov.sample(EVENT_WAKE, req_class);
-    if (request && (kind == `BBL_OP_REQ) && escalation) retry_cov.sample(EVENT_ESCALATION, req_class);
+    if (request && (kind == `BBL_OP_REQ) && escalation)
+      retry_cov.sample(EVENT_ESCALATION, req_class);
     if (replay_valid && (replay_class != 2'd3)) retry_cov.sample(EVENT_REPLAY, replay_class);
   end
 

@@ -26,8 +26,7 @@ module bbl_cov_home_walk (
       logic [`BBL_MAINT_OP_W-1:0] op, line_t line, logic in_tsb
   );
     cp_op: coverpoint op {
-      bins flush = {`BBL_MAINT_FLUSH};
-      bins invalidate = {`BBL_MAINT_INVALIDATE};
+      bins flush = {`BBL_MAINT_FLUSH}; bins invalidate = {`BBL_MAINT_INVALIDATE};
     }
     cp_line: coverpoint line {
       bins clean = {LINE_CLEAN};
@@ -36,10 +35,7 @@ module bbl_cov_home_walk (
       bins owned = {LINE_OWNED};
       bins fatal = {LINE_FATAL};
     }
-    cp_held: coverpoint in_tsb {
-      bins free = {1'b0};
-      bins held = {1'b1};
-    }
+    cp_held: coverpoint in_tsb {bins free = {1'b0}; bins held = {1'b1};}
     x_op_line_held: cross cp_op, cp_line, cp_held;
   endgroup
 

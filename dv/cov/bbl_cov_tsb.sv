@@ -4,15 +4,16 @@
 `include "bbl_defs.vh"
 
 module bbl_cov_tsb (
-    input logic                      clk,
-    input logic                      alloc,
+    input logic                    clk,
+    input logic                    alloc,
     input logic [`BBL_TSB_IDX_W:0] busy_count,
-    input logic [   `BBL_QUOTA_W-1:0] held [0:`BBL_CLASSES-1],
-    input logic [   `BBL_QUOTA_W-1:0] quota [0:`BBL_CLASSES-1]
+    input logic [`BBL_QUOTA_W-1:0] held      [0:`BBL_CLASSES-1],
+    input logic [`BBL_QUOTA_W-1:0] quota     [0:`BBL_CLASSES-1]
 );
 
-  covergroup cg_tsb_quota with function sample (int busy, logic cpu_full, logic cu_full,
-                                                logic acc_full);
+  covergroup cg_tsb_quota with function sample (
+      int busy, logic cpu_full, logic cu_full, logic acc_full
+  );
     cp_busy: coverpoint busy {
       bins empty = {0};
       bins low = {[1 : 8]};
@@ -20,18 +21,9 @@ module bbl_cov_tsb (
       bins high = {[17 : 28]};
       bins reserved = {[29 : 32]};
     }
-    cp_cpu: coverpoint cpu_full {
-      bins open = {1'b0};
-      bins reached = {1'b1};
-    }
-    cp_cu: coverpoint cu_full {
-      bins open = {1'b0};
-      bins reached = {1'b1};
-    }
-    cp_acc: coverpoint acc_full {
-      bins open = {1'b0};
-      bins reached = {1'b1};
-    }
+    cp_cpu: coverpoint cpu_full {bins open = {1'b0}; bins reached = {1'b1};}
+    cp_cu: coverpoint cu_full {bins open = {1'b0}; bins reached = {1'b1};}
+    cp_acc: coverpoint acc_full {bins open = {1'b0}; bins reached = {1'b1};}
     x_busy_cpu: cross cp_busy, cp_cpu;
     x_busy_cu: cross cp_busy, cp_cu;
     x_busy_acc: cross cp_busy, cp_acc;

@@ -16,9 +16,7 @@ module bbl_cov_tsb_wake (
 
   covergroup cg_tsb_wake with function sample (wake_t wake);
     cp_wake: coverpoint wake {
-      bins line = {WAKE_LINE};
-      bins victim = {WAKE_VICTIM};
-      bins set = {WAKE_SET};
+      bins line = {WAKE_LINE}; bins victim = {WAKE_VICTIM}; bins set = {WAKE_SET};
     }
   endgroup
 
