@@ -4,12 +4,14 @@
 
 module bbl_tsb_sva #(
     parameter int ENTRIES = 32,
-    parameter int IDX_W   = 5,
-    parameter int LINE_W  = 34,
-    parameter int SET_W   = 9,
+    parameter int IDX_W = 5,
+    parameter int LINE_W = 34,
+    parameter int SET_W = 9,
     parameter int COUNT_W = 5,
-    parameter int KIND_W  = 3,
-    parameter int SLOT_W  = 3
+    parameter int KIND_W = 3,
+    parameter int SLOT_W = 3,
+    parameter int WAY_W = 4,
+    parameter int WB_SLOT_W = 3
 ) (
     input logic                        clk,
     input logic                        rst,
@@ -64,7 +66,28 @@ module bbl_tsb_sva #(
     input logic [     `BBL_MASK_W-1:0] s4_tsb_mask,
     input logic [      `BBL_AMO_W-1:0] s4_tsb_amo,
     input logic [          SLOT_W-1:0] s4_tsb_slot,
-    input logic                        s4_tsb_has_slot
+    input logic                        s4_tsb_has_slot,
+    input logic [          LINE_W-1:0] op_addr,
+    input logic [    `BBL_CLASS_W-1:0] op_class,
+    input logic [          KIND_W-1:0] ent_kind,
+    input logic [           SET_W-1:0] ent_set,
+    input logic [           WAY_W-1:0] ent_way,
+    input logic                        ent_has_victim,
+    input logic [          LINE_W-1:0] ent_victim_addr,
+    input logic [           WAY_W-1:0] ent_victim_way,
+    input logic [       WB_SLOT_W-1:0] ent_wb_slot,
+    input logic [     `BBL_MASK_W-1:0] ent_write_mask,
+    input logic                        ent_rvk_class_cpu,
+    input logic [    `BBL_CLASS_W-1:0] s4_tsb_class,
+    input logic [          KIND_W-1:0] s4_tsb_kind,
+    input logic [          LINE_W-1:0] s4_tsb_addr,
+    input logic [           SET_W-1:0] s4_tsb_set,
+    input logic [           WAY_W-1:0] s4_tsb_way,
+    input logic [          LINE_W-1:0] s4_tsb_victim_addr,
+    input logic [           WAY_W-1:0] s4_tsb_victim_way,
+    input logic [       WB_SLOT_W-1:0] s4_tsb_wb_slot,
+    input logic [     `BBL_MASK_W-1:0] s4_tsb_write_mask,
+    input logic                        s4_tsb_rvk_class_cpu
 );
 
   localparam logic [2:0] ST_FREE = 3'd0;
@@ -335,35 +358,64 @@ module bbl_tsb_sva #(
   oldest_done_first :
   assert property (@(posedge clk) disable iff (rst) !done_order_fault);
 
-  // The offered fields are those written at allocation, although they are
-  // read from the register file a cycle ahead
+  // The offered fields and the entry port are those written at allocation,
+  // although they are read from the register file a cycle ahead
   localparam int FIELDS_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_MASK_W + `BBL_AMO_W +
-      SLOT_W + 1;
+      SLOT_W + 1 + LINE_W + `BBL_CLASS_W;
+  localparam int ENT_W = KIND_W + SET_W + 2 * WAY_W + 1 + LINE_W + WB_SLOT_W + `BBL_MASK_W + 1;
 
   logic [FIELDS_W-1:0] fields_shadow[ENTRIES];
+  logic [   ENT_W-1:0] ent_shadow   [ENTRIES];
 
   always_ff @(posedge clk) begin
     if (s4_tsb_alloc) begin
       fields_shadow[s4_tsb_idx] <= {
-        s4_tsb_type, s4_tsb_src, s4_tsb_txn, s4_tsb_mask, s4_tsb_amo, s4_tsb_slot, s4_tsb_has_slot
+        s4_tsb_type,
+        s4_tsb_src,
+        s4_tsb_txn,
+        s4_tsb_mask,
+        s4_tsb_amo,
+        s4_tsb_slot,
+        s4_tsb_has_slot,
+        s4_tsb_addr,
+        s4_tsb_class
+      };
+      ent_shadow[s4_tsb_idx] <= {
+        s4_tsb_kind,
+        s4_tsb_set,
+        s4_tsb_way,
+        s4_tsb_has_victim,
+        s4_tsb_victim_addr,
+        s4_tsb_victim_way,
+        s4_tsb_wb_slot,
+        s4_tsb_write_mask,
+        s4_tsb_rvk_class_cpu
       };
     end
   end
 
   offer_fields_match :
   assert property (@(posedge clk) disable iff (rst) op_valid |->
-      {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot} == fields_shadow[op_tsb]);
+      {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot, op_addr, op_class} ==
+      fields_shadow[op_tsb]);
+
+  entry_port_match :
+  assert property (@(posedge clk) disable iff (rst) op_valid |->
+      {ent_kind, ent_set, ent_way, ent_has_victim, ent_victim_addr, ent_victim_way, ent_wb_slot,
+       ent_write_mask, ent_rvk_class_cpu} == ent_shadow[op_tsb]);
 
 endmodule
 
 bind bbl_tsb bbl_tsb_sva #(
     .ENTRIES(ENTRIES),
-    .IDX_W  (IDX_W),
-    .LINE_W (LINE_W),
-    .SET_W  (SET_W),
+    .IDX_W(IDX_W),
+    .LINE_W(LINE_W),
+    .SET_W(SET_W),
     .COUNT_W(COUNT_W),
-    .KIND_W (KIND_W),
-    .SLOT_W (SLOT_W)
+    .KIND_W(KIND_W),
+    .SLOT_W(SLOT_W),
+    .WAY_W(WAY_W),
+    .WB_SLOT_W(WB_SLOT_W)
 ) tsb_sva (
     .clk                 (clk),
     .rst                 (rst),
@@ -418,5 +470,26 @@ bind bbl_tsb bbl_tsb_sva #(
     .s4_tsb_mask         (s4_tsb_mask),
     .s4_tsb_amo          (s4_tsb_amo),
     .s4_tsb_slot         (s4_tsb_slot),
-    .s4_tsb_has_slot     (s4_tsb_has_slot)
+    .s4_tsb_has_slot     (s4_tsb_has_slot),
+    .op_addr             (op_addr),
+    .op_class            (op_class),
+    .ent_kind            (ent_kind),
+    .ent_set             (ent_set),
+    .ent_way             (ent_way),
+    .ent_has_victim      (ent_has_victim),
+    .ent_victim_addr     (ent_victim_addr),
+    .ent_victim_way      (ent_victim_way),
+    .ent_wb_slot         (ent_wb_slot),
+    .ent_write_mask      (ent_write_mask),
+    .ent_rvk_class_cpu   (ent_rvk_class_cpu),
+    .s4_tsb_class        (s4_tsb_class),
+    .s4_tsb_kind         (s4_tsb_kind),
+    .s4_tsb_addr         (s4_tsb_addr),
+    .s4_tsb_set          (s4_tsb_set),
+    .s4_tsb_way          (s4_tsb_way),
+    .s4_tsb_victim_addr  (s4_tsb_victim_addr),
+    .s4_tsb_victim_way   (s4_tsb_victim_way),
+    .s4_tsb_wb_slot      (s4_tsb_wb_slot),
+    .s4_tsb_write_mask   (s4_tsb_write_mask),
+    .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu)
 );

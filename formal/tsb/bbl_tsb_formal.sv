@@ -144,7 +144,6 @@ module bbl_tsb_formal (
       .tsb_operand_rd_idx   (2'd0),
       .tsb_operand_rd_data  (),
       .tsb_operand_rd_poison(),
-      .ent_idx              (2'd0),
       .ent_kind             (),
       .ent_set              (),
       .ent_way              (),
@@ -531,6 +530,14 @@ module bbl_tsb_formal (
     return (first < second) ? dut.u_age.pair_reg[pair] : !dut.u_age.pair_reg[pair];
   endfunction
 
+  // Line field of the offer register file, above the class and request fields
+  localparam int ADDR_LSB = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_MASK_W + `BBL_AMO_W + 3 +
+      1 + `BBL_CLASS_W;
+
+  function automatic logic [LINE_W-1:0] ram_line(input int entry);
+    return dut.u_fields.flop_gen.mem[entry][ADDR_LSB+:LINE_W];
+  endfunction
+
   logic helper_fault;
 
   always_comb begin
@@ -547,6 +554,7 @@ module bbl_tsb_formal (
         if (sh_taken[entry] && (dut_state(entry) == 3'd2 || dut_state(entry) == 3'd3))
           helper_fault = 1'b1;
         if (dut.line_reg[entry*LINE_W+:LINE_W] != sh_line[entry]) helper_fault = 1'b1;
+        if (ram_line(entry) != sh_line[entry]) helper_fault = 1'b1;
         if (dut.set_reg[entry] != sh_line[entry][0]) helper_fault = 1'b1;
         if (sh_kind[entry] == SH_OWNER) begin
           if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
@@ -612,6 +620,9 @@ module bbl_tsb_formal (
                                  sh_wake_victim == sh_wake_line))
         helper_fault = 1'b1;
     end
+
+    // Offered line, read a cycle ahead
+    if (op_valid && op_addr != sh_line[op_tsb]) helper_fault = 1'b1;
 
     // Operation in flight
     if (pend_valid && !pend_fresh && !(sh_valid[pend_tsb] && sh_taken[pend_tsb]))

@@ -832,7 +832,6 @@ module bbl_slice #(
       .tsb_pay_rd_idx      (tsb_pay_rd_idx),
       .tsb_pay_rd_data     (tsb_pay_rd_data),
       .tsb_pay_rd_poison   (tsb_pay_rd_poison),
-      .ent_idx             (entry_op_tsb),
       .ent_kind            (ent_kind),
       .ent_set             (ent_set),
       .ent_way             (entry_op_way),

@@ -73,8 +73,7 @@ module bbl_tsb #(
     output wire [2*`BBL_WORD_W-1:0] tsb_operand_rd_data,
     output wire [              1:0] tsb_operand_rd_poison,
 
-    // Entry fields for the pipe
-    input  wire [      IDX_W-1:0] ent_idx,
+    // Fields of the offered entry
     output wire [     KIND_W-1:0] ent_kind,
     output wire [      SET_W-1:0] ent_set,
     output wire [      WAY_W-1:0] ent_way,
@@ -184,9 +183,7 @@ module bbl_tsb #(
   reg  [             ENTRIES-1:0] has_victim_reg;
   reg  [   ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
-  reg  [             ENTRIES-1:0] rvk_cpu_reg;
   reg  [             ENTRIES-1:0] copy_victim_reg;
-  reg  [      ENTRIES*KIND_W-1:0] kind_reg;
   reg  [ENTRIES*`BBL_CLASS_W-1:0] class_reg;
 
   // Wake stage, the entry retired last cycle
@@ -434,21 +431,40 @@ module bbl_tsb #(
   assign op_valid = !rst && op_valid_reg;
   assign op_take  = op_valid && op_ready;
   assign op_kind  = op_done_reg ? OP_DONE : OP_WAKE;
-  assign op_class = class_reg[op_idx_reg*`BBL_CLASS_W+:`BBL_CLASS_W];
-  assign op_addr  = line_reg[op_idx_reg*LINE_W+:LINE_W];
   assign op_tsb   = op_idx_reg;
 
-  // Request fields read only by the offer
-  localparam FIELDS_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + MASK_W + `BBL_AMO_W + SLOT_W + 1;
+  // Fields read only for the offered entry. Those the slice uses come last,
+  // so that the register file tiles above them drive only unused ports.
+  localparam REQ_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + MASK_W + `BBL_AMO_W + SLOT_W + 1;
+  localparam ENT_W = KIND_W + SET_W + 2 * WAY_W + 1 + LINE_W + WB_SLOT_W + MASK_W + 1;
+  localparam FIELDS_W = REQ_W + LINE_W + `BBL_CLASS_W + ENT_W;
 
   wire [FIELDS_W-1:0] fields_wr_data;
   wire [FIELDS_W-1:0] fields_rd_data;
+  wire [FIELDS_W-1:0] fields_out;
   wire                fields_bypass;
   reg                 fields_bypass_sel_reg;
   reg  [FIELDS_W-1:0] fields_bypass_reg;
 
   assign fields_wr_data = {
-    s4_tsb_type, s4_tsb_src, s4_tsb_txn, s4_tsb_mask, s4_tsb_amo, s4_tsb_slot, s4_tsb_has_slot
+    s4_tsb_kind,
+    s4_tsb_set,
+    s4_tsb_has_victim,
+    s4_tsb_victim_addr,
+    s4_tsb_victim_way,
+    s4_tsb_wb_slot,
+    s4_tsb_write_mask,
+    s4_tsb_rvk_class_cpu,
+    s4_tsb_way,
+    s4_tsb_addr,
+    s4_tsb_class,
+    s4_tsb_type,
+    s4_tsb_src,
+    s4_tsb_txn,
+    s4_tsb_mask,
+    s4_tsb_amo,
+    s4_tsb_slot,
+    s4_tsb_has_slot
   };
 
   bbl_ram_1r1w #(
@@ -485,20 +501,42 @@ module bbl_tsb #(
     end
   end
 
-  assign {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot} =
-      fields_bypass_sel_reg ? fields_bypass_reg : fields_rd_data;
+  assign fields_out = fields_bypass_sel_reg ? fields_bypass_reg : fields_rd_data;
 
-  // Entry read port
-  assign ent_kind = kind_reg[ent_idx*KIND_W+:KIND_W];
-  assign ent_set = set_reg[ent_idx*SET_W+:SET_W];
-  assign ent_way = way_reg[ent_idx*WAY_W+:WAY_W];
-  assign ent_has_victim = has_victim_reg[ent_idx];
-  assign ent_victim_addr = victim_reg[ent_idx*LINE_W+:LINE_W];
-  assign ent_victim_way = victim_way_reg[ent_idx*WAY_W+:WAY_W];
-  assign ent_wb_slot = wb_slot_reg[ent_idx*WB_SLOT_W+:WB_SLOT_W];
-  assign ent_write_mask = write_mask_reg[ent_idx*MASK_W+:MASK_W];
-  assign ent_rvk_class_cpu = rvk_cpu_reg[ent_idx];
-  assign ent_data_mask = data_mask_reg[ent_idx*MASK_W+:MASK_W];
+  assign {
+    ent_kind,
+    ent_set,
+    ent_has_victim,
+    ent_victim_addr,
+    ent_victim_way,
+    ent_wb_slot,
+    ent_write_mask,
+    ent_rvk_class_cpu,
+    ent_way,
+    op_addr,
+    op_class,
+    op_type,
+    op_src,
+    op_txn,
+    op_mask,
+    op_amo,
+    op_slot,
+    op_has_slot
+  } = fields_out;
+
+  // Data mask of the offered entry
+  reg [MASK_W-1:0] offer_data_mask;
+  integer offer_index;
+
+  always @* begin
+    offer_data_mask = {MASK_W{1'b0}};
+    for (offer_index = 0; offer_index < ENTRIES; offer_index = offer_index + 1) begin
+      offer_data_mask = offer_data_mask |
+          ({MASK_W{op_sel_reg[offer_index]}} & data_mask_reg[offer_index*MASK_W+:MASK_W]);
+    end
+  end
+
+  assign ent_data_mask = offer_data_mask;
 
   // Response sink
   wire                   sink_wr_half;
@@ -540,6 +578,19 @@ module bbl_tsb #(
       .err_pulse     (sink_err_pulse)
   );
 
+  // Write mask of the filled entry
+  reg [MASK_W-1:0] fill_mask_pick;
+  integer fill_index;
+
+  always @* begin
+    fill_mask_pick = {MASK_W{1'b0}};
+    for (fill_index = 0; fill_index < ENTRIES; fill_index = fill_index + 1) begin
+      if (fill_tsb == fill_index[IDX_W-1:0]) begin
+        fill_mask_pick = write_mask_reg[fill_index*MASK_W+:MASK_W];
+      end
+    end
+  end
+
   // Fill beats wait for a cycle without a sink payload write
   wire                  fill_wr_en;
   wire [    MASK_W-1:0] fill_write_mask;
@@ -547,7 +598,7 @@ module bbl_tsb #(
 
   assign fill_ready = !rst && !sink_wr_en;
   assign fill_wr_en = fill_valid && fill_ready;
-  assign fill_write_mask = write_mask_reg[fill_tsb*MASK_W+:MASK_W];
+  assign fill_write_mask = fill_mask_pick;
   assign fill_lanes = fill_half ? ~fill_write_mask[MASK_W-1:HALF_WORDS] :
       ~fill_write_mask[HALF_WORDS-1:0];
 
@@ -741,37 +792,71 @@ module bbl_tsb #(
     end
   end
 
+  // Fields of the retiring entry and of the finished victim
+  reg     [      LINE_W-1:0] retire_line;
+  reg     [       SET_W-1:0] retire_set;
+  reg     [      LINE_W-1:0] retire_victim;
+  reg                        retire_has_victim;
+  reg     [`BBL_CLASS_W-1:0] retire_class_pick;
+  reg     [   WB_SLOT_W-1:0] wb_slot_pick;
+  integer                    pick_index;
+
+  always @* begin
+    retire_line = {LINE_W{1'b0}};
+    retire_set = {SET_W{1'b0}};
+    retire_victim = {LINE_W{1'b0}};
+    retire_has_victim = 1'b0;
+    retire_class_pick = {`BBL_CLASS_W{1'b0}};
+    wb_slot_pick = {WB_SLOT_W{1'b0}};
+    for (pick_index = 0; pick_index < ENTRIES; pick_index = pick_index + 1) begin
+      retire_line = retire_line |
+          ({LINE_W{retire_sel[pick_index]}} & line_reg[pick_index*LINE_W+:LINE_W]);
+      retire_set = retire_set |
+          ({SET_W{retire_sel[pick_index]}} & set_reg[pick_index*SET_W+:SET_W]);
+      retire_victim = retire_victim |
+          ({LINE_W{retire_sel[pick_index]}} & victim_reg[pick_index*LINE_W+:LINE_W]);
+      retire_has_victim = retire_has_victim ||
+          (retire_sel[pick_index] && is_owner[pick_index] && has_victim_reg[pick_index]);
+      retire_class_pick = retire_class_pick | ({`BBL_CLASS_W{retire_sel[pick_index]}} &
+          class_reg[pick_index*`BBL_CLASS_W+:`BBL_CLASS_W]);
+      wb_slot_pick = wb_slot_pick |
+          ({WB_SLOT_W{wb_sel[pick_index]}} & wb_slot_reg[pick_index*WB_SLOT_W+:WB_SLOT_W]);
+    end
+  end
+
   // Capture the retiring entry for next cycle's wake search
   always @(posedge clk) begin
     if (s4_tsb_retire) begin
-      wake_line_reg <= line_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
-      wake_set_reg <= set_reg[s4_tsb_retire_idx*SET_W+:SET_W];
-      wake_victim_reg <= victim_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
-      wake_has_victim_reg <= is_owner[s4_tsb_retire_idx] && has_victim_reg[s4_tsb_retire_idx];
-      retire_class_reg <= class_reg[s4_tsb_retire_idx*`BBL_CLASS_W+:`BBL_CLASS_W];
+      wake_line_reg <= retire_line;
+      wake_set_reg <= retire_set;
+      wake_victim_reg <= retire_victim;
+      wake_has_victim_reg <= retire_has_victim;
+      retire_class_reg <= retire_class_pick;
     end
     if (|wb_cand) begin
-      wb_ready_slot_reg <= wb_slot_reg[encode(wb_sel)*WB_SLOT_W+:WB_SLOT_W];
+      wb_ready_slot_reg <= wb_slot_pick;
     end
   end
 
   // Load the fields of an allocated entry
-  always @(posedge clk) begin
-    if (s4_tsb_alloc) begin
-      line_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_addr;
-      set_reg[s4_tsb_idx*SET_W+:SET_W] <= s4_tsb_set;
-      way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_way;
-      victim_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
-      victim_way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_victim_way;
-      has_victim_reg[s4_tsb_idx] <= s4_tsb_has_victim;
-      wb_slot_reg[s4_tsb_idx*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
-      write_mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_write_mask;
-      rvk_cpu_reg[s4_tsb_idx] <= s4_tsb_rvk_class_cpu;
-      copy_victim_reg[s4_tsb_idx] <= s4_tsb_copy_victim;
-      kind_reg[s4_tsb_idx*KIND_W+:KIND_W] <= s4_tsb_kind;
-      class_reg[s4_tsb_idx*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_fields
+      always @(posedge clk) begin
+        if (alloc_sel[entry]) begin
+          line_reg[entry*LINE_W+:LINE_W] <= s4_tsb_addr;
+          set_reg[entry*SET_W+:SET_W] <= s4_tsb_set;
+          way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_way;
+          victim_reg[entry*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
+          victim_way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_victim_way;
+          has_victim_reg[entry] <= s4_tsb_has_victim;
+          wb_slot_reg[entry*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
+          write_mask_reg[entry*MASK_W+:MASK_W] <= s4_tsb_write_mask;
+          copy_victim_reg[entry] <= s4_tsb_copy_victim;
+          class_reg[entry*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
+        end
+      end
     end
-  end
+  endgenerate
 
   assign wb_ready = wb_ready_reg;
   assign wb_ready_slot = wb_ready_slot_reg;

@@ -59,23 +59,38 @@ module bbl_tsb_sink #(
   assign idx       = flit_htxn[IDX_W-1:0];
 
   // Entry fields selected by htxn
-  wire                   sel_owner;
-  wire                   sel_count_zero;
-  wire [     LINE_W-1:0] sel_line;
-  wire [     LINE_W-1:0] sel_victim;
-  wire                   sel_has_victim;
-  wire                   sel_copy;
-  wire [`BBL_MASK_W-1:0] sel_write_mask;
-  wire [  WB_SLOT_W-1:0] sel_wb_slot;
+  reg                       sel_owner;
+  reg                       sel_count_zero;
+  reg     [     LINE_W-1:0] sel_line;
+  reg     [     LINE_W-1:0] sel_victim;
+  reg                       sel_has_victim;
+  reg                       sel_copy;
+  reg     [`BBL_MASK_W-1:0] sel_write_mask;
+  reg     [  WB_SLOT_W-1:0] sel_wb_slot;
+  integer                   sel_index;
 
-  assign sel_owner      = ent_owner[idx];
-  assign sel_count_zero = ent_count_zero[idx];
-  assign sel_line       = ent_line[idx*LINE_W+:LINE_W];
-  assign sel_victim     = ent_victim[idx*LINE_W+:LINE_W];
-  assign sel_has_victim = ent_has_victim[idx];
-  assign sel_copy       = ent_copy[idx];
-  assign sel_write_mask = ent_write_mask[idx*`BBL_MASK_W+:`BBL_MASK_W];
-  assign sel_wb_slot    = ent_wb_slot[idx*WB_SLOT_W+:WB_SLOT_W];
+  always @* begin
+    sel_owner      = 1'b0;
+    sel_count_zero = 1'b0;
+    sel_line       = {LINE_W{1'b0}};
+    sel_victim     = {LINE_W{1'b0}};
+    sel_has_victim = 1'b0;
+    sel_copy       = 1'b0;
+    sel_write_mask = {`BBL_MASK_W{1'b0}};
+    sel_wb_slot    = {WB_SLOT_W{1'b0}};
+    for (sel_index = 0; sel_index < ENTRIES; sel_index = sel_index + 1) begin
+      if (idx == sel_index[IDX_W-1:0]) begin
+        sel_owner      = ent_owner[sel_index];
+        sel_count_zero = ent_count_zero[sel_index];
+        sel_line       = ent_line[sel_index*LINE_W+:LINE_W];
+        sel_victim     = ent_victim[sel_index*LINE_W+:LINE_W];
+        sel_has_victim = ent_has_victim[sel_index];
+        sel_copy       = ent_copy[sel_index];
+        sel_write_mask = ent_write_mask[sel_index*`BBL_MASK_W+:`BBL_MASK_W];
+        sel_wb_slot    = ent_wb_slot[sel_index*WB_SLOT_W+:WB_SLOT_W];
+      end
+    end
+  end
 
   // Classify the flit
   wire                       is_ack;

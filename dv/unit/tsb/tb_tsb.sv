@@ -87,7 +87,6 @@ module tb_tsb;
   logic [IDX_W-1:0] tsb_pay_rd_idx;
   logic [`BBL_LINE_W-1:0] tsb_pay_rd_data;
   logic [15:0] tsb_pay_rd_poison;
-  logic [IDX_W-1:0] ent_idx;
   logic [2:0] ent_kind;
   logic [SET_W-1:0] ent_set;
   logic [3:0] ent_way;
@@ -181,7 +180,6 @@ module tb_tsb;
       .tsb_operand_rd_idx   (tsb_operand_rd_idx),
       .tsb_operand_rd_data  (tsb_operand_rd_data),
       .tsb_operand_rd_poison(tsb_operand_rd_poison),
-      .ent_idx              (ent_idx),
       .ent_kind             (ent_kind),
       .ent_set              (ent_set),
       .ent_way              (ent_way),
@@ -951,7 +949,6 @@ module tb_tsb;
       tsb_operand_rd_en  = 1'b1;
       tsb_operand_rd_idx = IDX_W'($urandom());
     end
-    ent_idx = IDX_W'($urandom());
   endtask
 
   // Compare the outputs with the model
@@ -1001,9 +998,9 @@ module tb_tsb;
         fail($sformatf("offer fields of entry %0d differ", entry));
     end
 
-    // Entry read port
-    entry = int'(ent_idx);
-    if (m_state[entry] != M_FREE) begin
+    // Entry read port, which shows the offered entry
+    entry = int'(op_tsb);
+    if (op_valid && m_state[entry] != M_FREE) begin
       if (ent_kind !== m_kind[entry][2:0] || ent_set !== m_set[entry][SET_W-1:0] ||
           ent_write_mask !== m_write_mask[entry] || ent_rvk_class_cpu !== m_rvk_cpu[entry] ||
           ent_data_mask !== m_data_mask[entry])
