@@ -2,30 +2,34 @@
 
 `include "bbl_defs.vh"
 
-module bbl_tsb_formal (
-    input logic       clk,
-    input logic       any_req,
-    input logic [1:0] any_req_addr,
-    input logic       any_take,
-    input logic       any_own,
-    input logic [1:0] any_count,
-    input logic       any_rsp,
-    input logic [1:0] any_rsp_idx,
-    input logic       any_rsp_rvk,
-    input logic       any_rsp_low,
-    input logic       any_rsp_high,
-    input logic       any_rsp_victim,
-    input logic       any_fill,
-    input logic [1:0] any_fill_idx,
-    input logic       any_fill_half,
-    input logic       any_amo,
-    input logic       any_amo_retire,
-    input logic [1:0] any_amo_idx
+module bbl_tsb_formal #(
+    // Four entries for the proof, 32 for the bounded check
+    parameter int ENTRIES = 4,
+    parameter int IDX_W   = 2,
+    // Check the proof helpers as well
+    parameter bit HELPERS = 1'b1
+) (
+    input logic             clk,
+    input logic             any_req,
+    input logic [      1:0] any_req_addr,
+    input logic             any_take,
+    input logic             any_own,
+    input logic [      1:0] any_count,
+    input logic             any_rsp,
+    input logic [IDX_W-1:0] any_rsp_idx,
+    input logic             any_rsp_rvk,
+    input logic             any_rsp_low,
+    input logic             any_rsp_high,
+    input logic             any_rsp_victim,
+    input logic             any_fill,
+    input logic [IDX_W-1:0] any_fill_idx,
+    input logic             any_fill_half,
+    input logic             any_amo,
+    input logic             any_amo_retire,
+    input logic [IDX_W-1:0] any_amo_idx
 );
 
-  // Reduced size: four entries, four lines in two sets of one way
-  localparam int ENTRIES = 4;
-  localparam int IDX_W = 2;
+  // Four lines in two sets of one way
   localparam int LINE_W = 2;
   localparam int SET_W = 1;
   localparam int COUNT_W = 4;
@@ -137,11 +141,11 @@ module bbl_tsb_formal (
       .s4_tsb_retire        (s4_tsb_retire),
       .s4_tsb_retire_idx    (s4_tsb_retire_idx),
       .tsb_pay_rd_en        (1'b0),
-      .tsb_pay_rd_idx       (2'd0),
+      .tsb_pay_rd_idx       ('0),
       .tsb_pay_rd_data      (),
       .tsb_pay_rd_poison    (),
       .tsb_operand_rd_en    (1'b0),
-      .tsb_operand_rd_idx   (2'd0),
+      .tsb_operand_rd_idx   ('0),
       .tsb_operand_rd_data  (),
       .tsb_operand_rd_poison(),
       .ent_kind             (),
@@ -638,7 +642,7 @@ module bbl_tsb_formal (
   end
 
   always_comb begin
-    if (!rst) assert (!helper_fault);
+    if (!rst && HELPERS) assert (!helper_fault);
   end
 
 endmodule

@@ -151,10 +151,8 @@ module bbl_tsb #(
   localparam Q_LINE = 0;
   localparam Q_VICTIM = 1;
   localparam Q_SET = 2;
-  localparam Q_DONE = 3;
-  localparam Q_READY = 4;
-  localparam Q_MATCH = 5;
-  localparam QUERIES = 6;
+  localparam Q_OFFER = 3;
+  localparam QUERIES = 4;
 
   // Control state
   reg  [        ENTRIES*ST_W-1:0] state_reg;
@@ -225,6 +223,7 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] wake_set_member;
   wire [             ENTRIES-1:0] done_cand_next;
   wire [             ENTRIES-1:0] ready_cand_next;
+  wire [             ENTRIES-1:0] offer_cand_next;
   wire [             ENTRIES-1:0] wb_cand;
 
   // Sink outputs
@@ -236,6 +235,7 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] alloc_sel;
   wire [             ENTRIES-1:0] retire_sel;
   wire [             ENTRIES-1:0] fill_sel;
+  wire [             ENTRIES-1:0] fill_dec;
   wire [             ENTRIES-1:0] fresh_sel;
   wire [             ENTRIES-1:0] sink_wr_sel;
   wire [             ENTRIES-1:0] wake_sel;
@@ -296,7 +296,8 @@ module bbl_tsb #(
       // Write selects
       assign alloc_sel[entry] = s4_tsb_alloc && (s4_tsb_idx == entry);
       assign retire_sel[entry] = s4_tsb_retire && (s4_tsb_retire_idx == entry);
-      assign fill_sel[entry] = fill_valid && fill_ready && (fill_tsb == entry);
+      assign fill_dec[entry] = (fill_tsb == entry);
+      assign fill_sel[entry] = fill_valid && fill_ready && fill_dec[entry];
       assign fresh_sel[entry] = alloc_sel[entry] && is_free[entry];
       assign sink_wr_sel[entry] = sink_wr_en && (sink_wr_idx == entry);
     end
@@ -319,9 +320,7 @@ module bbl_tsb #(
   assign age_query[Q_LINE*ENTRIES+:ENTRIES] = wake_line_member;
   assign age_query[Q_VICTIM*ENTRIES+:ENTRIES] = wake_victim_member;
   assign age_query[Q_SET*ENTRIES+:ENTRIES] = wake_set_member;
-  assign age_query[Q_DONE*ENTRIES+:ENTRIES] = done_cand_next & ~fresh_sel;
-  assign age_query[Q_READY*ENTRIES+:ENTRIES] = ready_cand_next & ~fresh_sel;
-  assign age_query[Q_MATCH*ENTRIES+:ENTRIES] = line_hit;
+  assign age_query[Q_OFFER*ENTRIES+:ENTRIES] = offer_cand_next & ~fresh_sel;
 
   bbl_tsb_age #(
       .ENTRIES(ENTRIES),
@@ -365,15 +364,11 @@ module bbl_tsb #(
     end
   endfunction
 
-  // Lookup results
-  wire [IDX_W-1:0] owner_idx;
-  wire [IDX_W-1:0] oldest_match_idx;
-
-  assign owner_idx = encode(owner_hit);
-  assign oldest_match_idx = encode(age_oldest[Q_MATCH*ENTRIES+:ENTRIES]);
+  // Lookup results. The pipe reads the index only with tsb_match_owner, so
+  // it names the owner and nothing else.
   assign tsb_match = |(line_hit | victim_hit);
   assign tsb_match_owner = |owner_hit;
-  assign tsb_match_idx = tsb_match_owner ? owner_idx : oldest_match_idx;
+  assign tsb_match_idx = encode(owner_hit);
   assign tsb_free_idx = encode(lowest(is_free));
 
   // Wake the oldest waiter on the retired line, on its victim and in its set.
@@ -390,12 +385,11 @@ module bbl_tsb #(
       age_oldest[Q_SET*ENTRIES+:ENTRIES];
 
   // Choose next cycle's offer from the next state, DONE before WAKE and
-  // oldest first, so that the fields RAM is read a cycle ahead. An entry
+  // oldest first, so that the fields RAM is read a cycle ahead. One age query
+  // serves both kinds, on DONE candidates when there are any. An entry
   // allocated now is the youngest, so it is picked only as the sole candidate.
   wire               any_done_next;
   wire               any_ready_next;
-  wire [ENTRIES-1:0] done_pick_next;
-  wire [ENTRIES-1:0] ready_pick_next;
   wire [ENTRIES-1:0] op_sel_next;
   wire [  IDX_W-1:0] op_idx_next;
   wire               op_take;
@@ -406,11 +400,9 @@ module bbl_tsb #(
 
   assign any_done_next = |done_cand_next;
   assign any_ready_next = |ready_cand_next;
-  assign done_pick_next = (|(done_cand_next & ~fresh_sel)) ?
-      age_oldest[Q_DONE*ENTRIES+:ENTRIES] : (done_cand_next & fresh_sel);
-  assign ready_pick_next = (|(ready_cand_next & ~fresh_sel)) ?
-      age_oldest[Q_READY*ENTRIES+:ENTRIES] : (ready_cand_next & fresh_sel);
-  assign op_sel_next = any_done_next ? done_pick_next : ready_pick_next;
+  assign offer_cand_next = any_done_next ? done_cand_next : ready_cand_next;
+  assign op_sel_next = (|(offer_cand_next & ~fresh_sel)) ?
+      age_oldest[Q_OFFER*ENTRIES+:ENTRIES] : (offer_cand_next & fresh_sel);
   assign op_idx_next = encode(op_sel_next);
 
   always @(posedge clk) begin
@@ -578,16 +570,16 @@ module bbl_tsb #(
       .err_pulse     (sink_err_pulse)
   );
 
-  // Write mask of the filled entry
+  // Write mask of the filled entry, an OR of decoded entries so that the
+  // path from fill_tsb to the payload mask pins stays shallow
   reg [MASK_W-1:0] fill_mask_pick;
   integer fill_index;
 
   always @* begin
     fill_mask_pick = {MASK_W{1'b0}};
     for (fill_index = 0; fill_index < ENTRIES; fill_index = fill_index + 1) begin
-      if (fill_tsb == fill_index[IDX_W-1:0]) begin
-        fill_mask_pick = write_mask_reg[fill_index*MASK_W+:MASK_W];
-      end
+      fill_mask_pick = fill_mask_pick |
+          ({MASK_W{fill_dec[fill_index]}} & write_mask_reg[fill_index*MASK_W+:MASK_W]);
     end
   end
 

@@ -58,7 +58,8 @@ module bbl_tsb_sink #(
   assign flit_half = rsp_flit[`BBL_HDR_HALF_BIT];
   assign idx       = flit_htxn[IDX_W-1:0];
 
-  // Entry fields selected by htxn
+  // Entry fields selected by htxn, as an OR of decoded entries
+  wire    [    ENTRIES-1:0] idx_dec;
   reg                       sel_owner;
   reg                       sel_count_zero;
   reg     [     LINE_W-1:0] sel_line;
@@ -79,16 +80,17 @@ module bbl_tsb_sink #(
     sel_write_mask = {`BBL_MASK_W{1'b0}};
     sel_wb_slot    = {WB_SLOT_W{1'b0}};
     for (sel_index = 0; sel_index < ENTRIES; sel_index = sel_index + 1) begin
-      if (idx == sel_index[IDX_W-1:0]) begin
-        sel_owner      = ent_owner[sel_index];
-        sel_count_zero = ent_count_zero[sel_index];
-        sel_line       = ent_line[sel_index*LINE_W+:LINE_W];
-        sel_victim     = ent_victim[sel_index*LINE_W+:LINE_W];
-        sel_has_victim = ent_has_victim[sel_index];
-        sel_copy       = ent_copy[sel_index];
-        sel_write_mask = ent_write_mask[sel_index*`BBL_MASK_W+:`BBL_MASK_W];
-        sel_wb_slot    = ent_wb_slot[sel_index*WB_SLOT_W+:WB_SLOT_W];
-      end
+      sel_owner = sel_owner || (idx_dec[sel_index] && ent_owner[sel_index]);
+      sel_count_zero = sel_count_zero || (idx_dec[sel_index] && ent_count_zero[sel_index]);
+      sel_line = sel_line | ({LINE_W{idx_dec[sel_index]}} & ent_line[sel_index*LINE_W+:LINE_W]);
+      sel_victim = sel_victim |
+          ({LINE_W{idx_dec[sel_index]}} & ent_victim[sel_index*LINE_W+:LINE_W]);
+      sel_has_victim = sel_has_victim || (idx_dec[sel_index] && ent_has_victim[sel_index]);
+      sel_copy = sel_copy || (idx_dec[sel_index] && ent_copy[sel_index]);
+      sel_write_mask = sel_write_mask | ({`BBL_MASK_W{idx_dec[sel_index]}} &
+          ent_write_mask[sel_index*`BBL_MASK_W+:`BBL_MASK_W]);
+      sel_wb_slot = sel_wb_slot |
+          ({WB_SLOT_W{idx_dec[sel_index]}} & ent_wb_slot[sel_index*WB_SLOT_W+:WB_SLOT_W]);
     end
   end
 
@@ -169,6 +171,7 @@ module bbl_tsb_sink #(
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_dec
+      assign idx_dec[entry] = (idx == entry);
       assign dec[entry] = dec_valid_reg && (idx_reg == entry);
     end
   endgenerate

@@ -969,8 +969,8 @@ module tb_tsb;
       fail($sformatf("tsb_match %0b, model %0b", tsb_match, expect_match));
     if (tsb_match_owner !== (owner >= 0))
       fail($sformatf("tsb_match_owner %0b, model %0b", tsb_match_owner, owner >= 0));
-    if (expect_match) begin
-      expect_idx = (owner >= 0) ? owner : oldest_match(longint'(s1_lookup_addr));
+    if (owner >= 0) begin
+      expect_idx = owner;
       if (tsb_match_idx !== expect_idx[IDX_W-1:0])
         fail($sformatf("tsb_match_idx %0d, model %0d", tsb_match_idx, expect_idx));
     end
