@@ -475,20 +475,23 @@ Transient-state buffer (``bbl_tsb``)
 
 An entry is free, an owner (of a line, with an optional victim) or a waiter
 (on a line, or on a set whose permitted ways are all held). Age order is kept
-in an age matrix, which gives the oldest member of any subset in one cycle.
-Every retirement, of an owner or of a replayed waiter, marks up to three
-entries ready: the oldest waiter of either kind on its line, the oldest on
-its victim line, and the oldest set waiter of its set that is on neither
-line. Waking only set waiters when no line waiter exists stalls them, because
-a woken set waiter that hits and retires would then wake nobody. The
+in an age matrix of 496 pair bits, which gives the oldest member of a subset
+in one cycle. It answers four queries in every cycle: the three wakeups below
+and the offer. Every retirement, of an owner or of a replayed waiter, marks
+up to three entries ready: the oldest waiter of either kind on its line, the
+oldest on its victim line, and the oldest set waiter of its set that is on
+neither line. Waking only set waiters when no line waiter exists stalls them,
+because a woken set waiter that hits and retires would then wake nobody. The
 victim-line wakeup is skipped while the victim line already has a ready
 entry, so a younger waiter never replays ahead of an older one. Ready entries
 are offered to ingress as WAKE operations, oldest first. An owner entry whose
 ``count`` is zero, whose ``wait_mem`` is clear and whose victim has been
 handed to the memory unit (``wb_ready`` sent) is offered as a DONE operation,
-and DONE wins over WAKE. An entry allocated with ``s4_tsb_taken`` set, and the
-entry of an atomic whose DONE read its old value, stay taken and are never
-offered again. The write pass of the atomic or scrub retires them.
+and DONE wins over WAKE. The offer query therefore runs on the DONE
+candidates when there are any and on the ready entries otherwise. An entry
+allocated with ``s4_tsb_taken`` set, and the entry of an atomic whose DONE
+read its old value, stay taken and are never offered again. The write pass
+of the atomic or scrub retires them.
 
 The operands of atomics sit in a RAM of their own (32 entries of a word pair
 and two poison bits, behind ``bbl_ram_1r1w``) beside the payload RAM. An
@@ -509,15 +512,23 @@ DONE offered, at the earliest              2 after the flit that
 ``sink_err_pulse``                         1 after the flit
 =========================================  ======================
 
-The pipe reads an entry's fields through ``ent_idx`` (``ent_kind``,
-``ent_set``, ``ent_way``, ``ent_has_victim``, ``ent_victim_addr``,
-``ent_victim_way``, ``ent_wb_slot``, ``ent_write_mask``, ``ent_data_mask``,
-the words written into the payload since allocation). The S4 fields are
-separate ``s4_tsb_<field>`` ports.
+The lookup compares the S1 line with every entry. ``tsb_match_idx`` names
+the owner entry when ``tsb_match_owner`` is set and is zero otherwise,
+because the pipe reads it only together with ``tsb_match_owner``.
+
+The entry read port shows the fields of the offered entry (``op_tsb``) in
+the cycle of the offer: ``ent_kind``, ``ent_set``, ``ent_way``,
+``ent_has_victim``, ``ent_victim_addr``, ``ent_victim_way``, ``ent_wb_slot``,
+``ent_write_mask``, ``ent_rvk_class_cpu`` and ``ent_data_mask`` (the words
+written into the payload since allocation). The pipe takes ``ent_way`` with
+a DONE. The S4 fields are separate ``s4_tsb_<field>`` ports.
 
 Storage that is read by index is kept in 32x46 register files with one row
 per entry, so every depth is ``BBL_TSB_ENTRIES`` (32). Fields that are
-compared or updated in every cycle stay in flops.
+compared or updated in every cycle stay in flops. A field written at
+allocation is loaded through an enable decoded per entry, and a field read by
+index is an OR of the entries gated by a decoded or one-hot index, so that
+neither becomes a shifter across the whole array.
 
 ======================  ==============  =============  ==========================
 storage                 entries x bits  kept in        reason
@@ -532,25 +543,26 @@ state, ``count``,       32 x 30         flops          updated or compared in
 ``data_mask`` and                                      every cycle
 flags
 age matrix              496 pair bits   flops          queried in every cycle
-request fields          32 x 38         register file  read only by the offer
-class                   32 x 2          flops          read by the offer and by
-                                                       a retirement in one cycle
-write mask              32 x 16         flops          read by the sink, the fill
-                                                       and ``ent_idx`` in the
-                                                       cycle their index arrives
-write-back slot         32 x 3          flops          read by the sink,
-                                                       ``wb_ready`` and
-                                                       ``ent_idx`` in one cycle
-kind and CPU revoke     32 x 4          flops          read through ``ent_idx``
-                                                       in the cycle it arrives
+class                   32 x 2          flops          read by a retirement
+write mask              32 x 16         flops          read by the sink and the
+                                                       fill in the cycle their
+                                                       index arrives
+write-back slot         32 x 3          flops          read by the sink and for
+                                                       ``wb_ready``
+offered fields          32 x 149        register file  read only for the offer
+                                                       and the entry read port
 atomic operand          32 x 66         register file  read by entry in S3
 payload                 32 x 528        register file  read by entry in S3
 ======================  ==============  =============  ==========================
 
-The request fields are ``type``, ``src``, ``txn``, ``mask``, ``amo``,
-``slot`` and ``has_slot``. The TSB chooses each offer a cycle ahead: from the
-next state of every entry it picks next cycle's DONE or WAKE, registers the
-choice and reads that entry's request fields in the same cycle. The fields
+The offered fields are the request fields (``type``, ``src``, ``txn``,
+``mask``, ``amo``, ``slot`` and ``has_slot``), the line and class, and copies
+of the fields shown at the entry read port, 149 bits at ``SET_W`` 9 in four
+register files. The fields that the slice uses (the request fields, line,
+class and way, 78 bits) sit in the lowest two, and the upper two drive only
+ports that the slice leaves open. The TSB chooses each offer a cycle ahead:
+from the next state of every entry it picks next cycle's DONE or WAKE,
+registers the choice and reads that entry's fields in the same cycle. The fields
 therefore appear with the offer, and every cycle count in the event table is
 the same as with the fields in flops. An entry allocated in the cycle of the
 choice becomes the youngest, so it is picked only when no other entry is a
