@@ -517,132 +517,138 @@ module bbl_tsb_formal #(
     end
   end
 
-  // Proof helpers: the entries match the shadow, ages form a total order,
-  // a line has at most one ready entry and it is the oldest waiter, and a set
-  // waiter is the oldest waiter on its line
-  function automatic logic [2:0] dut_state(input int entry);
-    return dut.state_reg[entry*3+:3];
-  endfunction
+  // Leave the helpers out of the bounded check, whose size they would
+  // multiply
+  generate
+    if (HELPERS) begin : g_helpers
+      // Proof helpers: the entries match the shadow, ages form a total order,
+      // a line has at most one ready entry and it is the oldest waiter, and a set
+      // waiter is the oldest waiter on its line
+      function automatic logic [2:0] dut_state(input int entry);
+        return dut.state_reg[entry*3+:3];
+      endfunction
 
-  function automatic logic dut_older(input int first, input int second);
-    int low;
-    int high;
-    int pair;
-    low  = (first < second) ? first : second;
-    high = (first < second) ? second : first;
-    pair = low * (2 * ENTRIES - low - 1) / 2 + high - low - 1;
-    return (first < second) ? dut.u_age.pair_reg[pair] : !dut.u_age.pair_reg[pair];
-  endfunction
+      function automatic logic dut_older(input int first, input int second);
+        int low;
+        int high;
+        int pair;
+        low  = (first < second) ? first : second;
+        high = (first < second) ? second : first;
+        pair = low * (2 * ENTRIES - low - 1) / 2 + high - low - 1;
+        return (first < second) ? dut.u_age.pair_reg[pair] : !dut.u_age.pair_reg[pair];
+      endfunction
 
-  // Line field of the offer register file, above the class and request fields
-  localparam int ADDR_LSB = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_MASK_W + `BBL_AMO_W + 3 +
-      1 + `BBL_CLASS_W;
+      // Line field of the offer register file, above the class and request fields
+      localparam int ADDR_LSB = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_MASK_W + `BBL_AMO_W + 3 +
+        1 + `BBL_CLASS_W;
 
-  function automatic logic [LINE_W-1:0] ram_line(input int entry);
-    return dut.u_fields.flop_gen.mem[entry][ADDR_LSB+:LINE_W];
-  endfunction
+      function automatic logic [LINE_W-1:0] ram_line(input int entry);
+        return dut.u_fields.flop_gen.mem[entry][ADDR_LSB+:LINE_W];
+      endfunction
 
-  logic helper_fault;
+      logic helper_fault;
 
-  always_comb begin
-    helper_fault = 1'b0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if ((dut_state(entry) == 3'd0) != !sh_valid[entry]) helper_fault = 1'b1;
-      if (dut_state(entry) > 3'd4) helper_fault = 1'b1;
-      if (sh_valid[entry]) begin
-        if ((dut_state(entry) == 3'd1) != (sh_kind[entry] == SH_OWNER)) helper_fault = 1'b1;
-        if (sh_kind[entry] == SH_LINE && dut_state(entry) == 3'd3) helper_fault = 1'b1;
-        if (sh_kind[entry] == SH_SET && dut_state(entry) == 3'd2) helper_fault = 1'b1;
-        if (sh_kind[entry] == 2'd3) helper_fault = 1'b1;
-        if (dut.offered_reg[entry] != sh_taken[entry]) helper_fault = 1'b1;
-        if (sh_taken[entry] && (dut_state(entry) == 3'd2 || dut_state(entry) == 3'd3))
-          helper_fault = 1'b1;
-        if (dut.line_reg[entry*LINE_W+:LINE_W] != sh_line[entry]) helper_fault = 1'b1;
-        if (ram_line(entry) != sh_line[entry]) helper_fault = 1'b1;
-        if (dut.set_reg[entry] != sh_line[entry][0]) helper_fault = 1'b1;
-        if (sh_kind[entry] == SH_OWNER) begin
-          if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
-          if (sh_has_victim[entry] && dut.victim_reg[entry*LINE_W+:LINE_W] != sh_victim[entry])
-            helper_fault = 1'b1;
-          if (dut.count_reg[entry*COUNT_W+:COUNT_W] - COUNT_W'(dut.sink_dec[entry]) !=
-              sh_count[entry])
-            helper_fault = 1'b1;
-          if (dut.wait_mem_reg[entry] != (sh_fill_need[entry] != 2'b00)) helper_fault = 1'b1;
-          if (sh_fill_need[entry] != 2'b00 && dut.fill_seen_reg[entry*2+:2] != ~sh_fill_need[entry])
-            helper_fault = 1'b1;
-          if (sh_open[entry] && sh_count[entry] == '0) helper_fault = 1'b1;
-          if (sh_count[entry] > COUNT_W'(3)) helper_fault = 1'b1;
-        end else begin
-          if (sh_open[entry] || sh_fill_need[entry] != 2'b00) helper_fault = 1'b1;
-        end
-        if (dut.wb_pend_reg[entry] && !(sh_kind[entry] == SH_OWNER && sh_has_victim[entry]))
-          helper_fault = 1'b1;
-      end
-      if (dut.sink_dec[entry] &&
-          !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && !sh_taken[entry]))
-        helper_fault = 1'b1;
-      for (int other = 0; other < ENTRIES; other++) begin
-        if (other != entry && sh_valid[entry] && sh_valid[other]) begin
-          if (sh_older[entry][other] == sh_older[other][entry]) helper_fault = 1'b1;
-          if (dut_older(entry, other) != sh_older[entry][other]) helper_fault = 1'b1;
-          for (int third = 0; third < ENTRIES; third++) begin
-            if (third != entry && third != other && sh_valid[third] && sh_older[entry][other] &&
-                sh_older[other][third] && !sh_older[entry][third])
+      always_comb begin
+        helper_fault = 1'b0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if ((dut_state(entry) == 3'd0) != !sh_valid[entry]) helper_fault = 1'b1;
+          if (dut_state(entry) > 3'd4) helper_fault = 1'b1;
+          if (sh_valid[entry]) begin
+            if ((dut_state(entry) == 3'd1) != (sh_kind[entry] == SH_OWNER)) helper_fault = 1'b1;
+            if (sh_kind[entry] == SH_LINE && dut_state(entry) == 3'd3) helper_fault = 1'b1;
+            if (sh_kind[entry] == SH_SET && dut_state(entry) == 3'd2) helper_fault = 1'b1;
+            if (sh_kind[entry] == 2'd3) helper_fault = 1'b1;
+            if (dut.offered_reg[entry] != sh_taken[entry]) helper_fault = 1'b1;
+            if (sh_taken[entry] && (dut_state(entry) == 3'd2 || dut_state(entry) == 3'd3))
+              helper_fault = 1'b1;
+            if (dut.line_reg[entry*LINE_W+:LINE_W] != sh_line[entry]) helper_fault = 1'b1;
+            if (ram_line(entry) != sh_line[entry]) helper_fault = 1'b1;
+            if (dut.set_reg[entry] != sh_line[entry][0]) helper_fault = 1'b1;
+            if (sh_kind[entry] == SH_OWNER) begin
+              if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
+              if (sh_has_victim[entry] && dut.victim_reg[entry*LINE_W+:LINE_W] != sh_victim[entry])
+                helper_fault = 1'b1;
+              if (dut.count_reg[entry*COUNT_W+:COUNT_W] - COUNT_W'(dut.sink_dec[entry]) !=
+                sh_count[entry])
+                helper_fault = 1'b1;
+              if (dut.wait_mem_reg[entry] != (sh_fill_need[entry] != 2'b00)) helper_fault = 1'b1;
+              if (sh_fill_need[entry] != 2'b00 && dut.fill_seen_reg[entry*2+:2] != ~sh_fill_need[entry])
+                helper_fault = 1'b1;
+              if (sh_open[entry] && sh_count[entry] == '0) helper_fault = 1'b1;
+              if (sh_count[entry] > COUNT_W'(3)) helper_fault = 1'b1;
+            end else begin
+              if (sh_open[entry] || sh_fill_need[entry] != 2'b00) helper_fault = 1'b1;
+            end
+            if (dut.wb_pend_reg[entry] && !(sh_kind[entry] == SH_OWNER && sh_has_victim[entry]))
               helper_fault = 1'b1;
           end
-          if (sh_line[other] == sh_line[entry] && sh_older[other][entry] &&
-              sh_kind[other] != SH_OWNER && !sh_taken[other] &&
-              (dut_state(
-                  entry
-              ) == 3'd4 || dut_state(
-                  entry
-              ) == 3'd3))
+          if (dut.sink_dec[entry] &&
+            !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && !sh_taken[entry]))
             helper_fault = 1'b1;
-          if (sh_line[other] == sh_line[entry] && dut_state(
-                  entry
-              ) == 3'd4 && dut_state(
-                  other
-              ) == 3'd4)
+          for (int other = 0; other < ENTRIES; other++) begin
+            if (other != entry && sh_valid[entry] && sh_valid[other]) begin
+              if (sh_older[entry][other] == sh_older[other][entry]) helper_fault = 1'b1;
+              if (dut_older(entry, other) != sh_older[entry][other]) helper_fault = 1'b1;
+              for (int third = 0; third < ENTRIES; third++) begin
+                if (third != entry && third != other && sh_valid[third] && sh_older[entry][other] &&
+                  sh_older[other][third] && !sh_older[entry][third])
+                  helper_fault = 1'b1;
+              end
+              if (sh_line[other] == sh_line[entry] && sh_older[other][entry] &&
+                sh_kind[other] != SH_OWNER && !sh_taken[other] &&
+                (dut_state(
+                      entry
+                  ) == 3'd4 || dut_state(
+                      entry
+                  ) == 3'd3))
+                helper_fault = 1'b1;
+              if (sh_line[other] == sh_line[entry] && dut_state(
+                      entry
+                  ) == 3'd4 && dut_state(
+                      other
+                  ) == 3'd4)
+                helper_fault = 1'b1;
+              if (sh_line[other] == sh_line[entry] && dut_state(
+                      entry
+                  ) == 3'd3 && dut_state(
+                      other
+                  ) == 3'd4)
+                helper_fault = 1'b1;
+            end
+          end
+        end
+
+        // Wake stage
+        if (dut.wake_valid_reg != sh_wake_valid) helper_fault = 1'b1;
+        if (sh_wake_valid) begin
+          if (dut.wake_line_reg != sh_wake_line || dut.wake_set_reg != sh_wake_line[0])
             helper_fault = 1'b1;
-          if (sh_line[other] == sh_line[entry] && dut_state(
-                  entry
-              ) == 3'd3 && dut_state(
-                  other
-              ) == 3'd4)
+          if (dut.wake_has_victim_reg != sh_wake_has_victim) helper_fault = 1'b1;
+          if (sh_wake_has_victim && (dut.wake_victim_reg != sh_wake_victim ||
+                                   sh_wake_victim == sh_wake_line))
+            helper_fault = 1'b1;
+        end
+
+        // Offered line, read a cycle ahead
+        if (op_valid && op_addr != sh_line[op_tsb]) helper_fault = 1'b1;
+
+        // Operation in flight
+        if (pend_valid && !pend_fresh && !(sh_valid[pend_tsb] && sh_taken[pend_tsb]))
+          helper_fault = 1'b1;
+
+        // An atomic's entry owns its line, is taken and waits for nothing
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (sh_amo[entry] && !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && sh_taken[entry] &&
+                               sh_count[entry] == '0 && !sh_open[entry] &&
+                               sh_fill_need[entry] == 2'b00))
             helper_fault = 1'b1;
         end
       end
+
+      always_comb begin
+        if (!rst) assert (!helper_fault);
+      end
     end
-
-    // Wake stage
-    if (dut.wake_valid_reg != sh_wake_valid) helper_fault = 1'b1;
-    if (sh_wake_valid) begin
-      if (dut.wake_line_reg != sh_wake_line || dut.wake_set_reg != sh_wake_line[0])
-        helper_fault = 1'b1;
-      if (dut.wake_has_victim_reg != sh_wake_has_victim) helper_fault = 1'b1;
-      if (sh_wake_has_victim && (dut.wake_victim_reg != sh_wake_victim ||
-                                 sh_wake_victim == sh_wake_line))
-        helper_fault = 1'b1;
-    end
-
-    // Offered line, read a cycle ahead
-    if (op_valid && op_addr != sh_line[op_tsb]) helper_fault = 1'b1;
-
-    // Operation in flight
-    if (pend_valid && !pend_fresh && !(sh_valid[pend_tsb] && sh_taken[pend_tsb]))
-      helper_fault = 1'b1;
-
-    // An atomic's entry owns its line, is taken and waits for nothing
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (sh_amo[entry] && !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && sh_taken[entry] &&
-                             sh_count[entry] == '0 && !sh_open[entry] &&
-                             sh_fill_need[entry] == 2'b00))
-        helper_fault = 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (!rst && HELPERS) assert (!helper_fault);
-  end
+  endgenerate
 
 endmodule
