@@ -73,8 +73,7 @@ module bbl_tsb #(
     output wire [2*`BBL_WORD_W-1:0] tsb_operand_rd_data,
     output wire [              1:0] tsb_operand_rd_poison,
 
-    // Entry fields for the pipe
-    input  wire [      IDX_W-1:0] ent_idx,
+    // Fields of the offered entry
     output wire [     KIND_W-1:0] ent_kind,
     output wire [      SET_W-1:0] ent_set,
     output wire [      WAY_W-1:0] ent_way,
@@ -152,10 +151,8 @@ module bbl_tsb #(
   localparam Q_LINE = 0;
   localparam Q_VICTIM = 1;
   localparam Q_SET = 2;
-  localparam Q_DONE = 3;
-  localparam Q_READY = 4;
-  localparam Q_MATCH = 5;
-  localparam QUERIES = 6;
+  localparam Q_OFFER = 3;
+  localparam QUERIES = 4;
 
   // Control state
   reg  [        ENTRIES*ST_W-1:0] state_reg;
@@ -184,9 +181,7 @@ module bbl_tsb #(
   reg  [             ENTRIES-1:0] has_victim_reg;
   reg  [   ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
-  reg  [             ENTRIES-1:0] rvk_cpu_reg;
   reg  [             ENTRIES-1:0] copy_victim_reg;
-  reg  [      ENTRIES*KIND_W-1:0] kind_reg;
   reg  [ENTRIES*`BBL_CLASS_W-1:0] class_reg;
 
   // Wake stage, the entry retired last cycle
@@ -228,6 +223,7 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] wake_set_member;
   wire [             ENTRIES-1:0] done_cand_next;
   wire [             ENTRIES-1:0] ready_cand_next;
+  wire [             ENTRIES-1:0] offer_cand_next;
   wire [             ENTRIES-1:0] wb_cand;
 
   // Sink outputs
@@ -239,6 +235,7 @@ module bbl_tsb #(
   wire [             ENTRIES-1:0] alloc_sel;
   wire [             ENTRIES-1:0] retire_sel;
   wire [             ENTRIES-1:0] fill_sel;
+  wire [             ENTRIES-1:0] fill_dec;
   wire [             ENTRIES-1:0] fresh_sel;
   wire [             ENTRIES-1:0] sink_wr_sel;
   wire [             ENTRIES-1:0] wake_sel;
@@ -299,7 +296,8 @@ module bbl_tsb #(
       // Write selects
       assign alloc_sel[entry] = s4_tsb_alloc && (s4_tsb_idx == entry);
       assign retire_sel[entry] = s4_tsb_retire && (s4_tsb_retire_idx == entry);
-      assign fill_sel[entry] = fill_valid && fill_ready && (fill_tsb == entry);
+      assign fill_dec[entry] = (fill_tsb == entry);
+      assign fill_sel[entry] = fill_valid && fill_ready && fill_dec[entry];
       assign fresh_sel[entry] = alloc_sel[entry] && is_free[entry];
       assign sink_wr_sel[entry] = sink_wr_en && (sink_wr_idx == entry);
     end
@@ -322,9 +320,7 @@ module bbl_tsb #(
   assign age_query[Q_LINE*ENTRIES+:ENTRIES] = wake_line_member;
   assign age_query[Q_VICTIM*ENTRIES+:ENTRIES] = wake_victim_member;
   assign age_query[Q_SET*ENTRIES+:ENTRIES] = wake_set_member;
-  assign age_query[Q_DONE*ENTRIES+:ENTRIES] = done_cand_next & ~fresh_sel;
-  assign age_query[Q_READY*ENTRIES+:ENTRIES] = ready_cand_next & ~fresh_sel;
-  assign age_query[Q_MATCH*ENTRIES+:ENTRIES] = line_hit;
+  assign age_query[Q_OFFER*ENTRIES+:ENTRIES] = offer_cand_next & ~fresh_sel;
 
   bbl_tsb_age #(
       .ENTRIES(ENTRIES),
@@ -368,15 +364,11 @@ module bbl_tsb #(
     end
   endfunction
 
-  // Lookup results
-  wire [IDX_W-1:0] owner_idx;
-  wire [IDX_W-1:0] oldest_match_idx;
-
-  assign owner_idx = encode(owner_hit);
-  assign oldest_match_idx = encode(age_oldest[Q_MATCH*ENTRIES+:ENTRIES]);
+  // Lookup results. The pipe reads the index only with tsb_match_owner, so
+  // it names the owner and nothing else.
   assign tsb_match = |(line_hit | victim_hit);
   assign tsb_match_owner = |owner_hit;
-  assign tsb_match_idx = tsb_match_owner ? owner_idx : oldest_match_idx;
+  assign tsb_match_idx = encode(owner_hit);
   assign tsb_free_idx = encode(lowest(is_free));
 
   // Wake the oldest waiter on the retired line, on its victim and in its set.
@@ -393,12 +385,11 @@ module bbl_tsb #(
       age_oldest[Q_SET*ENTRIES+:ENTRIES];
 
   // Choose next cycle's offer from the next state, DONE before WAKE and
-  // oldest first, so that the fields RAM is read a cycle ahead. An entry
+  // oldest first, so that the fields RAM is read a cycle ahead. One age query
+  // serves both kinds, on DONE candidates when there are any. An entry
   // allocated now is the youngest, so it is picked only as the sole candidate.
   wire               any_done_next;
   wire               any_ready_next;
-  wire [ENTRIES-1:0] done_pick_next;
-  wire [ENTRIES-1:0] ready_pick_next;
   wire [ENTRIES-1:0] op_sel_next;
   wire [  IDX_W-1:0] op_idx_next;
   wire               op_take;
@@ -409,11 +400,9 @@ module bbl_tsb #(
 
   assign any_done_next = |done_cand_next;
   assign any_ready_next = |ready_cand_next;
-  assign done_pick_next = (|(done_cand_next & ~fresh_sel)) ?
-      age_oldest[Q_DONE*ENTRIES+:ENTRIES] : (done_cand_next & fresh_sel);
-  assign ready_pick_next = (|(ready_cand_next & ~fresh_sel)) ?
-      age_oldest[Q_READY*ENTRIES+:ENTRIES] : (ready_cand_next & fresh_sel);
-  assign op_sel_next = any_done_next ? done_pick_next : ready_pick_next;
+  assign offer_cand_next = any_done_next ? done_cand_next : ready_cand_next;
+  assign op_sel_next = (|(offer_cand_next & ~fresh_sel)) ?
+      age_oldest[Q_OFFER*ENTRIES+:ENTRIES] : (offer_cand_next & fresh_sel);
   assign op_idx_next = encode(op_sel_next);
 
   always @(posedge clk) begin
@@ -434,21 +423,40 @@ module bbl_tsb #(
   assign op_valid = !rst && op_valid_reg;
   assign op_take  = op_valid && op_ready;
   assign op_kind  = op_done_reg ? OP_DONE : OP_WAKE;
-  assign op_class = class_reg[op_idx_reg*`BBL_CLASS_W+:`BBL_CLASS_W];
-  assign op_addr  = line_reg[op_idx_reg*LINE_W+:LINE_W];
   assign op_tsb   = op_idx_reg;
 
-  // Request fields read only by the offer
-  localparam FIELDS_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + MASK_W + `BBL_AMO_W + SLOT_W + 1;
+  // Fields read only for the offered entry. Those the slice uses come last,
+  // so that the register file tiles above them drive only unused ports.
+  localparam REQ_W = `BBL_MSG_W + `BBL_AGENT_W + `BBL_TXN_W + MASK_W + `BBL_AMO_W + SLOT_W + 1;
+  localparam ENT_W = KIND_W + SET_W + 2 * WAY_W + 1 + LINE_W + WB_SLOT_W + MASK_W + 1;
+  localparam FIELDS_W = REQ_W + LINE_W + `BBL_CLASS_W + ENT_W;
 
   wire [FIELDS_W-1:0] fields_wr_data;
   wire [FIELDS_W-1:0] fields_rd_data;
+  wire [FIELDS_W-1:0] fields_out;
   wire                fields_bypass;
   reg                 fields_bypass_sel_reg;
   reg  [FIELDS_W-1:0] fields_bypass_reg;
 
   assign fields_wr_data = {
-    s4_tsb_type, s4_tsb_src, s4_tsb_txn, s4_tsb_mask, s4_tsb_amo, s4_tsb_slot, s4_tsb_has_slot
+    s4_tsb_kind,
+    s4_tsb_set,
+    s4_tsb_has_victim,
+    s4_tsb_victim_addr,
+    s4_tsb_victim_way,
+    s4_tsb_wb_slot,
+    s4_tsb_write_mask,
+    s4_tsb_rvk_class_cpu,
+    s4_tsb_way,
+    s4_tsb_addr,
+    s4_tsb_class,
+    s4_tsb_type,
+    s4_tsb_src,
+    s4_tsb_txn,
+    s4_tsb_mask,
+    s4_tsb_amo,
+    s4_tsb_slot,
+    s4_tsb_has_slot
   };
 
   bbl_ram_1r1w #(
@@ -485,20 +493,42 @@ module bbl_tsb #(
     end
   end
 
-  assign {op_type, op_src, op_txn, op_mask, op_amo, op_slot, op_has_slot} =
-      fields_bypass_sel_reg ? fields_bypass_reg : fields_rd_data;
+  assign fields_out = fields_bypass_sel_reg ? fields_bypass_reg : fields_rd_data;
 
-  // Entry read port
-  assign ent_kind = kind_reg[ent_idx*KIND_W+:KIND_W];
-  assign ent_set = set_reg[ent_idx*SET_W+:SET_W];
-  assign ent_way = way_reg[ent_idx*WAY_W+:WAY_W];
-  assign ent_has_victim = has_victim_reg[ent_idx];
-  assign ent_victim_addr = victim_reg[ent_idx*LINE_W+:LINE_W];
-  assign ent_victim_way = victim_way_reg[ent_idx*WAY_W+:WAY_W];
-  assign ent_wb_slot = wb_slot_reg[ent_idx*WB_SLOT_W+:WB_SLOT_W];
-  assign ent_write_mask = write_mask_reg[ent_idx*MASK_W+:MASK_W];
-  assign ent_rvk_class_cpu = rvk_cpu_reg[ent_idx];
-  assign ent_data_mask = data_mask_reg[ent_idx*MASK_W+:MASK_W];
+  assign {
+    ent_kind,
+    ent_set,
+    ent_has_victim,
+    ent_victim_addr,
+    ent_victim_way,
+    ent_wb_slot,
+    ent_write_mask,
+    ent_rvk_class_cpu,
+    ent_way,
+    op_addr,
+    op_class,
+    op_type,
+    op_src,
+    op_txn,
+    op_mask,
+    op_amo,
+    op_slot,
+    op_has_slot
+  } = fields_out;
+
+  // Data mask of the offered entry
+  reg [MASK_W-1:0] offer_data_mask;
+  integer offer_index;
+
+  always @* begin
+    offer_data_mask = {MASK_W{1'b0}};
+    for (offer_index = 0; offer_index < ENTRIES; offer_index = offer_index + 1) begin
+      offer_data_mask = offer_data_mask |
+          ({MASK_W{op_sel_reg[offer_index]}} & data_mask_reg[offer_index*MASK_W+:MASK_W]);
+    end
+  end
+
+  assign ent_data_mask = offer_data_mask;
 
   // Response sink
   wire                   sink_wr_half;
@@ -540,6 +570,19 @@ module bbl_tsb #(
       .err_pulse     (sink_err_pulse)
   );
 
+  // Write mask of the filled entry, an OR of decoded entries so that the
+  // path from fill_tsb to the payload mask pins stays shallow
+  reg [MASK_W-1:0] fill_mask_pick;
+  integer fill_index;
+
+  always @* begin
+    fill_mask_pick = {MASK_W{1'b0}};
+    for (fill_index = 0; fill_index < ENTRIES; fill_index = fill_index + 1) begin
+      fill_mask_pick = fill_mask_pick |
+          ({MASK_W{fill_dec[fill_index]}} & write_mask_reg[fill_index*MASK_W+:MASK_W]);
+    end
+  end
+
   // Fill beats wait for a cycle without a sink payload write
   wire                  fill_wr_en;
   wire [    MASK_W-1:0] fill_write_mask;
@@ -547,7 +590,7 @@ module bbl_tsb #(
 
   assign fill_ready = !rst && !sink_wr_en;
   assign fill_wr_en = fill_valid && fill_ready;
-  assign fill_write_mask = write_mask_reg[fill_tsb*MASK_W+:MASK_W];
+  assign fill_write_mask = fill_mask_pick;
   assign fill_lanes = fill_half ? ~fill_write_mask[MASK_W-1:HALF_WORDS] :
       ~fill_write_mask[HALF_WORDS-1:0];
 
@@ -741,37 +784,71 @@ module bbl_tsb #(
     end
   end
 
+  // Fields of the retiring entry and of the finished victim
+  reg     [      LINE_W-1:0] retire_line;
+  reg     [       SET_W-1:0] retire_set;
+  reg     [      LINE_W-1:0] retire_victim;
+  reg                        retire_has_victim;
+  reg     [`BBL_CLASS_W-1:0] retire_class_pick;
+  reg     [   WB_SLOT_W-1:0] wb_slot_pick;
+  integer                    pick_index;
+
+  always @* begin
+    retire_line = {LINE_W{1'b0}};
+    retire_set = {SET_W{1'b0}};
+    retire_victim = {LINE_W{1'b0}};
+    retire_has_victim = 1'b0;
+    retire_class_pick = {`BBL_CLASS_W{1'b0}};
+    wb_slot_pick = {WB_SLOT_W{1'b0}};
+    for (pick_index = 0; pick_index < ENTRIES; pick_index = pick_index + 1) begin
+      retire_line = retire_line |
+          ({LINE_W{retire_sel[pick_index]}} & line_reg[pick_index*LINE_W+:LINE_W]);
+      retire_set = retire_set |
+          ({SET_W{retire_sel[pick_index]}} & set_reg[pick_index*SET_W+:SET_W]);
+      retire_victim = retire_victim |
+          ({LINE_W{retire_sel[pick_index]}} & victim_reg[pick_index*LINE_W+:LINE_W]);
+      retire_has_victim = retire_has_victim ||
+          (retire_sel[pick_index] && is_owner[pick_index] && has_victim_reg[pick_index]);
+      retire_class_pick = retire_class_pick | ({`BBL_CLASS_W{retire_sel[pick_index]}} &
+          class_reg[pick_index*`BBL_CLASS_W+:`BBL_CLASS_W]);
+      wb_slot_pick = wb_slot_pick |
+          ({WB_SLOT_W{wb_sel[pick_index]}} & wb_slot_reg[pick_index*WB_SLOT_W+:WB_SLOT_W]);
+    end
+  end
+
   // Capture the retiring entry for next cycle's wake search
   always @(posedge clk) begin
     if (s4_tsb_retire) begin
-      wake_line_reg <= line_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
-      wake_set_reg <= set_reg[s4_tsb_retire_idx*SET_W+:SET_W];
-      wake_victim_reg <= victim_reg[s4_tsb_retire_idx*LINE_W+:LINE_W];
-      wake_has_victim_reg <= is_owner[s4_tsb_retire_idx] && has_victim_reg[s4_tsb_retire_idx];
-      retire_class_reg <= class_reg[s4_tsb_retire_idx*`BBL_CLASS_W+:`BBL_CLASS_W];
+      wake_line_reg <= retire_line;
+      wake_set_reg <= retire_set;
+      wake_victim_reg <= retire_victim;
+      wake_has_victim_reg <= retire_has_victim;
+      retire_class_reg <= retire_class_pick;
     end
     if (|wb_cand) begin
-      wb_ready_slot_reg <= wb_slot_reg[encode(wb_sel)*WB_SLOT_W+:WB_SLOT_W];
+      wb_ready_slot_reg <= wb_slot_pick;
     end
   end
 
   // Load the fields of an allocated entry
-  always @(posedge clk) begin
-    if (s4_tsb_alloc) begin
-      line_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_addr;
-      set_reg[s4_tsb_idx*SET_W+:SET_W] <= s4_tsb_set;
-      way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_way;
-      victim_reg[s4_tsb_idx*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
-      victim_way_reg[s4_tsb_idx*WAY_W+:WAY_W] <= s4_tsb_victim_way;
-      has_victim_reg[s4_tsb_idx] <= s4_tsb_has_victim;
-      wb_slot_reg[s4_tsb_idx*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
-      write_mask_reg[s4_tsb_idx*MASK_W+:MASK_W] <= s4_tsb_write_mask;
-      rvk_cpu_reg[s4_tsb_idx] <= s4_tsb_rvk_class_cpu;
-      copy_victim_reg[s4_tsb_idx] <= s4_tsb_copy_victim;
-      kind_reg[s4_tsb_idx*KIND_W+:KIND_W] <= s4_tsb_kind;
-      class_reg[s4_tsb_idx*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_fields
+      always @(posedge clk) begin
+        if (alloc_sel[entry]) begin
+          line_reg[entry*LINE_W+:LINE_W] <= s4_tsb_addr;
+          set_reg[entry*SET_W+:SET_W] <= s4_tsb_set;
+          way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_way;
+          victim_reg[entry*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
+          victim_way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_victim_way;
+          has_victim_reg[entry] <= s4_tsb_has_victim;
+          wb_slot_reg[entry*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
+          write_mask_reg[entry*MASK_W+:MASK_W] <= s4_tsb_write_mask;
+          copy_victim_reg[entry] <= s4_tsb_copy_victim;
+          class_reg[entry*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
+        end
+      end
     end
-  end
+  endgenerate
 
   assign wb_ready = wb_ready_reg;
   assign wb_ready_slot = wb_ready_slot_reg;
