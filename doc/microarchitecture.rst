@@ -127,8 +127,8 @@ Ingress registers its selection into S0, so an operation selected in cycle 1
 is in S0 in cycle 2, and the hazard compare at selection time covers the
 operations then in S0 to S3. Ingress gives one set per candidate
 (``cand_set``, in the order replay, TSB, CPU, CU, ACC) and the pipe returns
-``pipe_set_busy_mask``. A DONE carries its entry's way (``tsb_op_way``, read
-through ``ent_idx``). A tag error corrected in S1 is written back in S4 and
+``pipe_set_busy_mask``. A DONE carries its entry's way (``tsb_op_way``, from the TSB's
+entry read port, which shows the offered entry). A tag error corrected in S1 is written back in S4 and
 the operation is replayed through a small FIFO in ingress (``replay_*``),
 which comes before every candidate but a write pass and keeps
 its reservations. After reset the tag array is cleared by a walk of ``SETS``
