@@ -307,9 +307,10 @@ module bbl_mesi_tu_mshr #(
   assign ram_rd_addr = copy_rd_en ? copy_rd_idx : hand_idx;
 
   bbl_ram_1r1w #(
-      .WIDTH  (`BBL_LINE_W),
-      .DEPTH  (ENTRIES),
-      .WMASK_W(`BBL_WORDS)
+      .WIDTH     (`BBL_LINE_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (`BBL_WORDS),
+      .FLOP_LIMIT(0)
   ) u_line_ram (
       .clk    (clk),
       .rd_en  (ram_rd_en),

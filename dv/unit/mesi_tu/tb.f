@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+BBL_ASAP7_MACROS
 rtl/common/bbl_fifo.v
 rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
@@ -10,6 +11,7 @@ dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
 dv/sva/bbl_mesi_tu_sva.sv
+dv/unit/common/fakeregfile_32x46.sv
 dv/unit/mesi_tu/tb_mesi_tu_pkg.sv
 dv/unit/mesi_tu/tb_mesi_l2.sv
 dv/unit/mesi_tu/tb_mesi_home.sv
