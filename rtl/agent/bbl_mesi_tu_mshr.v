@@ -167,7 +167,8 @@ module bbl_mesi_tu_mshr #(
   wire [       ENTRIES-1:0] inv_flat;
   wire [       ENTRIES-1:0] owned_flat;
   wire [       ENTRIES-1:0] def_valid_flat;
-  wire [ ENTRIES*DEF_W-1:0] def_flat;
+  wire [       ENTRIES-1:0] replay_ready_next;
+  wire [         IDX_W-1:0] replay_idx_next;
 
   // RAM ports
   wire                      ram_rd_en;
@@ -344,7 +345,6 @@ module bbl_mesi_tu_mshr #(
       reg                inv_reg;
       reg                owned_reg;
       reg                def_valid_reg;
-      reg  [  DEF_W-1:0] def_reg;
 
       wire               alloc_here;
       wire               sink_here;
@@ -370,7 +370,7 @@ module bbl_mesi_tu_mshr #(
       assign inv_flat[entry] = inv_reg;
       assign owned_flat[entry] = owned_reg;
       assign def_valid_flat[entry] = def_valid_reg;
-      assign def_flat[entry*DEF_W+:DEF_W] = def_reg;
+      assign replay_ready_next[entry] = (state_next == ST_REPLAY);
 
       // Step the entry state
       always @* begin
@@ -440,9 +440,6 @@ module bbl_mesi_tu_mshr #(
           kind_reg <= req_is_putm ? KIND_PUTM : (req_type_reg == L2_GETM) ? KIND_GETM : KIND_GETS;
           addr_reg <= req_addr_reg;
         end
-        if (act_defer && act_here) begin
-          def_reg <= {act_type, act_mask, act_req, act_txn, act_htxn};
-        end
       end
     end
   endgenerate
@@ -467,8 +464,28 @@ module bbl_mesi_tu_mshr #(
   assign replay_valid = |replay_ready;
   assign replay_idx = lowest(replay_ready);
   assign replay_addr = addr_flat[replay_idx*ADDR_W+:ADDR_W];
-  assign {replay_type, replay_mask, replay_req, replay_txn, replay_htxn} =
-      def_flat[replay_idx*DEF_W+:DEF_W];
+
+  // Read next cycle's replay entry in every cycle, because the register file
+  // does not hold its output. A forward is deferred while its entry waits for
+  // data, at least two cycles before the entry can replay, so the read never
+  // meets the write of the same entry.
+  assign replay_idx_next = lowest(replay_ready_next);
+
+  bbl_ram_1r1w #(
+      .WIDTH     (DEF_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) u_defer_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(replay_idx_next),
+      .rd_data({replay_type, replay_mask, replay_req, replay_txn, replay_htxn}),
+      .wr_en  (act_defer),
+      .wr_addr(act_idx),
+      .wr_data({act_type, act_mask, act_req, act_txn, act_htxn}),
+      .wr_mask(1'b1)
+  );
 
   // Pick the next answer for the L2
   assign hand_can = !load_pending_reg && !out_valid_reg && !copy_rd_en;
