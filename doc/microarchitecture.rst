@@ -860,3 +860,93 @@ take the S4 events above and the headers of the slice's own forward and
 response injection links. A forward message is counted on its first flit,
 and a response message is counted as an error once, on its first poisoned
 flit or on its RspErr flit.
+
+Translation unit (``bbl_mesi_tu``)
+----------------------------------
+
+The translation unit has an MSHR of eight entries (``ENTRIES``), and the
+index of an entry is the ``txn`` of its request. An L2 request waits in a
+one-entry request stage until it finds a free entry and no entry holds its
+line, and its request flit leaves in the same cycle as the entry is
+allocated. A GetS or GetM entry collects the response flits in its line of
+the line buffer and hands the whole line to the L2 once every word has
+arrived. A PutM entry keeps its line in the line buffer through the
+write-back window, until FwdWBAck or RspErr closes it, and then answers the
+L2 with PutAck. Responses to the L2 leave one at a time through the L2 response
+register.
+
+Forwards pass through the forward queue and are decoded one per cycle against
+the MSHR. An owner forward that meets a pending GetS or GetM is deferred in
+its entry, one per entry, and replayed after the data has reached the L2. A
+forward that needs the L2 goes through the dispatch stage to the L2, and its
+answer message is built when the L2 answers. An owner forward that finds its
+line in the write-back window is answered from the line buffer, and a FwdInv
+is acknowledged once the L2 has taken it, without waiting for its answer.
+
+Storage that is read by index is kept in 32x46 register files behind
+``bbl_ram_1r1w``. Fields that are compared or updated in every cycle stay in
+flops.
+
+======================  ==============  =============  ==========================
+storage                 entries x bits  kept in        reason
+======================  ==============  =============  ==========================
+line buffer             8 x 512         register file  read by entry, for the L2
+                                        (twelve        and for a copy from the
+                                        32x46)         write-back window
+deferred forward        8 x 35          register file  read by the replaying
+                                        (one 32x46)    entry
+entry fields            8 x 74          flops          compared with every
+                                                       request and forward, or
+                                                       updated by the sink
+request stage           1 x 564         flops          the request flit carries
+                                                       the line in the next
+                                                       cycle
+response sink           1 x 289         flops          one flit, written into
+                                                       the line buffer in the
+                                                       next cycle
+L2 response register    1 x 565         flops          held while
+                                                       ``m_l2rsp_ready`` is low
+forward queue           4 x 71          flops          ``BBL_FWD_CREDITS``
+dispatch stage          1 x 80          flops          one forward
+answer queue            4 x 70          flops          forwards at the L2
+answer builder line     1 x 528         flops          the flits of one answer
+======================  ==============  =============  ==========================
+
+The entry fields are the state, the kind, the line, the words received, their
+poison and three flags. The line buffer has one read and one write port. The
+response sink writes every data flit in the cycle after it arrives and has the
+write port first, so a PutM request, whose line is written as its entry is
+allocated, waits in the cycle after a response flit. The read port serves the
+L2 response and the copy of a line in the write-back window. The copy is read
+when the answer builder takes it, and the L2 response waits in that cycle. A
+register file does not hold its output, so every read is used in the next
+cycle only.
+
+The deferred forwards are read in every cycle at next cycle's replaying
+entry, the lowest entry whose next state is the replay state, so the fields
+appear with the replay offer. A forward is deferred while its entry still
+waits for data, at least two cycles before the entry can replay, so the read
+never meets the write of its entry.
+
+Three registers hold a whole line besides the line buffer. The request stage
+holds a PutM line for its request flit, which leaves in the cycle after the L2
+hands the request over, when the line buffer can be written but not yet read.
+The L2 response register holds the line while the L2 is not ready, which a
+register file output cannot do. The answer builder holds the line of one
+answer, from the L2 or copied from the line buffer, for up to four flits.
+Building those flits from the line buffer at send time would need its read
+port in every cycle of the answer, so the read of an L2 response would then
+wait for the answer to finish.
+
+The forward queue has one place per credit of the forward link, which the
+link requires. The answer queue has one entry per forward that the L2 holds
+unanswered, and a forward goes to the L2 only when an entry is free. Its four
+entries, the credit count of the forward link, let the L2 take as many
+forwards as the link can carry at once before the first answer. In the unit
+test (seeds 1 and 3) the queue held at most three entries and never held a
+forward back. Both queues stay in flops, because as register files each would
+take two 32x46 macros, more area than its 284 or 280 flops.
+
+The unit test builds the register files from their models, whose output is
+random in a cycle after no read, so a read used a cycle late fails the test.
+The system testbench builds the arrays in flops.

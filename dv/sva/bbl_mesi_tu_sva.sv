@@ -6,7 +6,8 @@ module bbl_mesi_tu_sva #(
     parameter int ENTRIES = 8,
     parameter int IDX_W = 3,
     parameter int REQ_CREDIT_W = 4,
-    parameter int RSP_CREDIT_W = 3
+    parameter int RSP_CREDIT_W = 3,
+    parameter int DEFER_W = `BBL_MSG_W + `BBL_MASK_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -47,6 +48,11 @@ module bbl_mesi_tu_sva #(
     input logic [               ENTRIES*3-1:0] state_flat,
     input logic [ENTRIES*`BBL_LINE_ADDR_W-1:0] addr_flat,
     input logic                                act_defer,
+    input logic [                   IDX_W-1:0] act_idx,
+    input logic [                 DEFER_W-1:0] act_fields,
+    input logic                                replay_valid,
+    input logic [                   IDX_W-1:0] replay_idx,
+    input logic [                 DEFER_W-1:0] replay_fields,
     input logic                                act_wb_ack,
     input logic                                lookup_getm,
     input logic                                lookup_deferred,
@@ -197,6 +203,17 @@ module bbl_mesi_tu_sva #(
   defer_on_getm :
   assert property (@(posedge clk) disable iff (rst) act_defer |-> lookup_getm && !lookup_deferred);
 
+  // Replayed fields are those deferred in the entry
+  logic [DEFER_W-1:0] deferred_reg[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst && act_defer) deferred_reg[act_idx] <= act_fields;
+  end
+
+  replay_fields_kept :
+  assert property (@(posedge clk) disable iff (rst) replay_valid |->
+      replay_fields == deferred_reg[replay_idx]);
+
   wb_ack_finds_window :
   assert property (@(posedge clk) disable iff (rst) fwd_freed && (head_type == `BBL_FWD_WB_ACK)
       |-> act_wb_ack);
@@ -306,6 +323,11 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .state_flat     (state_flat),
     .addr_flat      (addr_flat),
     .act_defer      (act_defer),
+    .act_idx        (act_idx),
+    .act_fields     ({act_type, act_mask, act_req, act_txn, act_htxn}),
+    .replay_valid   (replay_valid),
+    .replay_idx     (replay_idx),
+    .replay_fields  ({replay_type, replay_mask, replay_req, replay_txn, replay_htxn}),
     .act_wb_ack     (act_wb_ack),
     .lookup_getm    (lookup_getm),
     .lookup_deferred(lookup_deferred),
