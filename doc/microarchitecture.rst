@@ -919,6 +919,9 @@ write port first, so a PutM request, whose line is written as its entry is
 allocated, waits in the cycle after a response flit. The read port serves the
 L2 response and the copy of a line in the write-back window. The copy is read
 when the answer builder takes it, and the L2 response waits in that cycle. A
+FwdWBAck can close the window while the owner forward still waits in the
+dispatch stage, so an entry is not handed back to the L2 until its copy has
+been read. Otherwise the entry could be freed and refilled before the read. A
 register file does not hold its output, so every read is used in the next
 cycle only.
 

@@ -54,6 +54,8 @@ module bbl_mesi_tu_sva #(
     input logic [                   IDX_W-1:0] replay_idx,
     input logic [                 DEFER_W-1:0] replay_fields,
     input logic                                act_wb_ack,
+    input logic                                copy_rd_en,
+    input logic [                   IDX_W-1:0] copy_rd_idx,
     input logic                                lookup_getm,
     input logic                                lookup_deferred,
     input logic                                fwd_freed,
@@ -64,6 +66,7 @@ module bbl_mesi_tu_sva #(
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_WAIT = 3'd1;
   localparam logic [2:0] ST_WB = 3'd5;
+  localparam logic [2:0] ST_WBACK = 3'd6;
   localparam logic [1:0] L2_DATA = 2'd0;
   localparam int ADDR_W = `BBL_LINE_ADDR_W;
 
@@ -214,6 +217,14 @@ module bbl_mesi_tu_sva #(
   assert property (@(posedge clk) disable iff (rst) replay_valid |->
       replay_fields == deferred_reg[replay_idx]);
 
+  // A copy reads an entry that is still in its write-back window
+  copy_reads_window :
+  assert property (@(posedge clk) disable iff (rst) copy_rd_en |-> (state_of(
+      copy_rd_idx
+  ) == ST_WB) || (state_of(
+      copy_rd_idx
+  ) == ST_WBACK));
+
   wb_ack_finds_window :
   assert property (@(posedge clk) disable iff (rst) fwd_freed && (head_type == `BBL_FWD_WB_ACK)
       |-> act_wb_ack);
@@ -329,6 +340,8 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .replay_idx     (replay_idx),
     .replay_fields  ({replay_type, replay_mask, replay_req, replay_txn, replay_htxn}),
     .act_wb_ack     (act_wb_ack),
+    .copy_rd_en     (copy_rd_en),
+    .copy_rd_idx    (copy_rd_idx),
     .lookup_getm    (lookup_getm),
     .lookup_deferred(lookup_deferred),
     .fwd_freed      (fwd_freed),

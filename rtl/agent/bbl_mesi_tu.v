@@ -135,6 +135,8 @@ module bbl_mesi_tu (
   wire [         IDX_W-1:0] copy_rd_idx;
   wire [   `BBL_LINE_W-1:0] copy_data;
   wire [        MASK_W-1:0] copy_poison;
+  wire                      copy_held;
+  wire [         IDX_W-1:0] copy_held_idx;
   wire                      mshr_empty;
   wire                      mshr_idle;
   wire                      fwd_idle;
@@ -284,6 +286,8 @@ module bbl_mesi_tu (
       .copy_rd_idx    (copy_rd_idx),
       .copy_data      (copy_data),
       .copy_poison    (copy_poison),
+      .copy_held      (copy_held),
+      .copy_held_idx  (copy_held_idx),
       .state_flat     (state_flat),
       .addr_flat      (addr_flat),
       .empty          (mshr_empty),
@@ -332,6 +336,8 @@ module bbl_mesi_tu (
       .copy_rd_idx     (copy_rd_idx),
       .copy_data       (copy_data),
       .copy_poison     (copy_poison),
+      .copy_held       (copy_held),
+      .copy_held_idx   (copy_held_idx),
       .m_l2fwd_valid   (m_l2fwd_valid),
       .m_l2fwd_ready   (m_l2fwd_ready),
       .m_l2fwd_type    (m_l2fwd_type),

@@ -53,6 +53,8 @@ module bbl_mesi_tu_fwd #(
     output wire [      IDX_W-1:0] copy_rd_idx,
     input  wire [`BBL_LINE_W-1:0] copy_data,
     input  wire [`BBL_MASK_W-1:0] copy_poison,
+    output wire                   copy_held,
+    output wire [      IDX_W-1:0] copy_held_idx,
 
 
     output wire                        m_l2fwd_valid,
@@ -432,6 +434,10 @@ module bbl_mesi_tu_fwd #(
   assign build_load = take_ans || take_stage;
   assign copy_rd_en = take_stage && stage_copy_reg;
   assign copy_rd_idx = stage_idx_reg;
+
+  // Keep the copied entry in its window until the copy is read
+  assign copy_held = stage_valid_reg && stage_copy_reg;
+  assign copy_held_idx = stage_idx_reg;
 
   // Plan the answer messages
   always @* begin

@@ -72,6 +72,8 @@ module bbl_mesi_tu_mshr #(
     input  wire [      IDX_W-1:0] copy_rd_idx,
     output wire [`BBL_LINE_W-1:0] copy_data,
     output wire [`BBL_MASK_W-1:0] copy_poison,
+    input  wire                   copy_held,
+    input  wire [      IDX_W-1:0] copy_held_idx,
 
     output wire [               ENTRIES*3-1:0] state_flat,
     output wire [ENTRIES*`BBL_LINE_ADDR_W-1:0] addr_flat,
@@ -360,7 +362,8 @@ module bbl_mesi_tu_mshr #(
       assign free[entry] = (state_reg == ST_FREE);
       assign req_match[entry] = live[entry] && (addr_reg == req_addr_reg);
       assign lookup_match[entry] = live[entry] && (addr_reg == lookup_addr);
-      assign hand_ready[entry] = (state_reg == ST_DONE) || (state_reg == ST_WBACK);
+      assign hand_ready[entry] = ((state_reg == ST_DONE) || (state_reg == ST_WBACK)) &&
+          !(copy_held && (copy_held_idx == entry));
       assign replay_ready[entry] = (state_reg == ST_REPLAY);
 
       assign state_flat[entry*STATE_W+:STATE_W] = state_reg;
