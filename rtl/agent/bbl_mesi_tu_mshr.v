@@ -72,6 +72,8 @@ module bbl_mesi_tu_mshr #(
     input  wire [      IDX_W-1:0] copy_rd_idx,
     output wire [`BBL_LINE_W-1:0] copy_data,
     output wire [`BBL_MASK_W-1:0] copy_poison,
+    input  wire                   copy_held,
+    input  wire [      IDX_W-1:0] copy_held_idx,
 
     output wire [               ENTRIES*3-1:0] state_flat,
     output wire [ENTRIES*`BBL_LINE_ADDR_W-1:0] addr_flat,
@@ -167,7 +169,8 @@ module bbl_mesi_tu_mshr #(
   wire [       ENTRIES-1:0] inv_flat;
   wire [       ENTRIES-1:0] owned_flat;
   wire [       ENTRIES-1:0] def_valid_flat;
-  wire [ ENTRIES*DEF_W-1:0] def_flat;
+  wire [       ENTRIES-1:0] replay_ready_next;
+  wire [         IDX_W-1:0] replay_idx_next;
 
   // RAM ports
   wire                      ram_rd_en;
@@ -307,9 +310,10 @@ module bbl_mesi_tu_mshr #(
   assign ram_rd_addr = copy_rd_en ? copy_rd_idx : hand_idx;
 
   bbl_ram_1r1w #(
-      .WIDTH  (`BBL_LINE_W),
-      .DEPTH  (ENTRIES),
-      .WMASK_W(`BBL_WORDS)
+      .WIDTH     (`BBL_LINE_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (`BBL_WORDS),
+      .FLOP_LIMIT(0)
   ) u_line_ram (
       .clk    (clk),
       .rd_en  (ram_rd_en),
@@ -343,7 +347,6 @@ module bbl_mesi_tu_mshr #(
       reg                inv_reg;
       reg                owned_reg;
       reg                def_valid_reg;
-      reg  [  DEF_W-1:0] def_reg;
 
       wire               alloc_here;
       wire               sink_here;
@@ -359,7 +362,8 @@ module bbl_mesi_tu_mshr #(
       assign free[entry] = (state_reg == ST_FREE);
       assign req_match[entry] = live[entry] && (addr_reg == req_addr_reg);
       assign lookup_match[entry] = live[entry] && (addr_reg == lookup_addr);
-      assign hand_ready[entry] = (state_reg == ST_DONE) || (state_reg == ST_WBACK);
+      assign hand_ready[entry] = ((state_reg == ST_DONE) || (state_reg == ST_WBACK)) &&
+          !(copy_held && (copy_held_idx == entry));
       assign replay_ready[entry] = (state_reg == ST_REPLAY);
 
       assign state_flat[entry*STATE_W+:STATE_W] = state_reg;
@@ -369,7 +373,7 @@ module bbl_mesi_tu_mshr #(
       assign inv_flat[entry] = inv_reg;
       assign owned_flat[entry] = owned_reg;
       assign def_valid_flat[entry] = def_valid_reg;
-      assign def_flat[entry*DEF_W+:DEF_W] = def_reg;
+      assign replay_ready_next[entry] = (state_next == ST_REPLAY);
 
       // Step the entry state
       always @* begin
@@ -439,9 +443,6 @@ module bbl_mesi_tu_mshr #(
           kind_reg <= req_is_putm ? KIND_PUTM : (req_type_reg == L2_GETM) ? KIND_GETM : KIND_GETS;
           addr_reg <= req_addr_reg;
         end
-        if (act_defer && act_here) begin
-          def_reg <= {act_type, act_mask, act_req, act_txn, act_htxn};
-        end
       end
     end
   endgenerate
@@ -466,8 +467,28 @@ module bbl_mesi_tu_mshr #(
   assign replay_valid = |replay_ready;
   assign replay_idx = lowest(replay_ready);
   assign replay_addr = addr_flat[replay_idx*ADDR_W+:ADDR_W];
-  assign {replay_type, replay_mask, replay_req, replay_txn, replay_htxn} =
-      def_flat[replay_idx*DEF_W+:DEF_W];
+
+  // Read next cycle's replay entry in every cycle, because the register file
+  // does not hold its output. A forward is deferred while its entry waits for
+  // data, at least two cycles before the entry can replay, so the read never
+  // meets the write of the same entry.
+  assign replay_idx_next = lowest(replay_ready_next);
+
+  bbl_ram_1r1w #(
+      .WIDTH     (DEF_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) u_defer_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(replay_idx_next),
+      .rd_data({replay_type, replay_mask, replay_req, replay_txn, replay_htxn}),
+      .wr_en  (act_defer),
+      .wr_addr(act_idx),
+      .wr_data({act_type, act_mask, act_req, act_txn, act_htxn}),
+      .wr_mask(1'b1)
+  );
 
   // Pick the next answer for the L2
   assign hand_can = !load_pending_reg && !out_valid_reg && !copy_rd_en;
