@@ -22,6 +22,7 @@
 #define BBL_LLC_MAINT_LAST_H      0x03Cu
 #define BBL_LLC_MAINT_CMD         0x040u
 #define BBL_LLC_MAINT_STATUS      0x044u
+#define BBL_LLC_BUILD             0x048u
 
 /* Per-slice blocks */
 #define BBL_LLC_SLICES            4u
@@ -125,6 +126,21 @@
 /* MAINT_STATUS */
 #define BBL_LLC_MAINT_BUSY(s)       (1u << (s))
 #define BBL_LLC_MAINT_DONE(s)       (1u << (4u + (s)))
+
+/* BUILD: read only, the options and release the block was built with */
+#define BBL_LLC_BUILD_AMO_EN         (1u << 0)
+#define BBL_LLC_BUILD_ACC_EN         (1u << 1)
+#define BBL_LLC_BUILD_PRED_EN        (1u << 2)
+#define BBL_LLC_BUILD_MINOR_SHIFT    8u
+#define BBL_LLC_BUILD_MINOR_MASK     (0xFFu << BBL_LLC_BUILD_MINOR_SHIFT)
+#define BBL_LLC_BUILD_MAJOR_SHIFT    16u
+#define BBL_LLC_BUILD_MAJOR_MASK     (0xFFu << BBL_LLC_BUILD_MAJOR_SHIFT)
+#define BBL_LLC_RELEASE_MAJOR        0u
+#define BBL_LLC_RELEASE_MINOR        9u
+
+/* Directory code word for ERR_INJECT BIT and the ERR_INFO syndrome */
+#define BBL_LLC_DIR_CODE_BITS(acc_en)     ((acc_en) ? 108u : 30u)
+#define BBL_LLC_DIR_SYNDROME_PARITY(acc_en) ((acc_en) ? (1u << 7) : (1u << 5))
 
 /* STATUS */
 #define BBL_LLC_STATUS_TSB_BUSY_SHIFT  0u

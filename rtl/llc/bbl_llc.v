@@ -3,8 +3,11 @@
 `include "bbl_defs.vh"
 
 module bbl_llc #(
-    parameter SETS = 512,
-    parameter WAYS = 16
+    parameter SETS    = 512,
+    parameter WAYS    = 16,
+    parameter AMO_EN  = 1,
+    parameter ACC_EN  = 1,
+    parameter PRED_EN = 1
 ) (
     input wire clk,
     input wire rst,
@@ -178,8 +181,11 @@ module bbl_llc #(
       localparam [`BBL_SLICE_W-1:0] SLICE_ID = slice;
 
       bbl_slice #(
-          .SETS(SETS),
-          .WAYS(WAYS)
+          .SETS   (SETS),
+          .WAYS   (WAYS),
+          .AMO_EN (AMO_EN),
+          .ACC_EN (ACC_EN),
+          .PRED_EN(PRED_EN)
       ) u_slice (
           .clk              (clk),
           .rst              (rst),
@@ -300,7 +306,10 @@ module bbl_llc #(
       .SLICES     (SLICES),
       .SETS       (SETS),
       .WAYS       (WAYS),
-      .ERR_COUNT_W(ERR_COUNT_W)
+      .ERR_COUNT_W(ERR_COUNT_W),
+      .AMO_EN     (AMO_EN),
+      .ACC_EN     (ACC_EN),
+      .PRED_EN    (PRED_EN)
   ) u_regs (
       .clk              (clk),
       .rst              (rst),

@@ -9,7 +9,10 @@ module bbl_regs #(
     parameter SET_W       = $clog2(SETS),
     parameter WAY_W       = $clog2(WAYS),
     parameter COUNT_W     = `BBL_APB_DATA_W,
-    parameter ERR_COUNT_W = $clog2(`BBL_WORDS + 1)
+    parameter ERR_COUNT_W = $clog2(`BBL_WORDS + 1),
+    parameter AMO_EN      = 1,
+    parameter ACC_EN      = 1,
+    parameter PRED_EN     = 1
 ) (
     input wire clk,
     input wire rst,
@@ -275,6 +278,13 @@ module bbl_regs #(
       `BBL_REG_MAINT_STATUS: begin
         global_data[MAINT_BUSY_LSB+:SLICES] = maint_busy;
         global_data[MAINT_DONE_LSB+:SLICES] = maint_finished_reg;
+      end
+      `BBL_REG_BUILD: begin
+        global_data[`BBL_BUILD_AMO_BIT] = (AMO_EN != 0);
+        global_data[`BBL_BUILD_ACC_BIT] = (ACC_EN != 0);
+        global_data[`BBL_BUILD_PRED_BIT] = (PRED_EN != 0);
+        global_data[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB] = `BBL_RELEASE_MINOR;
+        global_data[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB] = `BBL_RELEASE_MAJOR;
       end
       default:               global_mapped = 1'b0;
     endcase

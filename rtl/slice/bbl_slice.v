@@ -10,7 +10,10 @@ module bbl_slice #(
     parameter FWD_JOBS       = 8,
     parameter RSP_FIFO_DEPTH = 16,
     parameter WB_SLOTS       = `BBL_AXI_WRITES,
-    parameter WB_SLOT_W      = $clog2(WB_SLOTS)
+    parameter WB_SLOT_W      = $clog2(WB_SLOTS),
+    parameter AMO_EN         = 1,
+    parameter ACC_EN         = 1,
+    parameter PRED_EN        = 1
 ) (
     input wire clk,
     input wire rst,
@@ -140,6 +143,21 @@ module bbl_slice #(
   localparam FWD_KIND_W = 2;
   localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
   localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
+
+  // Stop on a build that is not one of the six legal ones. Verilator takes
+  // an elaboration $fatal as a warning, so the instance of a module that does
+  // not exist is what stops it.
+  generate
+    if ((AMO_EN < 0) || (AMO_EN > 1) || (ACC_EN < 0) || (ACC_EN > 1) || (PRED_EN < 0) ||
+        (PRED_EN > 1)) begin : option_range_gen
+      $fatal(1, "bbl_slice: AMO_EN, ACC_EN and PRED_EN must each be 0 or 1");
+      bbl_build_options_must_be_0_or_1 stop ();
+    end
+    if ((PRED_EN == 1) && (ACC_EN == 0)) begin : option_pred_gen
+      $fatal(1, "bbl_slice: PRED_EN=1 needs ACC_EN=1 (build with PRED_EN=0 when ACC_EN=0)");
+      bbl_build_pred_en_needs_acc_en stop ();
+    end
+  endgenerate
 
   // Injection results
   wire pipe_inject_applied;

@@ -2,7 +2,11 @@
 
 `include "bbl_defs.vh"
 
-module tb_regs;
+module tb_regs #(
+    parameter int AMO_EN  = 1,
+    parameter int ACC_EN  = 1,
+    parameter int PRED_EN = 1
+);
 
   localparam SLICES = `BBL_SLICES;
   localparam ADDR_W = `BBL_APB_ADDR_W;
@@ -133,7 +137,10 @@ module tb_regs;
   logic [2*SLICES*HALF-1:0] rsp_poison = '0;
 
   bbl_regs #(
-      .SETS(SETS)
+      .SETS   (SETS),
+      .AMO_EN (AMO_EN),
+      .ACC_EN (ACC_EN),
+      .PRED_EN(PRED_EN)
   ) dut (
       .clk              (clk),
       .rst              (rst),
@@ -203,7 +210,10 @@ module tb_regs;
   // Narrow counters, to reach saturation in a short test
   bbl_regs #(
       .SETS   (SETS),
-      .COUNT_W(SMALL_COUNT_W)
+      .COUNT_W(SMALL_COUNT_W),
+      .AMO_EN (AMO_EN),
+      .ACC_EN (ACC_EN),
+      .PRED_EN(PRED_EN)
   ) dut_small (
       .clk              (clk),
       .rst              (rst),
@@ -429,6 +439,18 @@ module tb_regs;
     return value;
   endfunction
 
+  // Expected BUILD value of this build
+  function automatic logic [DATA_W-1:0] build_value();
+    logic [DATA_W-1:0] value;
+    value = '0;
+    value[`BBL_BUILD_AMO_BIT] = (AMO_EN != 0);
+    value[`BBL_BUILD_ACC_BIT] = (ACC_EN != 0);
+    value[`BBL_BUILD_PRED_BIT] = (PRED_EN != 0);
+    value[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB] = `BBL_RELEASE_MINOR;
+    value[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB] = `BBL_RELEASE_MAJOR;
+    return value;
+  endfunction
+
   task automatic check_globals();
     check_reg(`BBL_REG_ID, `BBL_ID_VALUE, "ID");
     check_reg(`BBL_REG_CTRL, model_ctrl, "CTRL");
@@ -448,6 +470,7 @@ module tb_regs;
     check_reg(`BBL_REG_MAINT_LAST_H, model_maint[3], "MAINT_LAST_H");
     check_reg(`BBL_REG_MAINT_CMD, '0, "MAINT_CMD");
     check_reg(`BBL_REG_MAINT_STATUS, {24'd0, model_maint_done, maint_busy}, "MAINT_STATUS");
+    check_reg(`BBL_REG_BUILD, build_value(), "BUILD");
   endtask
 
   // Compare the field outputs with the reference copy
@@ -826,6 +849,8 @@ module tb_regs;
   // Tests
   task automatic test_reset_values();
     start_test("reset_values");
+    $display("  %s: BUILD should read %h (AMO_EN %0d, ACC_EN %0d, PRED_EN %0d)", test_name,
+             build_value(), AMO_EN, ACC_EN, PRED_EN);
     check_globals();
     check_fields();
     for (int slice = 0; slice < SLICES; slice++) begin
@@ -951,6 +976,7 @@ module tb_regs;
     write_reg(`BBL_REG_ID, 32'h1234_5678);
     write_reg(`BBL_REG_IRQ_STATUS, '1);
     write_reg(`BBL_REG_MAINT_STATUS, '1);
+    write_reg(`BBL_REG_BUILD, ~build_value());
     for (int slice = 0; slice < SLICES; slice++) begin
       write_reg(slice_reg(slice, `BBL_SREG_STATUS), '1);
       write_reg(slice_reg(slice, `BBL_SREG_ERR_ADDR_LO), '1);
@@ -983,7 +1009,7 @@ module tb_regs;
     start_test("unmapped");
     checked = 0;
     gaps = 0;
-    for (int offset = 0; offset <= 'h44; offset += 4) begin
+    for (int offset = 0; offset <= 'h48; offset += 4) begin
       mapped_addrs.push_back(ADDR_W'(offset));
     end
     for (int slice = 0; slice < SLICES; slice++) begin
