@@ -6,7 +6,8 @@ module bbl_dir_pipe_sva #(
     parameter SET_W = 9,
     parameter WAY_W = 4,
     parameter WAYS  = 16,
-    parameter OP_W  = 90
+    parameter OP_W  = 90,
+    parameter ACC_EN = 1
 ) (
     input logic             clk,
     input logic             rst,
@@ -50,7 +51,9 @@ module bbl_dir_pipe_sva #(
     input logic             data_we,
     input logic             rsp_valid,
     input logic             rsp_src_array,
-    input logic             rsp_data
+    input logic             rsp_data,
+    input logic             dir_write,
+    input logic [`BBL_DIR_W-1:0] dir_new
 );
 
   // Stages advance every cycle
@@ -136,13 +139,46 @@ module bbl_dir_pipe_sva #(
   amo_write_after_read :
   assert property (@(posedge clk) disable iff (rst) amo_write |-> $past(amo_read, 4));
 
+  // A narrow entry keeps one owner per line. Check at every write of a new
+  // entry that the line is owned whole or not at all and that every owned
+  // word names the same owner. The entry was compressed one cycle earlier.
+  if (ACC_EN == 0) begin : line_owner_gen
+    logic [`BBL_DIR_W-1:0] written;
+    logic [`BBL_MASK_W-1:0] owned;
+    logic [`BBL_AGENT_W-1:0] owner;
+    logic same_owner;
+
+    always_ff @(posedge clk) written <= dir_new;
+
+    assign owned = written[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB];
+    assign owner = written[`BBL_DIR_OWNERS_LSB+:`BBL_AGENT_W];
+
+    always_comb begin
+      same_owner = 1'b1;
+      for (int word = 0; word < `BBL_WORDS; word++) begin
+        if (owned[word] && (written[`BBL_DIR_OWNERS_LSB+word*`BBL_AGENT_W+:`BBL_AGENT_W] != owner))
+        begin
+          same_owner = 1'b0;
+        end
+      end
+    end
+
+    line_owned_whole :
+    assert property (@(posedge clk) disable iff (rst)
+        dir_write |-> (owned == '0) || (owned == '1));
+
+    line_one_owner :
+    assert property (@(posedge clk) disable iff (rst) dir_write |-> same_owner);
+  end
+
 endmodule
 
 bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .SET_W(SET_W),
     .WAY_W(WAY_W),
-    .WAYS (WAYS),
-    .OP_W (OP_W)
+    .WAYS  (WAYS),
+    .OP_W  (OP_W),
+    .ACC_EN(ACC_EN)
 ) dir_pipe_sva (
     .clk               (clk),
     .rst               (rst),
@@ -187,5 +223,7 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .data_we           (s4_data_we),
     .rsp_valid         (s4_rsp_valid),
     .rsp_src_array     (s4_rsp_src_array),
-    .rsp_data          (s4_rsp_data)
+    .rsp_data          (s4_rsp_data),
+    .dir_write         (s4_act && s4_dir_we_reg && !s4_dir_fatal_reg),
+    .dir_new           (p_dir_new)
 );

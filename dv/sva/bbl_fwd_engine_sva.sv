@@ -3,7 +3,8 @@
 `include "bbl_defs.vh"
 
 module bbl_fwd_engine_sva #(
-    parameter int PTR_W = 3
+    parameter int PTR_W   = 3,
+    parameter int PRED_EN = 1
 ) (
     input logic                        clk,
     input logic                        rst,
@@ -68,9 +69,16 @@ module bbl_fwd_engine_sva #(
   assert property (@(posedge clk) disable iff (rst)
       m_fwd_valid && flit_type == `BBL_FWD_WTFWD |-> pay_loaded);
 
-  payload_follows_queue :
-  assert property (@(posedge clk) disable iff (rst)
-      pay_wr_ptr == queue_wr_ptr && pay_rd_ptr == queue_rd_ptr);
+  // The payload RAM exists only with owner prediction, and without it no
+  // FwdWTfwd leaves
+  if (PRED_EN != 0) begin : pred_gen
+    payload_follows_queue :
+    assert property (@(posedge clk) disable iff (rst)
+        pay_wr_ptr == queue_wr_ptr && pay_rd_ptr == queue_rd_ptr);
+  end else begin : pred_none_gen
+    no_wtfwd :
+    assert property (@(posedge clk) disable iff (rst) m_fwd_valid |-> flit_type != `BBL_FWD_WTFWD);
+  end
 
   // A job finishes only at the head, and progress never goes back
   free_at_head :
@@ -83,7 +91,8 @@ module bbl_fwd_engine_sva #(
 endmodule
 
 bind bbl_fwd_engine bbl_fwd_engine_sva #(
-    .PTR_W(PTR_W)
+    .PTR_W  (PTR_W),
+    .PRED_EN(PRED_EN)
 ) fwd_engine_sva (
     .clk          (clk),
     .rst          (rst),
@@ -97,9 +106,9 @@ bind bbl_fwd_engine bbl_fwd_engine_sva #(
     .m_fwd_flit   (m_fwd_flit),
     .served_reg   (served_reg),
     .served_next  (served_next),
-    .pay_loaded   (pay_loaded_reg),
-    .pay_wr_ptr   (pay_wr_ptr_reg),
-    .pay_rd_ptr   (pay_rd_ptr_reg),
+    .pay_loaded   (data_loaded),
+    .pay_wr_ptr   (pay_wr_ptr),
+    .pay_rd_ptr   (pay_rd_ptr),
     .queue_wr_ptr (job_queue.wr_ptr_reg),
     .queue_rd_ptr (job_queue.rd_ptr_reg)
 );

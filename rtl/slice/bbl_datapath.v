@@ -7,7 +7,8 @@ module bbl_datapath #(
     parameter WAYS           = 16,
     parameter RSP_FIFO_DEPTH = 16,
     parameter RSP_CREDITS    = `BBL_RSP_CREDITS,
-    parameter INDEX_W        = $clog2(SETS * WAYS)
+    parameter INDEX_W        = $clog2(SETS * WAYS),
+    parameter AMO_EN         = 1
 ) (
     input wire clk,
     input wire rst,
@@ -337,79 +338,102 @@ module bbl_datapath #(
       .rsp_flit_sent (rsp_flit_sent)
   );
 
-  // Hold the atomic's fields for S5
-  reg                     s5_amo_valid_reg;
-  reg [   `BBL_AMO_W-1:0] s5_amo_code_reg;
-  reg                     s5_amo_wide_reg;
-  reg                     s5_amo_odd_reg;
-  reg [              2:0] s5_amo_pair_reg;
-  reg [2*`BBL_WORD_W-1:0] s5_amo_operand_reg;
-  reg [              1:0] s5_amo_operand_poison_reg;
+  // Atomic ALU and its operand registers
+  generate
+    if (AMO_EN != 0) begin : amo_gen
+      // Hold the atomic's fields for S5
+      reg                     s5_amo_valid_reg;
+      reg [   `BBL_AMO_W-1:0] s5_amo_code_reg;
+      reg                     s5_amo_wide_reg;
+      reg                     s5_amo_odd_reg;
+      reg [              2:0] s5_amo_pair_reg;
+      reg [2*`BBL_WORD_W-1:0] s5_amo_operand_reg;
+      reg [              1:0] s5_amo_operand_poison_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      s5_amo_valid_reg <= 1'b0;
-    end else begin
-      s5_amo_valid_reg <= s4_amo_read;
+      always @(posedge clk) begin
+        if (rst) begin
+          s5_amo_valid_reg <= 1'b0;
+        end else begin
+          s5_amo_valid_reg <= s4_amo_read;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s4_amo_read) begin
+          s5_amo_code_reg           <= s4_amo_code;
+          s5_amo_wide_reg           <= s4_amo_wide;
+          s5_amo_odd_reg            <= s4_amo_odd;
+          s5_amo_pair_reg           <= s4_amo_pair;
+          s5_amo_operand_reg        <= s4_amo_operand;
+          s5_amo_operand_poison_reg <= s4_amo_operand_poison;
+        end
+      end
+
+      // Take the old pair from the response words and register it for the ALU
+      reg                     alu_valid_reg;
+      reg [   `BBL_AMO_W-1:0] alu_code_reg;
+      reg                     alu_wide_reg;
+      reg                     alu_odd_reg;
+      reg [2*`BBL_WORD_W-1:0] alu_old_reg;
+      reg [              1:0] alu_old_poison_reg;
+      reg [2*`BBL_WORD_W-1:0] alu_operand_reg;
+      reg [              1:0] alu_operand_poison_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          alu_valid_reg <= 1'b0;
+        end else begin
+          alu_valid_reg <= s5_amo_valid_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s5_amo_valid_reg) begin
+          alu_code_reg           <= s5_amo_code_reg;
+          alu_wide_reg           <= s5_amo_wide_reg;
+          alu_odd_reg            <= s5_amo_odd_reg;
+          alu_old_reg            <= word_data[s5_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
+          alu_old_poison_reg     <= word_poison[s5_amo_pair_reg*2+:2];
+          alu_operand_reg        <= s5_amo_operand_reg;
+          alu_operand_poison_reg <= s5_amo_operand_poison_reg;
+        end
+      end
+
+      bbl_amo_alu amo_alu (
+          .clk              (clk),
+          .rst              (rst),
+          .in_valid         (alu_valid_reg),
+          .in_code          (alu_code_reg),
+          .in_wide          (alu_wide_reg),
+          .in_odd           (alu_odd_reg),
+          .in_old           (alu_old_reg),
+          .in_old_poison    (alu_old_poison_reg),
+          .in_operand       (alu_operand_reg),
+          .in_operand_poison(alu_operand_poison_reg),
+          .out_valid        (amo_result_valid),
+          .out_value        (amo_result),
+          .out_poison       (amo_result_poison)
+      );
+    end else begin : amo_none_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The atomic inputs stay idle in this build
+      wire amo_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign amo_unused = ^{
+        s4_amo_read,
+        s4_amo_code,
+        s4_amo_wide,
+        s4_amo_odd,
+        s4_amo_pair,
+        s4_amo_operand,
+        s4_amo_operand_poison
+      };
+      assign amo_result_valid = 1'b0;
+      assign amo_result = {(2 * `BBL_WORD_W) {1'b0}};
+      assign amo_result_poison = 2'b00;
     end
-  end
-
-  always @(posedge clk) begin
-    if (s4_amo_read) begin
-      s5_amo_code_reg           <= s4_amo_code;
-      s5_amo_wide_reg           <= s4_amo_wide;
-      s5_amo_odd_reg            <= s4_amo_odd;
-      s5_amo_pair_reg           <= s4_amo_pair;
-      s5_amo_operand_reg        <= s4_amo_operand;
-      s5_amo_operand_poison_reg <= s4_amo_operand_poison;
-    end
-  end
-
-  // Take the old pair from the response words and register it for the ALU
-  reg                     alu_valid_reg;
-  reg [   `BBL_AMO_W-1:0] alu_code_reg;
-  reg                     alu_wide_reg;
-  reg                     alu_odd_reg;
-  reg [2*`BBL_WORD_W-1:0] alu_old_reg;
-  reg [              1:0] alu_old_poison_reg;
-  reg [2*`BBL_WORD_W-1:0] alu_operand_reg;
-  reg [              1:0] alu_operand_poison_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      alu_valid_reg <= 1'b0;
-    end else begin
-      alu_valid_reg <= s5_amo_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s5_amo_valid_reg) begin
-      alu_code_reg           <= s5_amo_code_reg;
-      alu_wide_reg           <= s5_amo_wide_reg;
-      alu_odd_reg            <= s5_amo_odd_reg;
-      alu_old_reg            <= word_data[s5_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
-      alu_old_poison_reg     <= word_poison[s5_amo_pair_reg*2+:2];
-      alu_operand_reg        <= s5_amo_operand_reg;
-      alu_operand_poison_reg <= s5_amo_operand_poison_reg;
-    end
-  end
-
-  bbl_amo_alu amo_alu (
-      .clk              (clk),
-      .rst              (rst),
-      .in_valid         (alu_valid_reg),
-      .in_code          (alu_code_reg),
-      .in_wide          (alu_wide_reg),
-      .in_odd           (alu_odd_reg),
-      .in_old           (alu_old_reg),
-      .in_old_poison    (alu_old_poison_reg),
-      .in_operand       (alu_operand_reg),
-      .in_operand_poison(alu_operand_poison_reg),
-      .out_valid        (amo_result_valid),
-      .out_value        (amo_result),
-      .out_poison       (amo_result_poison)
-  );
+  endgenerate
 
   // Count errors only in words served from the array. Stale copies of words
   // owned elsewhere are never used, and stored poison is not a new error.

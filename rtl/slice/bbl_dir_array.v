@@ -3,10 +3,10 @@
 `include "bbl_defs.vh"
 
 module bbl_dir_array #(
-    parameter SETS = 512,
-    parameter WAYS = 16,
+    parameter SETS   = 512,
+    parameter WAYS   = 16,
     parameter ADDR_W = $clog2(SETS * WAYS),
-    parameter CHECK_W = $clog2(`BBL_DIR_W + $clog2(`BBL_DIR_W) + 1) + 1
+    parameter DATA_W = `BBL_DIR_W
 ) (
     input wire clk,
 
@@ -16,27 +16,29 @@ module bbl_dir_array #(
     input  wire [`BBL_INJ_BIT_W-1:0] inject_bit,
     output wire                      inject_applied,
 
-    input  wire                  rd_en,
-    input  wire [    ADDR_W-1:0] rd_addr,
-    output wire [`BBL_DIR_W-1:0] rd_entry,
-    output wire                  rd_single,
-    output wire                  rd_double,
-    output wire [   CHECK_W-1:0] rd_syndrome,
-    input  wire                  wr_en,
-    input  wire [    ADDR_W-1:0] wr_addr,
-    input  wire [`BBL_DIR_W-1:0] wr_entry
+    input  wire                       rd_en,
+    input  wire [         ADDR_W-1:0] rd_addr,
+    output wire [         DATA_W-1:0] rd_entry,
+    output wire                       rd_single,
+    output wire                       rd_double,
+    output wire [`BBL_SYNDROME_W-1:0] rd_syndrome,
+    input  wire                       wr_en,
+    input  wire [         ADDR_W-1:0] wr_addr,
+    input  wire [         DATA_W-1:0] wr_entry
 );
 
-  localparam ENTRY_W = `BBL_DIR_W + CHECK_W;
+  localparam CHECK_W = $clog2(DATA_W + $clog2(DATA_W) + 1) + 1;
+  localparam ENTRY_W = DATA_W + CHECK_W;
   localparam [ENTRY_W-1:0] ONE = {{(ENTRY_W - 1) {1'b0}}, 1'b1};
 
   wire [CHECK_W-1:0] wr_check;
+  wire [CHECK_W-1:0] syndrome;
   wire [ENTRY_W-1:0] rd_word;
   wire [ENTRY_W-1:0] flip_single;
   wire [ENTRY_W-1:0] flip;
 
   bbl_secded_enc #(
-      .DATA_W(`BBL_DIR_W)
+      .DATA_W(DATA_W)
   ) encoder (
       .data (wr_entry),
       .check(wr_check)
@@ -63,14 +65,23 @@ module bbl_dir_array #(
   );
 
   bbl_secded_dec #(
-      .DATA_W(`BBL_DIR_W)
+      .DATA_W(DATA_W)
   ) decoder (
-      .data    (rd_word[`BBL_DIR_W-1:0]),
-      .check   (rd_word[`BBL_DIR_W+:CHECK_W]),
+      .data    (rd_word[DATA_W-1:0]),
+      .check   (rd_word[DATA_W+:CHECK_W]),
       .data_out(rd_entry),
       .single  (rd_single),
       .double  (rd_double),
-      .syndrome(rd_syndrome)
+      .syndrome(syndrome)
   );
+
+  // Widen the narrow entry's syndrome, whose parity error sits in a lower bit
+  generate
+    if (CHECK_W < `BBL_SYNDROME_W) begin : narrow_gen
+      assign rd_syndrome = {{(`BBL_SYNDROME_W - CHECK_W) {1'b0}}, syndrome};
+    end else begin : full_gen
+      assign rd_syndrome = syndrome;
+    end
+  endgenerate
 
 endmodule

@@ -12,7 +12,10 @@ module bbl_dir_pipe #(
     parameter KIND_W     = 3,
     parameter COUNT_W    = 5,
     parameter CANDIDATES = 5,
-    parameter FWD_KIND_W = 2
+    parameter FWD_KIND_W = 2,
+    parameter AMO_EN     = 1,
+    parameter ACC_EN     = 1,
+    parameter PRED_EN    = 1
 ) (
     input wire clk,
     input wire rst,
@@ -232,6 +235,7 @@ module bbl_dir_pipe #(
   localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
   localparam TAG_LSB = `BBL_SLICE_W + SET_W;
   localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
+  localparam DIR_STORE_W = (ACC_EN != 0) ? `BBL_DIR_W : `BBL_DIRC_W;
   localparam [KIND_W-1:0] OP_REQ = `BBL_OP_REQ;
   localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
   localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
@@ -308,7 +312,7 @@ module bbl_dir_pipe #(
 
   // Fatal directory lines and maintenance walk. A walk pass is told apart from
   // an illegal request of the same type by its internal class.
-  localparam [`BBL_DIR_W-1:0] FATAL_ENTRY = {1'b1, {(`BBL_DIR_W - 1) {1'b0}}};
+  localparam [DIR_STORE_W-1:0] FATAL_ENTRY = {1'b1, {(DIR_STORE_W - 1) {1'b0}}};
   localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
 
   wire             s1_maint;
@@ -468,15 +472,17 @@ module bbl_dir_pipe #(
   );
 
   // Read the directory at the way that the operation works on
-  wire [`BBL_DIR_W-1:0] dir_rd_entry;
-  wire                  dir_rd_single;
-  wire                  dir_rd_double;
-  wire                  dir_wr_en;
-  wire [`BBL_DIR_W-1:0] dir_wr_entry;
+  wire [ `BBL_DIR_W-1:0] dir_rd_entry;
+  wire [DIR_STORE_W-1:0] dir_rd_word;
+  wire                   dir_rd_single;
+  wire                   dir_rd_double;
+  wire                   dir_wr_en;
+  wire [DIR_STORE_W-1:0] dir_wr_entry;
 
   bbl_dir_array #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+      .SETS  (SETS),
+      .WAYS  (WAYS),
+      .DATA_W(DIR_STORE_W)
   ) dir_array (
       .clk           (clk),
       .inject_armed  (inject_dir),
@@ -487,7 +493,7 @@ module bbl_dir_pipe #(
 
       .rd_en    (s1_valid_reg),
       .rd_addr  ({s1_set, s1_way}),
-      .rd_entry (dir_rd_entry),
+      .rd_entry (dir_rd_word),
       .rd_single(dir_rd_single),
       .rd_double(dir_rd_double),
       .wr_en    (dir_wr_en),
@@ -571,6 +577,7 @@ module bbl_dir_pipe #(
   wire                    s2_shared;
   reg  [ `BBL_MASK_W-1:0] s2_owned_other;
   wire                    s2_atomic;
+  wire                    s4_atomic;
   wire                    s2_waits;
   wire                    s2_amo_reads;
   wire                    s2_scrub_reads;
@@ -592,8 +599,6 @@ module bbl_dir_pipe #(
     end
   end
 
-  assign s2_atomic = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
-      (s2_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
   assign s2_waits = (s2_kind == OP_REQ) ? s2_tsb_match_reg :
       (s2_tsb_match_owner_reg && (s2_tsb_match_idx_reg != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
   assign s2_amo_reads = s2_atomic && !(s2_dir_fatal && (s2_hit_reg || (s2_kind != OP_DONE))) &&
@@ -613,20 +618,21 @@ module bbl_dir_pipe #(
     end
   end
 
-  reg                      s3_hit_reg;
-  reg [         WAY_W-1:0] s3_way_reg;
-  reg                      s3_victim_found_reg;
-  reg                      s3_victim_valid_reg;
-  reg [         TAG_W-1:0] s3_victim_tag_reg;
-  reg                      s3_tsb_match_reg;
-  reg                      s3_tsb_match_owner_reg;
-  reg [`BBL_TSB_IDX_W-1:0] s3_tsb_match_idx_reg;
-  reg                      s3_fix_reg;
-  reg [         WAY_W-1:0] s3_fix_way_reg;
-  reg                      s3_fix_valid_reg;
-  reg [         TAG_W-1:0] s3_fix_tag_reg;
-  reg [          WAYS-1:0] s3_used_reg;
-  reg [    `BBL_DIR_W-1:0] s3_dir_reg;
+  reg                       s3_hit_reg;
+  reg  [         WAY_W-1:0] s3_way_reg;
+  reg                       s3_victim_found_reg;
+  reg                       s3_victim_valid_reg;
+  reg  [         TAG_W-1:0] s3_victim_tag_reg;
+  reg                       s3_tsb_match_reg;
+  reg                       s3_tsb_match_owner_reg;
+  reg  [`BBL_TSB_IDX_W-1:0] s3_tsb_match_idx_reg;
+  reg                       s3_fix_reg;
+  reg  [         WAY_W-1:0] s3_fix_way_reg;
+  reg                       s3_fix_valid_reg;
+  reg  [         TAG_W-1:0] s3_fix_tag_reg;
+  reg  [          WAYS-1:0] s3_used_reg;
+  reg  [   DIR_STORE_W-1:0] s3_dir_reg;
+  wire [    `BBL_DIR_W-1:0] s3_dir;
 
   always @(posedge clk) begin
     s3_hit_reg             <= s2_hit_reg;
@@ -642,7 +648,7 @@ module bbl_dir_pipe #(
     s3_fix_valid_reg       <= s2_fix_valid_reg;
     s3_fix_tag_reg         <= s2_fix_tag_reg;
     s3_used_reg            <= s2_used_reg;
-    s3_dir_reg             <= dir_rd_entry;
+    s3_dir_reg             <= dir_rd_word;
   end
 
   // S3: protocol decision and payload reads
@@ -658,6 +664,7 @@ module bbl_dir_pipe #(
   wire                    p_touch;
   wire                    p_dir_we;
   wire [  `BBL_DIR_W-1:0] p_dir_new;
+  wire [ DIR_STORE_W-1:0] p_dir_store;
   wire                    p_data_en;
   wire                    p_data_we;
   wire [ `BBL_MASK_W-1:0] p_data_wmask;
@@ -691,7 +698,9 @@ module bbl_dir_pipe #(
 
   bbl_protocol #(
       .KIND_W (KIND_W),
-      .COUNT_W(COUNT_W)
+      .COUNT_W(COUNT_W),
+      .AMO_EN (AMO_EN),
+      .PRED_EN(PRED_EN)
   ) protocol (
       .op_kind        (s3_op_reg[O_KIND+:KIND_W]),
       .op_type        (s3_op_reg[O_TYPE+:`BBL_MSG_W]),
@@ -700,7 +709,7 @@ module bbl_dir_pipe #(
       .op_illegal     (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W]),
       .op_tsb         (s3_op_reg[O_TSB+:`BBL_TSB_IDX_W]),
       .hit            (s3_hit_reg),
-      .dir            (s3_dir_reg),
+      .dir            (s3_dir),
       .victim_found   (s3_victim_found_reg),
       .victim_valid   (s3_victim_valid_reg),
       .tsb_match      (s3_tsb_match_reg),
@@ -758,87 +767,56 @@ module bbl_dir_pipe #(
   assign tsb_pay_rd_en  = s3_valid_reg && (s3_op_reg[O_KIND+:KIND_W] == OP_DONE);
   assign tsb_pay_rd_idx = s3_op_reg[O_TSB+:`BBL_TSB_IDX_W];
 
-  // An atomic that kept no slot has its operand in its entry
-  wire s3_atomic;
-
-  assign s3_atomic = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
-      (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
-  assign tsb_operand_rd_en = s3_valid_reg && s3_atomic && !s3_op_reg[O_HAS_SLOT] &&
-      (s3_op_reg[O_KIND+:KIND_W] != OP_AMO);
-  assign tsb_operand_rd_idx = s3_op_reg[O_TSB+:`BBL_TSB_IDX_W];
-
   // Ask ingress for the S0 slot four cycles behind a pass that reads for a
   // write pass, so that an atomic's write meets the ALU result in S4
   assign amo_slot_valid = s3_writes_later_reg;
-  assign amo_slot_addr = s3_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
-  assign amo_slot_mask = s3_op_reg[O_MASK+:`BBL_MASK_W];
-
-  // Word pair and size of the atomic
-  wire [`BBL_MASK_W-1:0] s3_mask;
-  wire                   s3_amo_wide;
-  wire                   s3_amo_odd;
-  reg  [            2:0] s3_amo_pair;
-
-  assign s3_mask = s3_op_reg[O_MASK+:`BBL_MASK_W];
-  assign s3_amo_wide = ((s3_mask & (s3_mask - 1'b1)) != {`BBL_MASK_W{1'b0}});
-  assign s3_amo_odd = ((s3_mask & 16'hAAAA) != {`BBL_MASK_W{1'b0}});
-
-  always @* begin
-    s3_amo_pair = 3'd0;
-    for (index = `BBL_WORDS / 2 - 1; index >= 0; index = index - 1) begin
-      if (s3_mask[2*index+:2] != 2'b00) begin
-        s3_amo_pair = index[2:0];
-      end
-    end
-  end
+  assign amo_slot_addr  = s3_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
+  assign amo_slot_mask  = s3_op_reg[O_MASK+:`BBL_MASK_W];
 
   // S3 to S4
-  reg [       WAY_W-1:0] s4_way_reg;
-  reg [       TAG_W-1:0] s4_victim_tag_reg;
-  reg                    s4_fix_reg;
-  reg [       WAY_W-1:0] s4_fix_way_reg;
-  reg                    s4_fix_valid_reg;
-  reg [       TAG_W-1:0] s4_fix_tag_reg;
-  reg [        WAYS-1:0] s4_used_reg;
-  reg [    OWNERS_W-1:0] s4_owners_reg;
-  reg                    s4_wait_line_reg;
-  reg                    s4_wait_set_reg;
-  reg                    s4_alloc_owner_reg;
-  reg                    s4_fetch_reg;
-  reg                    s4_evict_reg;
-  reg [     COUNT_W-1:0] s4_count_reg;
-  reg [ `BBL_MASK_W-1:0] s4_write_mask_reg;
-  reg                    s4_rvk_cpu_reg;
-  reg                    s4_install_reg;
-  reg                    s4_touch_reg;
-  reg                    s4_dir_we_reg;
-  reg [  `BBL_DIR_W-1:0] s4_dir_new_reg;
-  reg                    s4_data_en_reg;
-  reg                    s4_data_we_reg;
-  reg [ `BBL_MASK_W-1:0] s4_data_wmask_reg;
-  reg [ `BBL_MASK_W-1:0] s4_from_ingress_reg;
-  reg                    s4_victim_dirty_reg;
-  reg [ `BBL_MASK_W-1:0] s4_victim_mask_reg;
-  reg                    s4_rsp_valid_reg;
-  reg [  `BBL_MSG_W-1:0] s4_rsp_type_reg;
-  reg [ `BBL_MASK_W-1:0] s4_rsp_mask_reg;
-  reg [  `BBL_AMO_W-1:0] s4_rsp_code_reg;
-  reg                    s4_rsp_from_array_reg;
-  reg                    s4_fwd_valid_reg;
-  reg [  FWD_KIND_W-1:0] s4_fwd_kind_reg;
-  reg [  `BBL_MSG_W-1:0] s4_fwd_type_reg;
-  reg                    s4_fwd_on_victim_reg;
-  reg [ `BBL_MASK_W-1:0] s4_fwd_mask_reg;
-  reg [ `BBL_AGENTS-1:0] s4_fwd_sharers_reg;
-  reg [`BBL_AGENT_W-1:0] s4_fwd_dst_reg;
-  reg [ `BBL_MASK_W-1:0] s4_rsp_line_words_reg;
-  reg                    s4_amo_read_reg;
-  reg                    s4_amo_write_reg;
-  reg                    s4_scrub_read_reg;
-  reg                    s4_scrub_write_reg;
-  reg                    s4_amo_wide_reg;
-  reg                    s4_amo_odd_reg;
-  reg [             2:0] s4_amo_pair_reg;
+  reg  [       WAY_W-1:0] s4_way_reg;
+  reg  [       TAG_W-1:0] s4_victim_tag_reg;
+  reg                     s4_fix_reg;
+  reg  [       WAY_W-1:0] s4_fix_way_reg;
+  reg                     s4_fix_valid_reg;
+  reg  [       TAG_W-1:0] s4_fix_tag_reg;
+  reg  [        WAYS-1:0] s4_used_reg;
+  wire [    OWNERS_W-1:0] s4_owners;
+  reg                     s4_wait_line_reg;
+  reg                     s4_wait_set_reg;
+  reg                     s4_alloc_owner_reg;
+  reg                     s4_fetch_reg;
+  reg                     s4_evict_reg;
+  reg  [     COUNT_W-1:0] s4_count_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_write_mask_reg;
+  reg                     s4_rvk_cpu_reg;
+  reg                     s4_install_reg;
+  reg                     s4_touch_reg;
+  reg                     s4_dir_we_reg;
+  reg  [ DIR_STORE_W-1:0] s4_dir_new_reg;
+  reg                     s4_data_en_reg;
+  reg                     s4_data_we_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_data_wmask_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_from_ingress_reg;
+  reg                     s4_victim_dirty_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_victim_mask_reg;
+  reg                     s4_rsp_valid_reg;
+  reg  [  `BBL_MSG_W-1:0] s4_rsp_type_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_rsp_mask_reg;
+  reg  [  `BBL_AMO_W-1:0] s4_rsp_code_reg;
+  reg                     s4_rsp_from_array_reg;
+  reg                     s4_fwd_valid_reg;
+  reg  [  FWD_KIND_W-1:0] s4_fwd_kind_reg;
+  reg  [  `BBL_MSG_W-1:0] s4_fwd_type_reg;
+  reg                     s4_fwd_on_victim_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_fwd_mask_reg;
+  reg  [ `BBL_AGENTS-1:0] s4_fwd_sharers_reg;
+  reg  [`BBL_AGENT_W-1:0] s4_fwd_dst_reg;
+  reg  [ `BBL_MASK_W-1:0] s4_rsp_line_words_reg;
+  reg                     s4_amo_read_reg;
+  reg                     s4_amo_write_reg;
+  reg                     s4_scrub_read_reg;
+  reg                     s4_scrub_write_reg;
 
   always @(posedge clk) begin
     s4_way_reg            <= s3_way_reg;
@@ -848,7 +826,6 @@ module bbl_dir_pipe #(
     s4_fix_valid_reg      <= s3_fix_valid_reg;
     s4_fix_tag_reg        <= s3_fix_tag_reg;
     s4_used_reg           <= s3_used_reg;
-    s4_owners_reg         <= s3_dir_reg[`BBL_DIR_OWNERS_MSB:`BBL_DIR_OWNERS_LSB];
     s4_wait_line_reg      <= p_wait_line;
     s4_wait_set_reg       <= p_wait_set;
     s4_alloc_owner_reg    <= p_alloc_owner;
@@ -860,7 +837,7 @@ module bbl_dir_pipe #(
     s4_install_reg        <= p_install;
     s4_touch_reg          <= p_touch;
     s4_dir_we_reg         <= p_dir_we;
-    s4_dir_new_reg        <= p_dir_new;
+    s4_dir_new_reg        <= p_dir_store;
     s4_data_en_reg        <= p_data_en;
     s4_data_we_reg        <= p_data_we;
     s4_data_wmask_reg     <= p_data_wmask;
@@ -884,9 +861,6 @@ module bbl_dir_pipe #(
     s4_amo_write_reg      <= p_amo_write;
     s4_scrub_read_reg     <= p_scrub_read;
     s4_scrub_write_reg    <= p_scrub_write;
-    s4_amo_wide_reg       <= s3_amo_wide;
-    s4_amo_odd_reg        <= s3_amo_odd;
-    s4_amo_pair_reg       <= s3_amo_pair;
   end
 
   // S4: act on the decision, or replay after a tag correction
@@ -902,7 +876,6 @@ module bbl_dir_pipe #(
   wire [                 1:0] s4_rsp_flits;
   wire [            WAYS-1:0] s4_way_bit;
   wire [            WAYS-1:0] s4_used_set;
-  wire                        s4_atomic;
   wire                        s4_internal;
   wire [  `BBL_TSB_IDX_W-1:0] s4_fwd_htxn;
 
@@ -915,7 +888,6 @@ module bbl_dir_pipe #(
   assign s4_entry = ((s4_kind == OP_REQ) || (s4_kind == OP_SCRUB) || (s4_kind == OP_MAINT)) ?
       tsb_free_idx : s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
   assign s4_reserved_wb = (s4_kind == OP_REQ) || (s4_kind == OP_WAKE) || (s4_kind == OP_MAINT);
-  assign s4_atomic = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA);
   assign s4_internal = (s4_kind == OP_AMO);
 
   // Patch the write pass in S0 with the entry, way and type of its read pass
@@ -966,26 +938,19 @@ module bbl_dir_pipe #(
   assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
 
   // An atomic or scrub reading now holds its entry until its write pass
-  // retires it. An atomic's operand moves from the ingress payload into the entry.
+  // retires it
   assign s4_tsb_taken = s4_amo_read_reg || s4_scrub_read_reg;
-  assign s4_tsb_operand_valid = s4_op_reg[O_HAS_SLOT] && s4_atomic;
-  assign s4_tsb_operand = pay_rd_data[s4_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
-  assign s4_tsb_operand_poison = pay_rd_poison[s4_amo_pair_reg*2+:2];
 
   // A FwdWTfwd expects no answer at the home
-  assign s4_fwd_htxn = (s4_fwd_type_reg == `BBL_FWD_WTFWD) ? {`BBL_TSB_IDX_W{1'b0}} : s4_entry;
+  generate
+    if (PRED_EN != 0) begin : pred_gen
+      assign s4_fwd_htxn = (s4_fwd_type_reg == `BBL_FWD_WTFWD) ? {`BBL_TSB_IDX_W{1'b0}} : s4_entry;
+    end else begin : pred_none_gen
+      assign s4_fwd_htxn = s4_entry;
+    end
+  endgenerate
 
-  // Atomic old value and operand to the ALU, or its result into the array
   assign s4_rsp_line_words = s4_rsp_line_words_reg;
-  assign s4_amo_read = s4_act && s4_amo_read_reg;
-  assign s4_amo_code = s4_op_reg[O_AMO+:`BBL_AMO_W];
-  assign s4_amo_wide = s4_amo_wide_reg;
-  assign s4_amo_odd = s4_amo_odd_reg;
-  assign s4_amo_pair = s4_amo_pair_reg;
-  assign s4_amo_operand = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand : tsb_operand_rd_data;
-  assign s4_amo_operand_poison = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand_poison :
-      tsb_operand_rd_poison;
-  assign s4_amo_write = s4_act && s4_amo_write_reg;
 
   // Scrub passes
   assign s4_scrub_read = s4_act && s4_scrub_read_reg;
@@ -1029,10 +994,10 @@ module bbl_dir_pipe #(
   assign replay_way = s4_op_reg[O_WAY+:WAY_W];
 
   // Write back a corrected directory entry that the operation leaves unchanged
-  reg                  s3_dir_fix_reg;
-  reg                  s4_dir_fix_reg;
-  reg [`BBL_DIR_W-1:0] s4_dir_old_reg;
-  reg                  s4_hit_reg;
+  reg                   s3_dir_fix_reg;
+  reg                   s4_dir_fix_reg;
+  reg [DIR_STORE_W-1:0] s4_dir_old_reg;
+  reg                   s4_hit_reg;
 
   always @(posedge clk) begin
     s3_dir_fix_reg <= s2_dir_live && dir_rd_single;
@@ -1115,7 +1080,7 @@ module bbl_dir_pipe #(
   assign fwd_job_addr      = s4_fwd_on_victim_reg ? s4_victim_addr : s4_addr;
   assign fwd_job_mask      = s4_fwd_mask_reg;
   assign fwd_job_sharers   = s4_fwd_sharers_reg;
-  assign fwd_job_owners    = s4_owners_reg;
+  assign fwd_job_owners    = s4_owners;
   assign fwd_job_dst       = s4_fwd_dst_reg;
   assign fwd_job_req       = s4_op_reg[O_SRC+:`BBL_AGENT_W];
   assign fwd_job_txn       = s4_op_reg[O_TXN+:`BBL_TXN_W];
@@ -1154,5 +1119,148 @@ module bbl_dir_pipe #(
   assign maint_entry_alloc = s4_act && (s4_kind == OP_MAINT) && s4_keep;
   assign maint_entry_retire = s4_tsb_retire && s4_maint;
   assign maint_wb_alloc = s4_wb_alloc && s4_maint;
+
+  // Atomics: decode, the operand kept in the entry, and the ALU fields
+  generate
+    if (AMO_EN != 0) begin : amo_gen
+      wire                   s3_atomic;
+      wire [`BBL_MASK_W-1:0] s3_mask;
+      wire                   s3_amo_wide;
+      wire                   s3_amo_odd;
+      reg  [            2:0] s3_amo_pair;
+      reg                    s4_amo_wide_reg;
+      reg                    s4_amo_odd_reg;
+      reg  [            2:0] s4_amo_pair_reg;
+
+      assign s2_atomic = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
+          (s2_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
+      assign s3_atomic = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
+          (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
+      assign s4_atomic = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA);
+
+      // Read the operand of an atomic that kept no slot from its entry
+      assign tsb_operand_rd_en = s3_valid_reg && s3_atomic && !s3_op_reg[O_HAS_SLOT] &&
+          (s3_op_reg[O_KIND+:KIND_W] != OP_AMO);
+      assign tsb_operand_rd_idx = s3_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+
+      // Find the word pair and size
+      assign s3_mask = s3_op_reg[O_MASK+:`BBL_MASK_W];
+      assign s3_amo_wide = ((s3_mask & (s3_mask - 1'b1)) != {`BBL_MASK_W{1'b0}});
+      assign s3_amo_odd = ((s3_mask & 16'hAAAA) != {`BBL_MASK_W{1'b0}});
+
+      always @* begin
+        s3_amo_pair = 3'd0;
+        for (index = `BBL_WORDS / 2 - 1; index >= 0; index = index - 1) begin
+          if (s3_mask[2*index+:2] != 2'b00) begin
+            s3_amo_pair = index[2:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        s4_amo_wide_reg <= s3_amo_wide;
+        s4_amo_odd_reg  <= s3_amo_odd;
+        s4_amo_pair_reg <= s3_amo_pair;
+      end
+
+      // Move the operand from the ingress payload into the entry
+      assign s4_tsb_operand_valid = s4_op_reg[O_HAS_SLOT] && s4_atomic;
+      assign s4_tsb_operand = pay_rd_data[s4_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
+      assign s4_tsb_operand_poison = pay_rd_poison[s4_amo_pair_reg*2+:2];
+
+      // Send the old value and operand to the ALU, or its result into the array
+      assign s4_amo_read = s4_act && s4_amo_read_reg;
+      assign s4_amo_code = s4_op_reg[O_AMO+:`BBL_AMO_W];
+      assign s4_amo_wide = s4_amo_wide_reg;
+      assign s4_amo_odd = s4_amo_odd_reg;
+      assign s4_amo_pair = s4_amo_pair_reg;
+      assign s4_amo_operand = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand : tsb_operand_rd_data;
+      assign s4_amo_operand_poison = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand_poison :
+          tsb_operand_rd_poison;
+      assign s4_amo_write = s4_act && s4_amo_write_reg;
+    end else begin : amo_none_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The operand read port stays idle in this build
+      wire operand_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign operand_unused = ^{tsb_operand_rd_data, tsb_operand_rd_poison, s4_amo_read_reg,
+                                s4_amo_write_reg};
+      assign s2_atomic = 1'b0;
+      assign s4_atomic = 1'b0;
+      assign tsb_operand_rd_en = 1'b0;
+      assign tsb_operand_rd_idx = {`BBL_TSB_IDX_W{1'b0}};
+      assign s4_tsb_operand_valid = 1'b0;
+      assign s4_tsb_operand = {(2 * `BBL_WORD_W) {1'b0}};
+      assign s4_tsb_operand_poison = 2'b00;
+      assign s4_amo_read = 1'b0;
+      assign s4_amo_code = {`BBL_AMO_W{1'b0}};
+      assign s4_amo_wide = 1'b0;
+      assign s4_amo_odd = 1'b0;
+      assign s4_amo_pair = 3'd0;
+      assign s4_amo_operand = {(2 * `BBL_WORD_W) {1'b0}};
+      assign s4_amo_operand_poison = 2'b00;
+      assign s4_amo_write = 1'b0;
+    end
+  endgenerate
+
+  // Directory entry as stored. Without accelerator caches only CPU clusters
+  // own, always whole lines, so the array keeps one owner per line and the
+  // pipe expands it to the per-word form on a read and compresses it on a write.
+  generate
+    if (ACC_EN != 0) begin : word_owner_gen
+      reg [OWNERS_W-1:0] s4_owners_reg;
+
+      always @(posedge clk) begin
+        s4_owners_reg <= s3_dir_reg[`BBL_DIR_OWNERS_MSB:`BBL_DIR_OWNERS_LSB];
+      end
+
+      assign dir_rd_entry = dir_rd_word;
+      assign s3_dir = s3_dir_reg;
+      assign p_dir_store = p_dir_new;
+      assign s4_owners = s4_owners_reg;
+    end else begin : line_owner_gen
+      reg  [`BBL_AGENT_W-1:0] s4_owner_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Words 1 to 15 repeat the owner of word 0 in a line owned whole
+      wire [  `BBL_DIR_W-1:0] dir_new;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Expand a stored entry to one owner per word
+      function [`BBL_DIR_W-1:0] expand;
+        input [`BBL_DIRC_W-1:0] entry;
+        reg owned_line;
+        begin
+          owned_line = (entry[`BBL_DIRC_STATE_MSB:`BBL_DIRC_STATE_LSB] == `BBL_LSTATE_O);
+          expand = {
+            entry[`BBL_DIRC_FATAL_BIT],
+            entry[`BBL_DIRC_SHARERS_MSB:`BBL_DIRC_SHARERS_LSB],
+            {`BBL_WORDS{entry[`BBL_DIRC_OWNER_MSB:`BBL_DIRC_OWNER_LSB] & {`BBL_AGENT_W{owned_line}}}},
+            {`BBL_WORDS{owned_line}},
+            entry[`BBL_DIRC_DIRTY_BIT],
+            entry[`BBL_DIRC_STATE_MSB:`BBL_DIRC_STATE_LSB]
+          };
+        end
+      endfunction
+
+      always @(posedge clk) begin
+        s4_owner_reg <= s3_dir_reg[`BBL_DIRC_OWNER_MSB:`BBL_DIRC_OWNER_LSB];
+      end
+
+      assign dir_rd_entry = expand(dir_rd_word);
+      assign s3_dir = expand(s3_dir_reg);
+      assign s4_owners = {`BBL_WORDS{s4_owner_reg}};
+
+      // Keep the owner of word 0
+      assign dir_new = p_dir_new;
+      assign p_dir_store = {
+        dir_new[`BBL_DIR_FATAL_BIT],
+        dir_new[`BBL_DIR_SHARERS_MSB:`BBL_DIR_SHARERS_LSB],
+        dir_new[`BBL_DIR_OWNERS_LSB+:`BBL_AGENT_W],
+        dir_new[`BBL_DIR_DIRTY_BIT],
+        dir_new[`BBL_DIR_STATE_MSB:`BBL_DIR_STATE_LSB]
+      };
+    end
+  endgenerate
 
 endmodule

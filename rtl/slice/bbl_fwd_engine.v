@@ -4,7 +4,9 @@
 
 module bbl_fwd_engine #(
     parameter FWD_JOBS    = 8,
-    parameter FWD_CREDITS = `BBL_FWD_CREDITS
+    parameter FWD_CREDITS = `BBL_FWD_CREDITS,
+    parameter ACC_EN      = 1,
+    parameter PRED_EN     = 1
 ) (
     input  wire                               clk,
     input  wire                               rst,
@@ -36,8 +38,9 @@ module bbl_fwd_engine #(
   localparam [1:0] KIND_SINGLE = 2'd2;
 
   localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
-  localparam JOB_W = 2 + `BBL_MSG_W + `BBL_LINE_ADDR_W + `BBL_MASK_W + `BBL_AGENTS + OWNERS_W +
-      2 * `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W;
+  localparam QUEUED_OWNERS_W = (ACC_EN != 0) ? OWNERS_W : `BBL_AGENT_W;
+  localparam JOB_W = 2 + `BBL_MSG_W + `BBL_LINE_ADDR_W + `BBL_MASK_W + `BBL_AGENTS +
+      QUEUED_OWNERS_W + 2 * `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W;
   localparam CREDIT_W = $clog2(FWD_CREDITS + 1);
   localparam PAY_W = `BBL_LINE_W + `BBL_WORDS;
   localparam PTR_W = (FWD_JOBS > 1) ? $clog2(FWD_JOBS) : 1;
@@ -60,10 +63,10 @@ module bbl_fwd_engine #(
   endfunction
 
   // Job queue
+  wire [   QUEUED_OWNERS_W-1:0] queued_owners;
+  wire [   QUEUED_OWNERS_W-1:0] head_queued_owners;
   wire [             JOB_W-1:0] job_in;
   wire [             JOB_W-1:0] job;
-  wire [       `BBL_LINE_W-1:0] head_data;
-  wire [        `BBL_WORDS-1:0] head_poison;
   wire                          job_valid;
   wire                          job_done;
 
@@ -80,7 +83,7 @@ module bbl_fwd_engine #(
     fwd_job_addr,
     fwd_job_mask,
     fwd_job_sharers,
-    fwd_job_owners,
+    queued_owners,
     fwd_job_dst,
     fwd_job_req,
     fwd_job_txn,
@@ -102,51 +105,6 @@ module bbl_fwd_engine #(
       .count  (queue_count)
   );
 
-  // Write data of every job, in a RAM slot that moves with the job queue.
-  // The head's slot is read one cycle ahead, so a FwdWTfwd waits one cycle
-  // only when it was written in the cycle its read was issued.
-  reg  [PTR_W-1:0] pay_wr_ptr_reg;
-  reg  [PTR_W-1:0] pay_rd_ptr_reg;
-  reg              pay_loaded_reg;
-  wire [PTR_W-1:0] pay_wr_ptr_next;
-  wire [PTR_W-1:0] pay_rd_ptr_next;
-  wire [PAY_W-1:0] pay_rd_word;
-
-  assign pay_wr_ptr_next = !fwd_job_valid ? pay_wr_ptr_reg :
-      (pay_wr_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : pay_wr_ptr_reg + 1'b1;
-  assign pay_rd_ptr_next = !job_done ? pay_rd_ptr_reg :
-      (pay_rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : pay_rd_ptr_reg + 1'b1;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pay_wr_ptr_reg <= {PTR_W{1'b0}};
-      pay_rd_ptr_reg <= {PTR_W{1'b0}};
-      pay_loaded_reg <= 1'b0;
-    end else begin
-      pay_wr_ptr_reg <= pay_wr_ptr_next;
-      pay_rd_ptr_reg <= pay_rd_ptr_next;
-      pay_loaded_reg <= !(fwd_job_valid && (pay_wr_ptr_reg == pay_rd_ptr_next));
-    end
-  end
-
-  bbl_ram_1r1w #(
-      .WIDTH  (PAY_W),
-      .DEPTH  (FWD_JOBS),
-      .WMASK_W(1)
-  ) payload_ram (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(pay_rd_ptr_next),
-      .rd_data(pay_rd_word),
-      .wr_en  (fwd_job_valid && (fwd_job_type == `BBL_FWD_WTFWD)),
-      .wr_addr(pay_wr_ptr_reg),
-      .wr_data({fwd_job_poison, fwd_job_data}),
-      .wr_mask(1'b1)
-  );
-
-  assign head_data   = pay_rd_word[`BBL_LINE_W-1:0];
-  assign head_poison = pay_rd_word[`BBL_LINE_W+:`BBL_WORDS];
-
   // Unpack the head job
   wire [                 1:0] head_kind;
   wire [      `BBL_MSG_W-1:0] head_type;
@@ -165,18 +123,40 @@ module bbl_fwd_engine #(
     head_addr,
     head_mask,
     head_sharers,
-    head_owners,
+    head_queued_owners,
     head_dst,
     head_req,
     head_txn,
     head_htxn
   } = job;
 
+  // Queue one owner per line when only CPU clusters own, since they own whole
+  // lines, and every word of a job then names that owner
+  generate
+    if (ACC_EN != 0) begin : word_owner_gen
+      assign queued_owners = fwd_job_owners;
+      assign head_owners   = head_queued_owners;
+    end else begin : line_owner_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Words 1 to 15 repeat the owner of word 0
+      wire [OWNERS_W-1:0] job_owners;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign job_owners    = fwd_job_owners;
+      assign queued_owners = job_owners[`BBL_AGENT_W-1:0];
+      assign head_owners   = {`BBL_WORDS{head_queued_owners}};
+    end
+  endgenerate
+
   // Progress through the head job
   reg  [     `BBL_WORDS-1:0] served_reg;
   reg  [     `BBL_WORDS-1:0] served_next;
-  reg                        second_half_reg;
-  reg                        second_half_next;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Payload pointers, read only by the checker
+  wire [          PTR_W-1:0] pay_wr_ptr;
+  wire [          PTR_W-1:0] pay_rd_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [     `BBL_WORDS-1:0] pending;
   wire [     `BBL_WORDS-1:0] pending_first;
@@ -210,10 +190,7 @@ module bbl_fwd_engine #(
   reg  [`BBL_AGENT_W-1:0] message_dst;
   reg  [ `BBL_MASK_W-1:0] message_mask;
   wire                    message_data;
-  wire                    message_low;
-  wire                    message_high;
   wire                    message_half;
-  wire                    message_two;
   wire                    flit_last;
 
   always @* begin
@@ -233,20 +210,10 @@ module bbl_fwd_engine #(
     endcase
   end
 
-  assign message_data = (head_type == `BBL_FWD_WTFWD);
-  assign message_low = |message_mask[`BBL_HALF_WORDS-1:0];
-  assign message_high = |message_mask[`BBL_WORDS-1:`BBL_HALF_WORDS];
-  assign message_two = message_data && message_low && message_high;
-  assign message_half = message_data && (second_half_reg || !message_low);
-  assign flit_last = !message_two || second_half_reg;
-
   // Assemble the flit
-  wire [`BBL_HDR_W-1:0] header;
-  wire [`BBL_HALF_W-1:0] half_data;
-  wire [`BBL_HALF_W-1:0] flit_data;
-  wire [`BBL_NODE_W-1:0] home_node;
-  wire [`BBL_HALF_WORDS-1:0] half_mask;
-  wire [`BBL_HALF_WORDS-1:0] half_poison;
+  wire [     `BBL_HDR_W-1:0] header;
+  wire [    `BBL_HALF_W-1:0] flit_data;
+  wire [    `BBL_NODE_W-1:0] home_node;
   wire [`BBL_HALF_WORDS-1:0] flit_poison;
 
   assign home_node = HOME_BASE | {{(`BBL_NODE_W - `BBL_SLICE_W) {1'b0}}, slice_id};
@@ -261,28 +228,12 @@ module bbl_fwd_engine #(
   assign header[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB] = {`BBL_AMO_W{1'b0}};
   assign header[`BBL_HDR_HALF_BIT] = message_half;
 
-  assign half_data = message_half ? head_data[`BBL_LINE_W-1:`BBL_HALF_W] :
-      head_data[`BBL_HALF_W-1:0];
-  assign half_mask = message_half ? message_mask[`BBL_WORDS-1:`BBL_HALF_WORDS] :
-      message_mask[`BBL_HALF_WORDS-1:0];
-  assign half_poison = message_half ? head_poison[`BBL_WORDS-1:`BBL_HALF_WORDS] :
-      head_poison[`BBL_HALF_WORDS-1:0];
-
-  // Keep only this message's words of a FwdWTfwd, nothing for other types
-  generate
-    for (word = 0; word < `BBL_HALF_WORDS; word = word + 1) begin : payload_gen
-      assign flit_data[word*`BBL_WORD_W+:`BBL_WORD_W] =
-          (message_data && half_mask[word]) ? half_data[word*`BBL_WORD_W+:`BBL_WORD_W] :
-          {`BBL_WORD_W{1'b0}};
-    end
-  endgenerate
-
-  assign flit_poison = {`BBL_HALF_WORDS{message_data}} & half_mask & half_poison;
-  assign m_fwd_flit  = {flit_poison, flit_data, header};
+  assign m_fwd_flit = {flit_poison, flit_data, header};
 
   // Injection link
   wire                offer;
   wire                offer_loaded;
+  wire                data_loaded;
   /* verilator lint_off UNUSEDSIGNAL */
   // The handshake is read from m_fwd_valid, and link state and counts are read
   // only by the checker
@@ -294,7 +245,7 @@ module bbl_fwd_engine #(
   assign offer = job_valid && !job_empty;
 
   // A FwdWTfwd waits for its data
-  assign offer_loaded = offer && (!message_data || pay_loaded_reg);
+  assign offer_loaded = offer && (!message_data || data_loaded);
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -319,28 +270,140 @@ module bbl_fwd_engine #(
 
   always @* begin
     served_next = served_reg;
-    second_half_next = second_half_reg;
     if (job_done) begin
       served_next = {`BBL_WORDS{1'b0}};
-      second_half_next = 1'b0;
-    end else if (m_fwd_valid) begin
-      if (flit_last) begin
-        served_next = served_reg | served_now;
-        second_half_next = 1'b0;
-      end else begin
-        second_half_next = 1'b1;
-      end
+    end else if (m_fwd_valid && flit_last) begin
+      served_next = served_reg | served_now;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       served_reg <= {`BBL_WORDS{1'b0}};
-      second_half_reg <= 1'b0;
     end else begin
       served_reg <= served_next;
-      second_half_reg <= second_half_next;
     end
   end
+
+  // Write data of a FwdWTfwd, built only with owner prediction
+  generate
+    if (PRED_EN != 0) begin : pred_gen
+      // Keep the write data of every job in a RAM slot that moves with the
+      // job queue. The head's slot is read one cycle ahead, so a FwdWTfwd
+      // waits one cycle only when it was written in the cycle its read was
+      // issued.
+      reg  [      PTR_W-1:0] pay_wr_ptr_reg;
+      reg  [      PTR_W-1:0] pay_rd_ptr_reg;
+      reg                    pay_loaded_reg;
+      wire [      PTR_W-1:0] pay_wr_ptr_next;
+      wire [      PTR_W-1:0] pay_rd_ptr_next;
+      wire [      PAY_W-1:0] pay_rd_word;
+      wire [`BBL_LINE_W-1:0] head_data;
+      wire [ `BBL_WORDS-1:0] head_poison;
+
+      assign pay_wr_ptr_next = !fwd_job_valid ? pay_wr_ptr_reg :
+          (pay_wr_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : pay_wr_ptr_reg + 1'b1;
+      assign pay_rd_ptr_next = !job_done ? pay_rd_ptr_reg :
+          (pay_rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : pay_rd_ptr_reg + 1'b1;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pay_wr_ptr_reg <= {PTR_W{1'b0}};
+          pay_rd_ptr_reg <= {PTR_W{1'b0}};
+          pay_loaded_reg <= 1'b0;
+        end else begin
+          pay_wr_ptr_reg <= pay_wr_ptr_next;
+          pay_rd_ptr_reg <= pay_rd_ptr_next;
+          pay_loaded_reg <= !(fwd_job_valid && (pay_wr_ptr_reg == pay_rd_ptr_next));
+        end
+      end
+
+      bbl_ram_1r1w #(
+          .WIDTH  (PAY_W),
+          .DEPTH  (FWD_JOBS),
+          .WMASK_W(1)
+      ) payload_ram (
+          .clk    (clk),
+          .rd_en  (1'b1),
+          .rd_addr(pay_rd_ptr_next),
+          .rd_data(pay_rd_word),
+          .wr_en  (fwd_job_valid && (fwd_job_type == `BBL_FWD_WTFWD)),
+          .wr_addr(pay_wr_ptr_reg),
+          .wr_data({fwd_job_poison, fwd_job_data}),
+          .wr_mask(1'b1)
+      );
+
+      assign head_data   = pay_rd_word[`BBL_LINE_W-1:0];
+      assign head_poison = pay_rd_word[`BBL_LINE_W+:`BBL_WORDS];
+      assign data_loaded = pay_loaded_reg;
+      assign pay_wr_ptr  = pay_wr_ptr_reg;
+      assign pay_rd_ptr  = pay_rd_ptr_reg;
+
+      // Send a FwdWTfwd that covers both halves as two flits
+      reg                        second_half_reg;
+      reg                        second_half_next;
+      wire                       message_low;
+      wire                       message_high;
+      wire                       message_two;
+      wire [    `BBL_HALF_W-1:0] half_data;
+      wire [`BBL_HALF_WORDS-1:0] half_mask;
+      wire [`BBL_HALF_WORDS-1:0] half_poison;
+
+      assign message_data = (head_type == `BBL_FWD_WTFWD);
+      assign message_low = |message_mask[`BBL_HALF_WORDS-1:0];
+      assign message_high = |message_mask[`BBL_WORDS-1:`BBL_HALF_WORDS];
+      assign message_two = message_data && message_low && message_high;
+      assign message_half = message_data && (second_half_reg || !message_low);
+      assign flit_last = !message_two || second_half_reg;
+
+      always @* begin
+        second_half_next = second_half_reg;
+        if (job_done) begin
+          second_half_next = 1'b0;
+        end else if (m_fwd_valid) begin
+          second_half_next = !flit_last;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          second_half_reg <= 1'b0;
+        end else begin
+          second_half_reg <= second_half_next;
+        end
+      end
+
+      // Keep only this message's words of a FwdWTfwd, nothing for other types
+      assign half_data = message_half ? head_data[`BBL_LINE_W-1:`BBL_HALF_W] :
+          head_data[`BBL_HALF_W-1:0];
+      assign half_mask = message_half ? message_mask[`BBL_WORDS-1:`BBL_HALF_WORDS] :
+          message_mask[`BBL_HALF_WORDS-1:0];
+      assign half_poison = message_half ? head_poison[`BBL_WORDS-1:`BBL_HALF_WORDS] :
+          head_poison[`BBL_HALF_WORDS-1:0];
+
+      for (word = 0; word < `BBL_HALF_WORDS; word = word + 1) begin : payload_gen
+        assign flit_data[word*`BBL_WORD_W+:`BBL_WORD_W] =
+            (message_data && half_mask[word]) ? half_data[word*`BBL_WORD_W+:`BBL_WORD_W] :
+            {`BBL_WORD_W{1'b0}};
+      end
+
+      assign flit_poison = {`BBL_HALF_WORDS{message_data}} & half_mask & half_poison;
+    end else begin : pred_none_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Every forward is one flit without data in this build
+      wire data_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign data_unused = ^{fwd_job_data, fwd_job_poison};
+      assign message_data = 1'b0;
+      assign message_half = 1'b0;
+      assign flit_last = 1'b1;
+      assign data_loaded = 1'b1;
+      assign pay_wr_ptr = {PTR_W{1'b0}};
+      assign pay_rd_ptr = {PTR_W{1'b0}};
+      assign flit_data = {`BBL_HALF_W{1'b0}};
+      assign flit_poison = {`BBL_HALF_WORDS{1'b0}};
+    end
+  endgenerate
 
 endmodule

@@ -12,7 +12,9 @@ module bbl_ingress #(
     parameter WB_SLOTS       = 8,
     parameter CANDIDATES     = 5,
     parameter KIND_W         = 3,
-    parameter WAY_W          = 4
+    parameter WAY_W          = 4,
+    parameter AMO_EN         = 1,
+    parameter ACC_EN         = 1
 ) (
     input wire clk,
     input wire rst,
@@ -212,17 +214,43 @@ module bbl_ingress #(
   assign arrive = s_req_valid && link_up && (s_req_pool < `BBL_CLASSES);
 
   // Check legality
-  reg                  is_request;
-  reg                  line_request;
-  reg                  class_allowed;
-  reg                  amo_mask_ok;
-  reg [`BBL_AMO_W-1:0] illegal_code;
+  reg                   is_request;
+  reg                   line_request;
+  reg                   class_allowed;
+  wire                  amo_bad;
+  reg  [`BBL_AMO_W-1:0] illegal_code;
+
+  // Check the mask and code of an atomic, a request type only with AMO_EN
+  generate
+    if (AMO_EN != 0) begin : amo_check_gen
+      reg amo_mask_ok;
+
+      always @* begin
+        amo_mask_ok = ((flit_mask & (flit_mask - 1'b1)) == {`BBL_MASK_W{1'b0}});
+        for (index = 0; index < `BBL_WORDS / 2; index = index + 1) begin
+          if (flit_mask == ({{(`BBL_MASK_W - 2) {1'b0}}, 2'b11} << (2 * index))) begin
+            amo_mask_ok = 1'b1;
+          end
+        end
+      end
+
+      assign amo_bad = (flit_type == `BBL_REQ_WTDATA) && (!amo_mask_ok || (flit_amo > `BBL_AMO_LAST));
+    end else begin : amo_none_gen
+      assign amo_bad = 1'b0;
+    end
+  endgenerate
+
+  // Without accelerator caches there is no ReqO, only CPU clusters own and
+  // they own whole lines, and accelerators send what compute units send
+  localparam WORD_OWNERS = (ACC_EN != 0);
 
   always @* begin
-    is_request = (flit_type >= `BBL_REQ_V) && (flit_type <= `BBL_REQ_WTFWD);
+    is_request = (flit_type >= `BBL_REQ_V) && (flit_type <= `BBL_REQ_WTFWD) &&
+        ((AMO_EN != 0) || (flit_type != `BBL_REQ_WTDATA)) &&
+        (WORD_OWNERS || (flit_type != `BBL_REQ_O));
     line_request = (flit_type == `BBL_REQ_S) ||
         (((flit_type == `BBL_REQ_ODATA) || (flit_type == `BBL_REQ_WB)) &&
-         (src_class == `BBL_CLASS_CPU));
+         ((src_class == `BBL_CLASS_CPU) || !WORD_OWNERS));
     case (src_class)
       `BBL_CLASS_CPU:
       class_allowed = (flit_type == `BBL_REQ_S) || (flit_type == `BBL_REQ_ODATA) ||
@@ -232,16 +260,14 @@ module bbl_ingress #(
           (flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
           (flit_type == `BBL_REQ_WTFWD);
       default:
-      class_allowed = (flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_WT) ||
-          (flit_type == `BBL_REQ_O) || (flit_type == `BBL_REQ_ODATA) ||
-          (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD);
+      class_allowed = WORD_OWNERS ?
+          ((flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_WT) ||
+           (flit_type == `BBL_REQ_O) || (flit_type == `BBL_REQ_ODATA) ||
+           (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD)) :
+          ((flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_S) ||
+           (flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
+           (flit_type == `BBL_REQ_WTFWD));
     endcase
-    amo_mask_ok = ((flit_mask & (flit_mask - 1'b1)) == {`BBL_MASK_W{1'b0}});
-    for (index = 0; index < `BBL_WORDS / 2; index = index + 1) begin
-      if (flit_mask == ({{(`BBL_MASK_W - 2) {1'b0}}, 2'b11} << (2 * index))) begin
-        amo_mask_ok = 1'b1;
-      end
-    end
     if (!is_request) begin
       illegal_code = `BBL_ERR_TYPE;
     end else if ((flit_mask == {`BBL_MASK_W{1'b0}}) ||
@@ -251,7 +277,7 @@ module bbl_ingress #(
       illegal_code = `BBL_ERR_CLASS;
     end else if (flit_addr[`BBL_SLICE_LSB+:`BBL_SLICE_W] != slice_id) begin
       illegal_code = `BBL_ERR_HOME;
-    end else if ((flit_type == `BBL_REQ_WTDATA) && (!amo_mask_ok || (flit_amo > `BBL_AMO_LAST))) begin
+    end else if (amo_bad) begin
       illegal_code = `BBL_ERR_AMO;
     end else begin
       illegal_code = {`BBL_AMO_W{1'b0}};

@@ -4,7 +4,9 @@
 
 module bbl_protocol #(
     parameter KIND_W  = 3,
-    parameter COUNT_W = 5
+    parameter COUNT_W = 5,
+    parameter AMO_EN  = 1,
+    parameter PRED_EN = 1
 ) (
     input wire [        KIND_W-1:0] op_kind,
     input wire [    `BBL_MSG_W-1:0] op_type,
@@ -89,6 +91,8 @@ module bbl_protocol #(
   localparam OWNERS_W = `BBL_WORDS * `BBL_AGENT_W;
 
   integer word;
+
+  wire wtfwd;
 
   // Agents that own any word of a set
   function [`BBL_AGENTS-1:0] owner_vector;
@@ -194,7 +198,7 @@ module bbl_protocol #(
     keep_words = asked_cpu_words & ~op_mask;
 
     // A forwarded write-through leaves accelerator words with their owners
-    forward_words = (op_type == `BBL_REQ_WTFWD) ? (others & owner_is_acc) : {`BBL_MASK_W{1'b0}};
+    forward_words = wtfwd ? (others & owner_is_acc) : {`BBL_MASK_W{1'b0}};
     home_words = op_mask & ~forward_words;
     write_revoke = revoke_words & ~forward_words;
     sharers_other = (line_state == `BBL_LSTATE_S) ? (line_sharers & ~src_bit) : {`BBL_AGENTS{1'b0}};
@@ -219,6 +223,7 @@ module bbl_protocol #(
 
   // Write-through types that bring their own data for the words of M
   wire write_through;
+  wire atomic;
 
   assign write_through = (op_type == `BBL_REQ_WT) || (op_type == `BBL_REQ_WTFWD);
 
@@ -281,8 +286,8 @@ module bbl_protocol #(
     if (op_kind == OP_AMO) begin
       // Store the ALU result or the scrubbed word. The read pass already
       // wrote the directory.
-      amo_write   = (op_type == `BBL_REQ_WTDATA);
-      scrub_write = (op_type != `BBL_REQ_WTDATA);
+      amo_write   = atomic;
+      scrub_write = !atomic;
       data_en     = 1'b1;
       data_we     = 1'b1;
       data_wmask  = op_mask;
@@ -507,7 +512,7 @@ module bbl_protocol #(
                 new_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = {`BBL_AGENT_W{1'b0}};
               end
             end
-            if (op_type == `BBL_REQ_WTDATA) begin
+            if (atomic) begin
               // Read the old value, revoked words from the payload. A fill
               // writes the whole line and answers from the payload.
               amo_read    = 1'b1;
@@ -608,5 +613,24 @@ module bbl_protocol #(
 
     dir_new = {line_fatal, new_sharers, new_owners, new_owned, new_dirty, new_state};
   end
+
+  // Leave accelerator words with their owners for a ReqWTfwd only in a build
+  // with owner prediction, and carry it out as a ReqWT otherwise
+  generate
+    if (PRED_EN != 0) begin : pred_gen
+      assign wtfwd = (op_type == `BBL_REQ_WTFWD);
+    end else begin : pred_none_gen
+      assign wtfwd = 1'b0;
+    end
+  endgenerate
+
+  // Decode an atomic only in a build that has them
+  generate
+    if (AMO_EN != 0) begin : amo_gen
+      assign atomic = (op_type == `BBL_REQ_WTDATA);
+    end else begin : amo_none_gen
+      assign atomic = 1'b0;
+    end
+  endgenerate
 
 endmodule

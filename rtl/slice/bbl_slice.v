@@ -436,7 +436,9 @@ module bbl_slice #(
       .WB_SLOTS      (WB_SLOTS),
       .CANDIDATES    (CANDIDATES),
       .KIND_W        (KIND_W),
-      .WAY_W         (WAY_W)
+      .WAY_W         (WAY_W),
+      .AMO_EN        (AMO_EN),
+      .ACC_EN        (ACC_EN)
   ) ingress (
       .clk               (clk),
       .rst               (rst),
@@ -530,7 +532,10 @@ module bbl_slice #(
       .KIND_W    (KIND_W),
       .COUNT_W   (COUNT_W),
       .CANDIDATES(CANDIDATES),
-      .FWD_KIND_W(FWD_KIND_W)
+      .FWD_KIND_W(FWD_KIND_W),
+      .AMO_EN    (AMO_EN),
+      .ACC_EN    (ACC_EN),
+      .PRED_EN   (PRED_EN)
   ) dir_pipe (
       .clk                 (clk),
       .rst                 (rst),
@@ -908,7 +913,9 @@ module bbl_slice #(
 
   // Forward engine
   bbl_fwd_engine #(
-      .FWD_JOBS(FWD_JOBS)
+      .FWD_JOBS(FWD_JOBS),
+      .ACC_EN  (ACC_EN),
+      .PRED_EN (PRED_EN)
   ) fwd_engine (
       .clk            (clk),
       .rst            (rst),
@@ -938,7 +945,8 @@ module bbl_slice #(
   bbl_datapath #(
       .SETS          (SETS),
       .WAYS          (WAYS),
-      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH)
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
+      .AMO_EN        (AMO_EN)
   ) datapath (
       .clk              (clk),
       .rst              (rst),

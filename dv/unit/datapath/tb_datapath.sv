@@ -2,7 +2,9 @@
 
 `include "bbl_defs.vh"
 
-module tb_datapath;
+module tb_datapath #(
+    parameter int AMO_EN = 1
+);
 
   localparam int SETS = 64;
   localparam int WAYS = 16;
@@ -147,7 +149,8 @@ module tb_datapath;
       .SETS          (SETS),
       .WAYS          (WAYS),
       .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
-      .RSP_CREDITS   (RSP_CREDITS)
+      .RSP_CREDITS   (RSP_CREDITS),
+      .AMO_EN        (AMO_EN)
   ) dut (
       .clk                  (clk),
       .rst                  (rst),
@@ -1397,10 +1400,14 @@ module tb_datapath;
     $display("full rate");
     test_full_rate();
     report("two links at one flit per cycle each");
-    $display("atomics");
-    test_atomics();
-    test_atomic_poison();
-    report("atomic ALU on every operation, size and boundary, with poison");
+    if (AMO_EN != 0) begin
+      $display("atomics");
+      test_atomics();
+      test_atomic_poison();
+      report("atomic ALU on every operation, size and boundary, with poison");
+    end else begin
+      $display("atomics: no ALU in a build without atomics, skipped");
+    end
     $display("data errors");
     test_errors();
     report("single and double errors corrected, poisoned and logged");

@@ -2,7 +2,10 @@
 
 `include "bbl_defs.vh"
 
-module tb_fwd_engine;
+module tb_fwd_engine #(
+    parameter int ACC_EN  = 1,
+    parameter int PRED_EN = 1
+);
 
   localparam int FWD_JOBS = 8;
   localparam int FWD_CREDITS = `BBL_FWD_CREDITS;
@@ -76,7 +79,9 @@ module tb_fwd_engine;
 
   bbl_fwd_engine #(
       .FWD_JOBS   (FWD_JOBS),
-      .FWD_CREDITS(FWD_CREDITS)
+      .FWD_CREDITS(FWD_CREDITS),
+      .ACC_EN     (ACC_EN),
+      .PRED_EN    (PRED_EN)
   ) dut (
       .clk            (clk),
       .rst            (rst),
@@ -296,7 +301,8 @@ module tb_fwd_engine;
     job.mask = 16'($urandom);
     if ($urandom_range(4) == 0) job.mask = 16'hFFFF;
     if (job.mask == 0) job.mask = 16'h0001;
-    owner_count = $urandom_range(1, 4);
+    // Without accelerator caches one CPU cluster owns the whole line
+    owner_count = (ACC_EN != 0) ? $urandom_range(1, 4) : 1;
     for (int index = 0; index < 4; index++) owner_pool[index] = 4'($urandom);
     for (int word = 0; word < `BBL_WORDS; word++) begin
       job.owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] = owner_pool[$urandom_range(owner_count-1)];
@@ -312,7 +318,7 @@ module tb_fwd_engine;
           2: job.msg_type = `BBL_FWD_REQ_O;
           3: job.msg_type = `BBL_FWD_REQ_ODATA;
           4: job.msg_type = `BBL_FWD_RVK_O;
-          default: job.msg_type = `BBL_FWD_WTFWD;
+          default: job.msg_type = (PRED_EN != 0) ? `BBL_FWD_WTFWD : `BBL_FWD_REQ_V;
         endcase
       end
       default: begin
@@ -321,7 +327,7 @@ module tb_fwd_engine;
         ))
           0: job.msg_type = `BBL_FWD_WB_ACK;
           1: job.msg_type = `BBL_FWD_RVK_O;
-          default: job.msg_type = `BBL_FWD_WTFWD;
+          default: job.msg_type = (PRED_EN != 0) ? `BBL_FWD_WTFWD : `BBL_FWD_WB_ACK;
         endcase
       end
     endcase
@@ -357,22 +363,28 @@ module tb_fwd_engine;
     job.msg_type = `BBL_FWD_RVK_O;
     job.mask = 16'hFFFF;
     for (int word = 0; word < 16; word++) begin
-      job.owners[word*4+:4] = (word < 4 || word == 8) ? 4'd5 : (word < 8) ? 4'd2 : 4'd12;
+      job.owners[word*4+:4] = (ACC_EN == 0) ? 4'd5 :
+          (word < 4 || word == 8) ? 4'd5 : (word < 8) ? 4'd2 : 4'd12;
     end
     pending_jobs.push_back(job);
     job.kind = KIND_SINGLE;
     job.msg_type = `BBL_FWD_WB_ACK;
     job.dst = 4'd13;
     pending_jobs.push_back(job);
-    job.msg_type = `BBL_FWD_WTFWD;
-    job.mask = 16'h0F0F;
-    pending_jobs.push_back(job);
-    job.kind = KIND_SPLIT;
-    job.mask = 16'hF00F;
-    pending_jobs.push_back(job);
+    if (PRED_EN != 0) begin
+      job.msg_type = `BBL_FWD_WTFWD;
+      job.mask = 16'h0F0F;
+      pending_jobs.push_back(job);
+      job.kind = KIND_SPLIT;
+      job.mask = 16'hF00F;
+      pending_jobs.push_back(job);
+    end
     wait_idle(500);
-    // Four FwdInv, three FwdRvkO, one FwdWBAck, two halves, two owners of one half each
-    if (flits_seen - start_flits != 4 + 3 + 1 + 2 + 2) begin
+    // Four FwdInv, one FwdRvkO per owner (three, or the one CPU), one
+    // FwdWBAck, and with owner prediction two halves and two owners of one
+    // half each
+    if (flits_seen - start_flits != 4 + ((ACC_EN != 0) ? 3 : 1) + 1 + ((PRED_EN != 0) ? 2 + 2 : 0))
+    begin
       errors++;
       $display("  directed jobs gave %0d flits", flits_seen - start_flits);
     end
@@ -533,9 +545,13 @@ module tb_fwd_engine;
     $display("directed jobs");
     test_directed();
     report("multicast, split and single jobs");
-    $display("FwdWTfwd data by job");
-    test_wtfwd_data();
-    report("each FwdWTfwd carries its own job's data and poison");
+    if (PRED_EN != 0) begin
+      $display("FwdWTfwd data by job");
+      test_wtfwd_data();
+      report("each FwdWTfwd carries its own job's data and poison");
+    end else begin
+      $display("FwdWTfwd data by job: not built without owner prediction, skipped");
+    end
     $display("random jobs with back-pressure");
     test_random(10000);
     report("random jobs against the reference expansion");

@@ -2,7 +2,11 @@
 
 `include "bbl_defs.vh"
 
-module tb_slice;
+module tb_slice #(
+    parameter int AMO_EN  = 1,
+    parameter int ACC_EN  = 1,
+    parameter int PRED_EN = 1
+);
 
   localparam SETS = 16;
   localparam SET_W = $clog2(SETS);
@@ -133,7 +137,10 @@ module tb_slice;
   logic                                  count_hit;
 
   bbl_slice #(
-      .SETS(SETS)
+      .SETS   (SETS),
+      .AMO_EN (AMO_EN),
+      .ACC_EN (ACC_EN),
+      .PRED_EN(PRED_EN)
   ) dut (
       .clk              (clk),
       .rst              (rst),
@@ -372,6 +379,16 @@ module tb_slice;
     return int'(class_map[2*agent+:2] == 2'd3 ? 2'd2 : class_map[2*agent+:2]);
   endfunction
 
+  // Without accelerator caches a CPU cluster stands in for an accelerator
+  // owner and takes the whole line
+  function automatic int owner_for(int agent);
+    return (ACC_EN != 0) ? agent : 15 - agent;
+  endfunction
+
+  function automatic logic [15:0] owner_mask(logic [15:0] mask);
+    return (ACC_EN != 0) ? mask : 16'hFFFF;
+  endfunction
+
   // Line address of a tag and set in slice 0
   function automatic line_t line_of(int tag, int set);
     line_t line;
@@ -434,9 +451,9 @@ module tb_slice;
     bit one_word;
     pair = 1'b0;
     for (int index = 0; index < 8; index++) if (mask == (16'h3 << (2 * index))) pair = 1'b1;
-    from_unit = (class_of(agent) == 1);
+    from_unit = (class_of(agent) == 1) || ((ACC_EN == 0) && (class_of(agent) == 2));
     one_word  = ($countones(mask) == 1);
-    return from_unit && (amo <= `BBL_AMO_LAST) && (line[1:0] == 2'd0) && (pair || one_word);
+    return (AMO_EN != 0) && from_unit && (amo <= `BBL_AMO_LAST) && (line[1:0] == 2'd0) && (pair || one_word);
   endfunction
 
   // Reference atomic on a word pair; a 32-bit operation uses the low word
@@ -1146,13 +1163,14 @@ module tb_slice;
     int count_before;
     $display("test: ReqO then ReqV forwarded to the owner");
     line = line_of(4, 3);
-    key  = issue(12, `BBL_REQ_O, line, 16'h000F);
+    key  = issue_owner(12, line, 16'h000F);
     wait_done(key);
-    store(12, line, 16'h000F);
-    count_before = fwd_seen[12];
+    store(owner_for(12), line, owner_mask(16'h000F));
+    count_before = fwd_seen[owner_for(12)];
     expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "ReqV of an owned line");
-    check(fwd_seen[12] == count_before + 1, "owner gets one FwdReqV");
-    check(owned_by(12, line) == 16'h000F, "owner keeps its words after FwdReqV");
+    check(fwd_seen[owner_for(12)] == count_before + 1, "owner gets one FwdReqV");
+    check(owned_by(owner_for(12), line) == owner_mask(16'h000F),
+          "owner keeps its words after FwdReqV");
     wait_quiet();
   endtask
 
@@ -1161,15 +1179,14 @@ module tb_slice;
     int count_before;
     $display("test: ReqS to an owned line");
     line = line_of(5, 3);
-    expect_read(13, `BBL_REQ_O, line, 16'h00F0, "ReqO from ACC13");
-    store(13, line, 16'h00F0);
-    count_before = fwd_seen[13];
+    take_owner(13, line, 16'h00F0, "ReqO from ACC13");
+    count_before = fwd_seen[owner_for(13)];
     expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS of an owned line");
-    check(fwd_seen[13] == count_before + 1, "owner gets one FwdReqS");
+    check(fwd_seen[owner_for(13)] == count_before + 1, "owner gets one FwdReqS");
     wait_quiet();
-    count_before = fwd_seen[13];
+    count_before = fwd_seen[owner_for(13)];
     expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "ReqV after the revoke");
-    check(fwd_seen[13] == count_before, "revoked words are served by the home");
+    check(fwd_seen[owner_for(13)] == count_before, "revoked words are served by the home");
     wait_quiet();
   endtask
 
@@ -1281,24 +1298,28 @@ module tb_slice;
     check(inv_seen[1] == inv1 + 1, "victim sharer CPU1 invalidated");
     wait_quiet();
 
-    $display("test: eviction of a line owned by three agents");
-    expect_read(12, `BBL_REQ_O, line_b, 16'h000F, "ACC12 owns B words 0-3");
-    store(12, line_b, 16'h000F);
-    expect_read(13, `BBL_REQ_O, line_b, 16'h0300, "ACC13 owns B words 8-9");
-    store(13, line_b, 16'h0300);
-    expect_read(14, `BBL_REQ_ODATA, line_b, 16'h1000, "ACC14 owns B word 12");
-    store(14, line_b, 16'h1000);
+    if (ACC_EN != 0) begin
+      $display("test: eviction of a line owned by three agents");
+      expect_read(12, `BBL_REQ_O, line_b, 16'h000F, "ACC12 owns B words 0-3");
+      store(12, line_b, 16'h000F);
+      expect_read(13, `BBL_REQ_O, line_b, 16'h0300, "ACC13 owns B words 8-9");
+      store(13, line_b, 16'h0300);
+      expect_read(14, `BBL_REQ_ODATA, line_b, 16'h1000, "ACC14 owns B word 12");
+      store(14, line_b, 16'h1000);
+    end else begin
+      $display("test: eviction of a line owned whole by a CPU");
+      take_owner(12, line_b, 16'h000F, "B owned");
+    end
     expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill A over owned B");
-    check((owned_by(12, line_b) | owned_by(13, line_b) | owned_by(14, line_b)) == 16'h0,
+    check((owned_by(owner_for(12), line_b) | owned_by(13, line_b) | owned_by(14, line_b)) == 16'h0,
           "every owner of B recalled");
     wait_memory(line_b, "recalled B written to memory");
     expect_read(7, `BBL_REQ_V, line_b, 16'hFFFF, "read B back");
     wait_quiet();
 
     $display("test: miss with every permitted way held");
-    expect_read(12, `BBL_REQ_O, line_a, 16'h0001, "ACC12 owns A word 0");
-    store(12, line_a, 16'h0001);
-    hold_fwd[12] = 1'b1;
+    take_owner(12, line_a, 16'h0001, "ACC12 owns A word 0");
+    hold_fwd[owner_for(12)] = 1'b1;
     begin
       int first;
       int second;
@@ -1308,7 +1329,7 @@ module tb_slice;
       repeat (60) @(posedge clk);
       check(!requests[first].done && !requests[second].done, "both misses wait for the recall");
       check(tsb_busy_count == 2, "second miss waits in its own entry");
-      hold_fwd[12] = 1'b0;
+      hold_fwd[owner_for(12)] = 1'b0;
       wait_done(first);
       wait_done(second);
     end
@@ -1317,6 +1338,29 @@ module tb_slice;
     ways_cu  = 16'hFFFF;
     ways_cpu = 16'hFFFF;
     ways_acc = 16'hFFFF;
+  endtask
+
+  // Without accelerator caches a line changes hands whole between CPUs
+  task automatic revocations_whole_line();
+    line_t line;
+    int key;
+    int seen;
+    $display("test: ReqOdata moves a whole CPU line to another CPU");
+    line = line_of(73, 10);
+    expect_read(2, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU2 takes line J");
+    store(2, line, 16'hFFFF);
+    expect_read(3, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU3 takes line J from CPU2");
+    check(owned_by(2, line) == 16'h0, "CPU2 gave up line J");
+    check(owned_by(3, line) == 16'hFFFF, "CPU3 owns line J");
+    store(3, line, 16'hFFFF);
+    seen = fwd_seen[3];
+    expect_read(9, `BBL_REQ_V, line, 16'hFFFF, "read J from its owner");
+    check(fwd_seen[3] == seen + 1, "one FwdReqV to the owner");
+    key = issue(3, `BBL_REQ_WB, line, 16'hFFFF, golden_line(line));
+    wait_done(key);
+    check(owned_by(3, line) == 16'h0, "write-back drops ownership");
+    expect_read(10, `BBL_REQ_V, line, 16'hFFFF, "read J after the write-back");
+    wait_quiet();
   endtask
 
   task automatic test_revocations();
@@ -1351,6 +1395,11 @@ module tb_slice;
     check(owned_by(1, line) == 16'h0, "CPU1 returned every word");
     expect_read(7, `BBL_REQ_V, line, 16'hFFFF, "read H after the revoke");
     wait_quiet();
+
+    if (ACC_EN == 0) begin
+      revocations_whole_line();
+      return;
+    end
 
     $display("test: ReqWT revokes words of two owners");
     line = line_of(72, 10);
@@ -1713,7 +1762,8 @@ module tb_slice;
   task automatic test_writeback_miss();
     $display("test: write-back to a line that misses");
     writeback_miss(1, line_of(350, 3), 16'hFFFF, "CPU1 ReqWB miss");
-    writeback_miss(14, line_of(351, 9), 16'h0FF0, "ACC14 ReqWB miss");
+    if (ACC_EN != 0) writeback_miss(14, line_of(351, 9), 16'h0FF0, "ACC14 ReqWB miss");
+    else writeback_miss(2, line_of(351, 9), 16'hFFFF, "CPU2 ReqWB miss");
   endtask
 
   task automatic test_quota_flood();
@@ -1774,6 +1824,21 @@ module tb_slice;
           "%s answered RspErr code %0d (got %0d)", what, code, requests[key].err_code));
   endtask
 
+
+  // Ownership request of an accelerator, or of its CPU stand-in
+  function automatic int issue_owner(int agent, line_t line, logic [15:0] mask);
+    if (ACC_EN != 0) return issue(agent, `BBL_REQ_O, line, mask);
+    return issue(owner_for(agent), `BBL_REQ_ODATA, line, 16'hFFFF);
+  endfunction
+
+  task automatic take_owner(int agent, line_t line, logic [15:0] mask, string what);
+    if (ACC_EN != 0) begin
+      expect_read(agent, `BBL_REQ_O, line, mask, what);
+    end else begin
+      expect_read(owner_for(agent), `BBL_REQ_ODATA, line, 16'hFFFF, {what, ", CPU takes the line"});
+    end
+    store(owner_for(agent), line, owner_mask(mask));
+  endtask
 
   // Atomics and forwarded write-throughs
   function automatic int outstanding_of(int agent);
@@ -2084,6 +2149,60 @@ module tb_slice;
   endtask
 
 
+  // Without owner prediction a ReqWTfwd is carried out as a ReqWT
+  task automatic test_wtfwd_plain();
+    line_t line;
+    int key;
+    int inv0;
+    int inv1;
+    $display("test: ReqWTfwd revokes every owner and sends no FwdWTfwd");
+    line = line_of(141, 7);
+    expect_read(0, `BBL_REQ_ODATA, line, 16'hFFFF, "CPU0 takes the line");
+    store(0, line, 16'hFFFF);
+    key = issue(5, `BBL_REQ_WTFWD, line, 16'h000C, random_line());
+    wait_done(key);
+    check(!requests[key].got_err && (requests[key].nacked == 16'h0), "ReqWTfwd completes");
+    check(owned_by(0, line) == 16'h0, "CPU0 revoked");
+    expect_read(6, `BBL_REQ_V, line, 16'hFFFF, "read after the revoking ReqWTfwd");
+    wait_quiet();
+    if (ACC_EN != 0) begin
+      line = line_of(140, 7);
+      expect_read(12, `BBL_REQ_O, line, 16'h000F, "ACC12 owns words 0-3");
+      store(12, line, 16'h000F);
+      expect_read(13, `BBL_REQ_O, line, 16'h03C0, "ACC13 owns words 6-9");
+      store(13, line, 16'h03C0);
+      key = issue(4, `BBL_REQ_WTFWD, line, 16'h0FFF, random_line());
+      wait_done(key);
+      check(!requests[key].got_err, "ReqWTfwd over accelerator words completes");
+      check((owned_by(12, line) == 16'h0) && (owned_by(13, line) == 16'h0),
+            "accelerator owners revoked as for ReqWT");
+      expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "read the written line");
+      wait_quiet();
+    end
+
+    $display("test: ReqWTfwd on a Shared line, on a miss and with poison");
+    line = line_of(143, 7);
+    expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "CPU0 shares the line");
+    expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "CPU1 shares the line");
+    inv0 = inv_seen[0];
+    inv1 = inv_seen[1];
+    key  = issue(15, `BBL_REQ_WTFWD, line, 16'h00F0, random_line());
+    wait_done(key);
+    check(!requests[key].got_err, "ReqWTfwd from an accelerator completes");
+    check((inv_seen[0] == inv0 + 1) && (inv_seen[1] == inv1 + 1), "sharers invalidated");
+    expect_read(8, `BBL_REQ_V, line, 16'hFFFF, "read after ReqWTfwd on a Shared line");
+    key = issue(8, `BBL_REQ_WTFWD, line_of(144, 8), 16'h8001, random_line());
+    wait_done(key);
+    expect_read(9, `BBL_REQ_V, line_of(144, 8), 16'hFFFF, "read after ReqWTfwd miss");
+    line = line_of(145, 8);
+    key = issue(9, `BBL_REQ_WTFWD, line, 16'h0003, random_line(), 4'd0, 16'h0003);
+    wait_done(key);
+    check(poison_of(line) == 16'h0003, "poisoned write-through data");
+    expect_read(10, `BBL_REQ_V, line, 16'h0002, "home word written poisoned");
+    wait_quiet();
+    check(wtfwd_seen.sum() == 0, "no FwdWTfwd sent");
+  endtask
+
   // Issue rates of the specification: one unit keeping eight AMOADDs to one
   // word outstanding, and eight units keeping eight each to their own lines
   real amo_one_word_cycles = 0.0;
@@ -2206,9 +2325,23 @@ module tb_slice;
 
   // A directory code word has 100 data bits, seven Hamming bits and the
   // overall parity on top, so its parity error is logged in bit 7
+  // Directory code word: 100 data bits and eight check bits, or the narrow
+  // entry's 24 data bits and six check bits
+  localparam int DIR_DATA_W = (ACC_EN != 0) ? `BBL_DIR_W : `BBL_DIRC_W;
+  localparam int DIR_HAM_W = (ACC_EN != 0) ? 7 : 5;
+  localparam int DIR_CODE_W = DIR_DATA_W + DIR_HAM_W + 1;
+
+  // Injection bit of the same kind (data or check bit) in the narrow code word
+  function automatic int dir_bit(int full_bit);
+    if (ACC_EN != 0) return full_bit;
+    return (full_bit >= `BBL_DIR_W) ? `BBL_DIRC_W + (full_bit - `BBL_DIR_W) : full_bit % `BBL_DIRC_W;
+  endfunction
+
   function automatic int dir_position(int bit_index);
     int count;
-    if (bit_index >= 100) return (bit_index == 107) ? 0 : (1 << (bit_index - 100));
+    if (bit_index >= DIR_DATA_W) begin
+      return (bit_index == DIR_CODE_W - 1) ? 0 : (1 << (bit_index - DIR_DATA_W));
+    end
     count = 0;
     for (int position = 3; position < 128; position++) begin
       if ((position & (position - 1)) != 0) begin
@@ -2220,8 +2353,11 @@ module tb_slice;
   endfunction
 
   function automatic logic [7:0] expected_dir_syndrome(int bit_index, bit double_flip);
-    if (double_flip) return {1'b0, 7'(dir_position(bit_index) ^ dir_position(bit_index + 1))};
-    return {1'b1, 7'(dir_position(bit_index))};
+    logic [7:0] value;
+    if (double_flip) return 8'(dir_position(bit_index) ^ dir_position(bit_index + 1));
+    value = 8'(dir_position(bit_index));
+    value[DIR_HAM_W] = 1'b1;
+    return value;
   endfunction
 
   function automatic logic [6:0] expected_syndrome(int bit_index, bit double_flip);
@@ -2326,7 +2462,7 @@ module tb_slice;
     expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill for a directory injection");
     wait_quiet();
     applied = inject_applied_seen;
-    arm_injection(`BBL_ARRAY_DIR, 1'b0, 40, 0);
+    arm_injection(`BBL_ARRAY_DIR, 1'b0, dir_bit(40), 0);
     expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS through a directory injection");
     wait_quiet();
     check(inject_applied_seen == applied + 1 && !inject_armed, "directory injection applied once");
@@ -2336,7 +2472,7 @@ module tb_slice;
     check(
         dir_ce_seen == seen_before + 1 && last_dir_set == 4'd9 && last_dir_way == 4'd12 &&
           last_dir_addr == line && last_dir_syndrome == expected_dir_syndrome(
-        40, 1'b0), $sformatf(
+        dir_bit(40), 1'b0), $sformatf(
         "directory error corrected and logged at set %0d way %0d line %h syndrome %h",
         last_dir_set,
         last_dir_way,
@@ -2351,7 +2487,7 @@ module tb_slice;
     use_way(2);
     line = line_of(203, 11);
     expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill for a double data injection");
-    key = issue(12, `BBL_REQ_O, line, 16'h000F);
+    key = issue_owner(12, line, 16'h000F);
     wait_done(key);
     wait_quiet();
     applied = inject_applied_seen;
@@ -2389,7 +2525,7 @@ module tb_slice;
     expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill for a double directory injection");
     wait_quiet();
     applied = inject_applied_seen;
-    arm_injection(`BBL_ARRAY_DIR, 1'b1, 101, 0);
+    arm_injection(`BBL_ARRAY_DIR, 1'b1, dir_bit(101), 0);
     expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "ReqS through a double directory injection");
     wait_quiet();
     check(inject_applied_seen == applied + 1 && !inject_armed,
@@ -2402,7 +2538,7 @@ module tb_slice;
     check(
         dir_ue_seen == seen_before + 1 && last_dir_set == 4'd13 && last_dir_way == 4'd4 &&
           last_dir_addr == line && last_dir_syndrome == expected_dir_syndrome(
-        101, 1'b1), $sformatf(
+        dir_bit(101), 1'b1), $sformatf(
         "uncorrectable directory entry reported at set %0d way %0d line %h syndrome %h",
         last_dir_set,
         last_dir_way,
@@ -2422,7 +2558,7 @@ module tb_slice;
     expect_read(1, `BBL_REQ_S, line, 16'hFFFF, "sharer for the retry count");
     wait_quiet();
     hold_fwd[1] = 1'b1;
-    key = issue(13, `BBL_REQ_O, line, 16'h00F0);
+    key = issue_owner(13, line, 16'h00F0);
     repeat (30) @(posedge clk);
     seen_before = retries_seen[5];
     lookups_before = lookups_seen[5];
@@ -2528,11 +2664,12 @@ module tb_slice;
         RACE_WT: update_key = issue(7, `BBL_REQ_WT, line, 16'h0020, random_line());
         RACE_WB: begin
           // The owner stores only after the read is answered, which may come from its copy
-          update_key = issue(12, `BBL_REQ_O, line, 16'h0020);
+          update_key = issue_owner(12, line, 16'h0020);
           wait_done(update_key);
           wait_done(read_key);
-          store(12, line, 16'h0020);
-          update_key = issue(12, `BBL_REQ_WB, line, 16'h0020, golden_line(line));
+          store(owner_for(12), line, owner_mask(16'h0020));
+          update_key = issue(owner_for(12), `BBL_REQ_WB, line, owner_mask(16'h0020),
+                             golden_line(line));
         end
         default: begin
           operand = random_line();
@@ -2608,10 +2745,38 @@ module tb_slice;
 
   always @(posedge clk) if (illegal_pulse) illegal_count++;
 
+  // Without atomics every ReqWTdata is not a request type
+  function automatic logic [3:0] amo_code(logic [3:0] code);
+    return (AMO_EN != 0) ? code : `BBL_ERR_TYPE;
+  endfunction
+
+  // A build without atomics refuses every ReqWTdata and keeps the line
+  task automatic test_amo_absent();
+    line_t line;
+    int key;
+    int count_before;
+    $display("test: every ReqWTdata answered RspErr ERR_TYPE in a build without atomics");
+    line = line_of(130, 3);
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "CU4 reads the line");
+    count_before = illegal_count;
+    for (int code = 0; code <= `BBL_AMO_LAST; code++) begin
+      key = issue(4 + code % 8, `BBL_REQ_WTDATA, line, (code % 2 == 0) ? 16'h0010 : 16'h000C,
+                  random_line(), 4'(code));
+      wait_done(key);
+      check(requests[key].got_err && (requests[key].err_code == `BBL_ERR_TYPE), $sformatf(
+            "ReqWTdata code %0d answered RspErr ERR_TYPE (got %0d)", code,
+            requests[key].err_code));
+    end
+    check(illegal_count == count_before + `BBL_AMO_LAST + 1, "every ReqWTdata counted as illegal");
+    expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "line unchanged after the refused atomics");
+    wait_quiet();
+  endtask
+
   task automatic test_illegal();
     line_t line;
     line_t other_slice;
     int count_before;
+    int expected = 15;
     $display("test: illegal requests");
     line = line_of(30, 6);
     other_slice = line | line_t'(1);
@@ -2620,20 +2785,48 @@ module tb_slice;
     expect_error(4, `BBL_REQ_V, line, 16'h0000, `BBL_ERR_MASK, "empty mask");
     expect_error(0, `BBL_REQ_S, line, 16'h00FF, `BBL_ERR_MASK, "partial ReqS");
     expect_error(0, `BBL_REQ_ODATA, line, 16'h0001, `BBL_ERR_MASK, "partial CPU ReqOdata");
-    expect_error(4, `BBL_REQ_O, line, 16'h0001, `BBL_ERR_CLASS, "ReqO from a CU");
-    expect_error(12, `BBL_REQ_S, line, 16'hFFFF, `BBL_ERR_CLASS, "ReqS from an accelerator");
+    expect_error(4, `BBL_REQ_O, line, 16'h0001, (ACC_EN != 0) ? `BBL_ERR_CLASS : `BBL_ERR_TYPE,
+                 "ReqO from a CU");
+    if (ACC_EN != 0) begin
+      expect_error(12, `BBL_REQ_S, line, 16'hFFFF, `BBL_ERR_CLASS, "ReqS from an accelerator");
+    end else begin
+      expect_error(12, `BBL_REQ_O, line, 16'hFFFF, `BBL_ERR_TYPE, "ReqO from an accelerator");
+      expect_error(13, `BBL_REQ_ODATA, line, 16'h00F0, `BBL_ERR_MASK,
+                   "partial ReqOdata from an accelerator");
+      expect_error(14, `BBL_REQ_WB, line, 16'h0001, `BBL_ERR_MASK, "partial ReqWB from an accelerator");
+      expect_error(5, `BBL_REQ_WB, line, 16'h0003, `BBL_ERR_MASK, "partial ReqWB from a CU");
+      expect_error(13, `BBL_REQ_ODATA, line, 16'hFFFF, `BBL_ERR_CLASS,
+                   "whole-line ReqOdata from an accelerator");
+      expected += 4;
+      expect_read(12, `BBL_REQ_S, line, 16'hFFFF, "ReqS escalation from an accelerator");
+      expect_read(13, `BBL_REQ_WTFWD, line, 16'h0001, "ReqWTfwd from an accelerator");
+    end
     expect_error(5, `BBL_REQ_V, other_slice, 16'hFFFF, `BBL_ERR_HOME, "line of another slice");
-    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0003, `BBL_ERR_AMO, "atomic code above MAXU", 4'd9);
-    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0006, `BBL_ERR_AMO, "misaligned atomic pair");
-    expect_error(7, `BBL_REQ_WTDATA, line, 16'h0007, `BBL_ERR_AMO, "atomic on three words");
-    expect_error(8, `BBL_REQ_WTDATA, line, 16'h8001, `BBL_ERR_AMO, "atomic on two far words");
-    expect_error(9, `BBL_REQ_WTDATA, line, 16'h0000, `BBL_ERR_MASK, "atomic with no words", 4'd9);
-    expect_error(12, `BBL_REQ_WTDATA, line, 16'h0001, `BBL_ERR_CLASS, "atomic from an accelerator",
-                 4'd9);
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0003, amo_code(`BBL_ERR_AMO),
+                 "atomic code above MAXU", 4'd9);
+    expect_error(6, `BBL_REQ_WTDATA, line, 16'h0006, amo_code(`BBL_ERR_AMO),
+                 "misaligned atomic pair");
+    expect_error(7, `BBL_REQ_WTDATA, line, 16'h0007, amo_code(`BBL_ERR_AMO),
+                 "atomic on three words");
+    expect_error(8, `BBL_REQ_WTDATA, line, 16'h8001, amo_code(`BBL_ERR_AMO),
+                 "atomic on two far words");
+    expect_error(9, `BBL_REQ_WTDATA, line, 16'h0000, amo_code(`BBL_ERR_MASK),
+                 "atomic with no words", 4'd9);
+    if ((ACC_EN != 0) || (AMO_EN == 0)) begin
+      expect_error(12, `BBL_REQ_WTDATA, line, 16'h0001, amo_code(`BBL_ERR_CLASS),
+                   "atomic from an accelerator", 4'd9);
+    end else begin
+      expect_error(12, `BBL_REQ_WTDATA, line, 16'h0001, `BBL_ERR_AMO,
+                   "atomic code above MAXU from an accelerator", 4'd9);
+    end
     expect_error(0, `BBL_REQ_WTFWD, line, 16'h0001, `BBL_ERR_CLASS, "ReqWTfwd from a CPU");
-    expect_error(10, `BBL_REQ_WTDATA, other_slice, 16'h0006, `BBL_ERR_HOME,
+    expect_error(10, `BBL_REQ_WTDATA, other_slice, 16'h0006, amo_code(`BBL_ERR_HOME),
                  "misaligned atomic of another slice");
-    check(illegal_count == count_before + 15, "every illegal request counted");
+    if (AMO_EN == 0) begin
+      expect_error(4, `BBL_REQ_WTDATA, line, 16'h0001, `BBL_ERR_TYPE, "well-formed atomic");
+      expected++;
+    end
+    check(illegal_count == count_before + expected, "every illegal request counted");
     wait_quiet();
   endtask
 
@@ -2722,7 +2915,11 @@ module tb_slice;
     int done_before;
     int busy_before;
     int hits_before;
+    int owner;
+    int busy_owner;
     $display("test: FLUSH walk over sharers, owners, dirty lines and a line busy in the TSB");
+    owner = owner_for(12);
+    busy_owner = (ACC_EN != 0) ? 14 : 2;
     expect_maint = 1'b1;
     first = line_of(300, 2);
     last = line_of(305, 6);
@@ -2742,22 +2939,27 @@ module tb_slice;
     expect_read(4, `BBL_REQ_V, clean_line, 16'hFFFF, "clean line in the same set");
     key = issue(5, `BBL_REQ_WT, dirty_line, 16'h00F0, random_line());
     wait_done(key);
-    expect_read(12, `BBL_REQ_O, owned_line, 16'h000F, "ACC12 owns words 0-3");
-    store(12, owned_line, 16'h000F);
-    expect_read(13, `BBL_REQ_O, owned_line, 16'h0100, "ACC13 owns word 8");
-    store(13, owned_line, 16'h0100);
+    take_owner(12, owned_line, 16'h000F, "ACC12 owns words 0-3");
+    if (ACC_EN != 0) begin
+      expect_read(13, `BBL_REQ_O, owned_line, 16'h0100, "ACC13 owns word 8");
+      store(13, owned_line, 16'h0100);
+    end
     expect_read(1, `BBL_REQ_ODATA, cpu_line, 16'hFFFF, "CPU1 owns a whole line");
     store(1, cpu_line, 16'h0F0F);
     for (int index = 0; index < 3; index++) begin
       key = issue(6, `BBL_REQ_WT, outside[index], 16'h0001, random_line());
       wait_done(key);
     end
-    expect_read(14, `BBL_REQ_O, busy_line, 16'h0001, "ACC14 owns word 0 of the busy line");
-    store(14, busy_line, 16'h0001);
+    if (ACC_EN != 0) begin
+      expect_read(14, `BBL_REQ_O, busy_line, 16'h0001, "ACC14 owns word 0 of the busy line");
+    end else begin
+      expect_read(busy_owner, `BBL_REQ_ODATA, busy_line, 16'hFFFF, "CPU2 owns the busy line");
+    end
+    store(busy_owner, busy_line, owner_mask(16'h0001));
     wait_quiet();
 
-    // A write-through waits for ACC14's revoke, so its entry holds the line
-    hold_fwd[14] = 1'b1;
+    // A write-through waits for the owner's revoke, so its entry holds the line
+    hold_fwd[busy_owner] = 1'b1;
     key = issue(7, `BBL_REQ_WT, busy_line, 16'h0003, random_line());
     repeat (30) @(posedge clk);
     inv0 = inv_seen[0];
@@ -2769,7 +2971,7 @@ module tb_slice;
     repeat (600) @(posedge clk);
     check(maint_busy && (maint_done_seen == done_before), "walk waits for the busy line");
     check(!requests[key].done, "write-through still waits for its revoke");
-    hold_fwd[14] = 1'b0;
+    hold_fwd[busy_owner] = 1'b0;
     wait_done(key);
     wait_walk(done_before, "FLUSH");
     check_visits(SETS, 6, "FLUSH");
@@ -2787,8 +2989,8 @@ module tb_slice;
     check(axi_mem.write_count == writes + 4, $sformatf(
           "FLUSH wrote four lines (%0d)", axi_mem.write_count - writes));
     check(inv_seen[0] == inv0 + 1 && inv_seen[1] == inv1 + 1, "both sharers invalidated");
-    check((owned_by(12, owned_line) | owned_by(13, owned_line) | owned_by(1, cpu_line) | owned_by(
-          14, busy_line)) == 16'h0, "every owner recalled");
+    check((owned_by(owner, owned_line) | owned_by(13, owned_line) | owned_by(1, cpu_line) |
+           owned_by(busy_owner, busy_line)) == 16'h0, "every owner recalled");
     wait_quiet();
 
     // Flushed lines stay Valid and hold the recalled words
@@ -2803,8 +3005,7 @@ module tb_slice;
     $display("test: INVALIDATE walk drops the range and writes dirty and owned lines");
     key = issue(5, `BBL_REQ_WT, dirty_line, 16'h0F00, random_line());
     wait_done(key);
-    expect_read(12, `BBL_REQ_O, owned_line, 16'h00F0, "ACC12 owns words 4-7 again");
-    store(12, owned_line, 16'h00F0);
+    take_owner(12, owned_line, 16'h00F0, "ACC12 owns words 4-7 again");
     expect_read(0, `BBL_REQ_S, shared_line, 16'hFFFF, "CPU0 shares the first line again");
     wait_quiet();
     inv0 = inv_seen[0];
@@ -2817,7 +3018,7 @@ module tb_slice;
     check(axi_mem.write_count == writes + 2, $sformatf(
           "INVALIDATE wrote two lines (%0d)", axi_mem.write_count - writes));
     check(inv_seen[0] == inv0 + 1, "sharer invalidated");
-    check(owned_by(12, owned_line) == 16'h0, "owner recalled");
+    check(owned_by(owner, owned_line) == 16'h0, "owner recalled");
     wait_quiet();
     hits_before = hits_seen[9];
     expect_read(9, `BBL_REQ_V, dirty_line, 16'hFFFF, "read the invalidated dirty line");
@@ -2861,7 +3062,7 @@ module tb_slice;
     line = line_of(320, 8);
     expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill the line in way 10");
     wait_quiet();
-    arm_injection(`BBL_ARRAY_DIR, 1'b1, 30, 0);
+    arm_injection(`BBL_ARRAY_DIR, 1'b1, dir_bit(30), 0);
     expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "CPU0 shares it through a double injection");
     wait_quiet();
     check(!inject_armed, "directory injection applied");
@@ -3064,10 +3265,15 @@ module tb_slice;
     test_quota_flood();
     test_hit_latency();
     test_illegal();
-    test_amo_ops();
-    test_amo_states();
-    test_wtfwd();
-    test_amo_rates();
+    if (AMO_EN != 0) begin
+      test_amo_ops();
+      test_amo_states();
+    end else begin
+      test_amo_absent();
+    end
+    if (PRED_EN != 0) test_wtfwd();
+    else test_wtfwd_plain();
+    if (AMO_EN != 0) test_amo_rates();
     test_ecc_correction();
     test_class_share();
     test_weighted_share();
@@ -3084,6 +3290,7 @@ module tb_slice;
     scrub_race(RACE_AMO, "ReqWTdata");
     test_scrub_queue_full();
 
+    if (PRED_EN == 0) check(wtfwd_seen.sum() == 0, "no FwdWTfwd in a build without owner prediction");
     $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
              cycle, issued, responses_seen, fwd_seen.sum());
     $display("%0d passed, %0d failed", passed, failed);
