@@ -917,19 +917,21 @@ ReqWTdata is in these sets only with ``AMO_EN`` 1.
 Illegal requests
 ----------------
 
-A request is illegal if its type is not a request type, its mask is empty, a
-line-granular request (ReqS; ReqOdata and ReqWB from a CPU-class sender) has a
-partial mask, the type is not allowed for the sender's class, its line is not
-homed at the receiving slice, or a ReqWTdata has a mask other than one word or
-an aligned pair or an ``amo`` code above 8. The slice drops it, answers RspErr
-to the sender with the request's ``txn`` and ``mask`` and the error code in
-``amo``, and counts it in ``ILLEGAL_COUNT``. When several causes apply, the
-first in the table below is reported.
+A request is illegal if its type is not a request type of the build, its mask
+is empty, a line-granular request (ReqS; ReqOdata and ReqWB from a CPU-class
+sender, or from every sender with ``ACC_EN`` 0) has a partial mask, the type is
+not allowed for the sender's class, its line is not homed at the receiving
+slice, or a ReqWTdata has a mask other than one word or an aligned pair or an
+``amo`` code above 8. The slice drops it, answers RspErr to the sender with
+the request's ``txn`` and ``mask`` and the error code in ``amo``, and counts it
+in ``ILLEGAL_COUNT``. When several causes apply, the first in the table below
+is reported.
 
 ===============  ======  ================================================
 error            code    cause
 ===============  ======  ================================================
-ERR_TYPE         1       not a request type
+ERR_TYPE         1       not a request type (with ``AMO_EN`` 0 also
+                         ReqWTdata, with ``ACC_EN`` 0 also ReqO)
 ERR_MASK         2       empty mask, or partial mask on a line request
 ERR_CLASS        3       type not allowed for the sender's class
 ERR_HOME         4       line not homed at this slice
@@ -1030,7 +1032,9 @@ is the parity of the positions with bit *k* set, and the top check bit is the
 parity of the whole code word. The syndrome in ``ERR_INFO`` is the overall
 parity error in bit 6 above the Hamming syndrome in bits 5 to 0, which is the
 position of a single flipped bit (0 for the parity bit itself). A directory
-entry needs seven bits for the position, so its parity error is in bit 7. The
+entry needs seven bits for the position, so its parity error is in bit 7
+(bit 5 in the narrow entry of ``ACC_EN`` 0, as described under Error
+injection). The
 syndrome is logged for data, tag and directory errors. A single-bit error is
 corrected on the fly and counted in ``CE_COUNT``. An uncorrectable data
 word is returned poisoned, only that word, and counted in ``UE_COUNT`` with

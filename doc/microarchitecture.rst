@@ -629,9 +629,11 @@ a job never finds the queue full.
 storage                 entries x bits  kept in        register files
 ======================  ==============  =============  ==========================
 job fields              8 x 155         register file  four 32x46
-                                                       (``bbl_ram_fifo``)
-FwdWTfwd data, poison   8 x 528         register file  twelve 32x46
-job bypass register     1 x 155         flops
+                                                       (``bbl_ram_fifo``), 8 x 95
+                                                       in three with ``ACC_EN`` 0
+FwdWTfwd data, poison   8 x 528         register file  twelve 32x46, only with
+                                                       ``PRED_EN``
+job bypass register     1 x 155 (95)    flops
 progress of the head    1 x 17          flops
 ======================  ==============  =============  ==========================
 
@@ -860,3 +862,68 @@ take the S4 events above and the headers of the slice's own forward and
 response injection links. A forward message is counted on its first flit,
 and a response message is counted as an error once, on its first poisoned
 flit or on its RspErr flit.
+
+Build options
+-------------
+
+``bbl_llc`` passes ``AMO_EN``, ``ACC_EN`` and ``PRED_EN`` to every slice and
+to ``bbl_regs``, and ``bbl_slice`` hands them to the units below. Each unit
+builds the logic and storage of a feature inside a generate block and drives
+the feature's outputs to their idle values in the other branch, so a build
+without the feature contains none of it whatever the synthesis tool does.
+Ports stay the same in every build. ``bbl_slice`` stops elaboration when an
+option is not 0 or 1 or when ``PRED_EN`` is 1 with ``ACC_EN`` 0. It calls
+``$fatal`` with the reason and also instantiates a module that does not exist
+(``bbl_build_pred_en_needs_acc_en``), because Verilator reports an elaboration
+``$fatal`` only as a warning and keeps going under ``-Wno-fatal``.
+
+======================  =======  ===============================================
+unit                    option   built only with the option
+======================  =======  ===============================================
+``bbl_ingress``         AMO_EN   mask and code check of ReqWTdata (ERR_AMO)
+``bbl_dir_pipe``        AMO_EN   atomic decode, word pair and size registers,
+                                 operand transfer to and from the TSB entry,
+                                 ``s4_amo_*`` outputs
+``bbl_protocol``        AMO_EN   read and write pass of an atomic
+``bbl_datapath``        AMO_EN   S5 and ALU operand registers, ``bbl_amo_alu``
+``bbl_protocol``        PRED_EN  words left with accelerator owners for FwdWTfwd
+``bbl_dir_pipe``        PRED_EN  ``htxn`` 0 of a FwdWTfwd job
+``bbl_fwd_engine``      PRED_EN  FwdWTfwd payload RAM and its pointers, the
+                                 second flit of a two-half message, flit data
+``bbl_dir_pipe``        ACC_EN   per-word directory storage (one owner per line
+                                 otherwise)
+``bbl_fwd_engine``      ACC_EN   per-word owners in the job queue (one owner per
+                                 job otherwise)
+``bbl_ingress``         ACC_EN   ReqO, partial ReqOdata and ReqWB from
+                                 non-CPU classes, the accelerator class's own
+                                 request set (the compute units' set otherwise)
+======================  =======  ===============================================
+
+Without ``AMO_EN`` ingress decodes ReqWTdata as no request type, so it is
+answered with RspErr ERR_TYPE in S4 like every other illegal request and
+counted in ``ILLEGAL_COUNT``. The write pass in S0 (``amo_slot_*``) stays,
+because the scrub writes a corrected word through it. The operand store of
+``bbl_tsb`` (32 x 66) is never written or read in this build, but it is still
+built, because ``bbl_tsb`` takes no option yet.
+
+Without ``PRED_EN`` the protocol takes ReqWTfwd exactly as ReqWT, so every
+owner of a written word is revoked with FwdRvkO and no FwdWTfwd job is made.
+Every forward is then a single flit without data.
+
+Without ``ACC_EN`` only CPU clusters own words, and they own whole lines,
+because ReqO is not a request type and ReqOdata and ReqWB must carry a full
+mask from every class. The directory array word is the 24-bit ``BBL_DIRC_*``
+entry with six check bits (30 bits against 108). The pipe keeps this narrow
+form from the array through S3 and into the S4 write registers. It expands an
+entry to the per-word form in S2 and before the protocol decision in S3 (every
+word owned, each naming the stored owner, in state O, and none otherwise) and
+compresses the decision's new entry at the end of S3 by keeping the owner of
+word 0. The forward engine queues the owner of word 0 with a job (4 bits
+instead of 64) and gives it to every word of the job at the head. The
+checker of the pipe (``bbl_dir_pipe_sva``) asserts at every write of a new
+entry that the line is owned whole or not at all and that every owned word
+names the same owner. ``bbl_dir_array`` takes the entry width as a parameter,
+so the check bits, the range of ``inject_bit`` (0 to 29) and the syndrome
+(parity error in bit 5) follow the narrow word.
+
+The accelerator class keeps its own weight, quota and way mask in every build.
