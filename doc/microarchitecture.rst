@@ -927,3 +927,23 @@ so the check bits, the range of ``inject_bit`` (0 to 29) and the syndrome
 (parity error in bit 5) follow the narrow word.
 
 The accelerator class keeps its own weight, quota and way mask in every build.
+
+The flow's synthesis step (``make -C syn synth-flow`` with ``SETS 64`` and the
+options added to ``VERILOG_TOP_PARAMS``) gave these figures for one 64 KiB
+slice. The directory array is 1,024 entries in both builds.
+
+==========================  =================  =================
+figure                      default (1, 1, 1)  off (0, 0, 0)
+==========================  =================  =================
+cells                       140,603            126,852
+flops                       15,451             14,629
+macros                      136                113
+directory array bits        110,592 (x 108)    30,720 (x 30)
+directory macros (128x64)   16                 8
+32x46 register files        95                 80
+area (um2)                  85,777             80,854
+==========================  =================  =================
+
+In the build without options the 32x46 count drops by the twelve files of the
+FwdWTfwd payload, one file of the forward job queue and the two files of the
+TSB operand store, which synthesis removes because nothing reads it.
