@@ -10,7 +10,10 @@ module bbl_slice #(
     parameter FWD_JOBS       = 8,
     parameter RSP_FIFO_DEPTH = 16,
     parameter WB_SLOTS       = `BBL_AXI_WRITES,
-    parameter WB_SLOT_W      = $clog2(WB_SLOTS)
+    parameter WB_SLOT_W      = $clog2(WB_SLOTS),
+    parameter AMO_EN         = 1,
+    parameter ACC_EN         = 1,
+    parameter PRED_EN        = 1
 ) (
     input wire clk,
     input wire rst,
@@ -140,6 +143,21 @@ module bbl_slice #(
   localparam FWD_KIND_W = 2;
   localparam TAG_W = `BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W;
   localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
+
+  // Stop on a build that is not one of the six legal ones. Verilator takes
+  // an elaboration $fatal as a warning, so the instance of a module that does
+  // not exist is what stops it.
+  generate
+    if ((AMO_EN < 0) || (AMO_EN > 1) || (ACC_EN < 0) || (ACC_EN > 1) || (PRED_EN < 0) ||
+        (PRED_EN > 1)) begin : option_range_gen
+      $fatal(1, "bbl_slice: AMO_EN, ACC_EN and PRED_EN must each be 0 or 1");
+      bbl_build_options_must_be_0_or_1 stop ();
+    end
+    if ((PRED_EN == 1) && (ACC_EN == 0)) begin : option_pred_gen
+      $fatal(1, "bbl_slice: PRED_EN=1 needs ACC_EN=1 (build with PRED_EN=0 when ACC_EN=0)");
+      bbl_build_pred_en_needs_acc_en stop ();
+    end
+  endgenerate
 
   // Injection results
   wire pipe_inject_applied;
@@ -418,7 +436,9 @@ module bbl_slice #(
       .WB_SLOTS      (WB_SLOTS),
       .CANDIDATES    (CANDIDATES),
       .KIND_W        (KIND_W),
-      .WAY_W         (WAY_W)
+      .WAY_W         (WAY_W),
+      .AMO_EN        (AMO_EN),
+      .ACC_EN        (ACC_EN)
   ) ingress (
       .clk               (clk),
       .rst               (rst),
@@ -512,7 +532,10 @@ module bbl_slice #(
       .KIND_W    (KIND_W),
       .COUNT_W   (COUNT_W),
       .CANDIDATES(CANDIDATES),
-      .FWD_KIND_W(FWD_KIND_W)
+      .FWD_KIND_W(FWD_KIND_W),
+      .AMO_EN    (AMO_EN),
+      .ACC_EN    (ACC_EN),
+      .PRED_EN   (PRED_EN)
   ) dir_pipe (
       .clk                 (clk),
       .rst                 (rst),
@@ -889,7 +912,9 @@ module bbl_slice #(
 
   // Forward engine
   bbl_fwd_engine #(
-      .FWD_JOBS(FWD_JOBS)
+      .FWD_JOBS(FWD_JOBS),
+      .ACC_EN  (ACC_EN),
+      .PRED_EN (PRED_EN)
   ) fwd_engine (
       .clk            (clk),
       .rst            (rst),
@@ -919,7 +944,8 @@ module bbl_slice #(
   bbl_datapath #(
       .SETS          (SETS),
       .WAYS          (WAYS),
-      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH)
+      .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
+      .AMO_EN        (AMO_EN)
   ) datapath (
       .clk              (clk),
       .rst              (rst),
