@@ -813,7 +813,8 @@ module bbl_slice #(
       .WAYS     (WAYS),
       .WAY_W    (WAY_W),
       .WB_SLOT_W(WB_SLOT_W),
-      .SLOT_W   (SLOT_W)
+      .SLOT_W   (SLOT_W),
+      .AMO_EN   (AMO_EN)
   ) tsb (
       .clk                 (clk),
       .rst                 (rst),

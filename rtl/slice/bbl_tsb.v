@@ -12,7 +12,8 @@ module bbl_tsb #(
     parameter WAYS = 16,
     parameter WAY_W = 4,
     parameter WB_SLOT_W = 3,
-    parameter SLOT_W = 3
+    parameter SLOT_W = 3,
+    parameter AMO_EN = 1
 ) (
     input wire clk,
     input wire rst,
@@ -647,21 +648,39 @@ module bbl_tsb #(
 
   wire [OPERAND_W-1:0] operand_rd_word;
 
-  bbl_ram_1r1w #(
-      .WIDTH     (OPERAND_W),
-      .DEPTH     (ENTRIES),
-      .WMASK_W   (1),
-      .FLOP_LIMIT(0)
-  ) u_operand (
-      .clk    (clk),
-      .rd_en  (tsb_operand_rd_en),
-      .rd_addr(tsb_operand_rd_idx),
-      .rd_data(operand_rd_word),
-      .wr_en  (s4_tsb_alloc && s4_tsb_operand_valid),
-      .wr_addr(s4_tsb_idx),
-      .wr_data({s4_tsb_operand_poison, s4_tsb_operand}),
-      .wr_mask(1'b1)
-  );
+  generate
+    if (AMO_EN != 0) begin : operand_gen
+      bbl_ram_1r1w #(
+          .WIDTH     (OPERAND_W),
+          .DEPTH     (ENTRIES),
+          .WMASK_W   (1),
+          .FLOP_LIMIT(0)
+      ) u_operand (
+          .clk    (clk),
+          .rd_en  (tsb_operand_rd_en),
+          .rd_addr(tsb_operand_rd_idx),
+          .rd_data(operand_rd_word),
+          .wr_en  (s4_tsb_alloc && s4_tsb_operand_valid),
+          .wr_addr(s4_tsb_idx),
+          .wr_data({s4_tsb_operand_poison, s4_tsb_operand}),
+          .wr_mask(1'b1)
+      );
+    end else begin : operand_none_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The operand ports stay idle in a build without atomics
+      wire operand_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign operand_unused = ^{
+        tsb_operand_rd_en,
+        tsb_operand_rd_idx,
+        s4_tsb_operand_valid,
+        s4_tsb_operand,
+        s4_tsb_operand_poison
+      };
+      assign operand_rd_word = {OPERAND_W{1'b0}};
+    end
+  endgenerate
 
   assign tsb_operand_rd_data = operand_rd_word[2*`BBL_WORD_W-1:0];
   assign tsb_operand_rd_poison = operand_rd_word[2*`BBL_WORD_W+:2];
