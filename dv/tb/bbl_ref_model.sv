@@ -407,6 +407,9 @@ package bbl_ref_pkg;
   // Ownership: gained when a grant reaches the agent, lost when the agent gives it away
   function automatic void own_gain(int agent, hdr_t hdr);
     mask_t gained = flit_words(hdr);
+    if (!build_acc && (agent >= FIRST_CU || hdr.mask != 16'hFFFF))
+      fail($sformatf("agent %0d gains words %h with ACC_EN 0, where only CPUs own whole lines: %s",
+                     agent, hdr.mask, hdr_text(hdr)));
     for (int w = 0; w < 16; w++) begin
       if (!gained[w]) continue;
       begin
@@ -483,6 +486,8 @@ package bbl_ref_pkg;
       track_open(agent, flit[`BBL_HDR_W-1:0]);
 
     if (plane == PLANE_FWD && agent >= 0) check_predicted_forward(agent, hdr);
+    if (plane == PLANE_FWD && port < SLICES && hdr.mtype == `BBL_FWD_WTFWD && !build_pred)
+      fail($sformatf("slice %0d sends FwdWTfwd with PRED_EN 0: %s", port, hdr_text(hdr)));
     if (plane == PLANE_RSP && agent >= 0 && hdr.mtype == `BBL_RSP_WT) check_forward_write(agent, hdr);
 
     // Owners give words away
@@ -632,14 +637,21 @@ package bbl_ref_pkg;
     return value;
   endfunction
 
-  // Legality as the slice judges it, from the header and the class map
-  function automatic bit request_legal(int s, hdr_t hdr);
+  // Error code the slice answers, or zero for a legal request, from the header, the class map
+  // and the build
+  function automatic logic [3:0] request_error(int s, hdr_t hdr);
     int cls = map_class(int'(hdr.src));
-    bit line_request = hdr.mtype == `BBL_REQ_S ||
-        (cls == 0 && (hdr.mtype == `BBL_REQ_ODATA || hdr.mtype == `BBL_REQ_WB));
+    bit owner_request = hdr.mtype == `BBL_REQ_ODATA || hdr.mtype == `BBL_REQ_WB;
+    bit line_request = hdr.mtype == `BBL_REQ_S || (owner_request && (cls == 0 || !build_acc));
     bit allowed;
-    if (!is_request(hdr.mtype) || hdr.mask == 0) return 0;
-    if (line_request && hdr.mask != 16'hFFFF) return 0;
+    if (!is_request(hdr.mtype)) return `BBL_ERR_TYPE;
+    if (hdr.mtype == `BBL_REQ_WTDATA && !build_amo) return `BBL_ERR_TYPE;
+    if (hdr.mtype == `BBL_REQ_O && !build_acc) return `BBL_ERR_TYPE;
+    if (hdr.mask == 0) return `BBL_ERR_MASK;
+    if (line_request && hdr.mask != 16'hFFFF) return `BBL_ERR_MASK;
+
+    // With ACC_EN 0 the ACC class takes the compute units' set
+    if (cls == 2 && !build_acc) cls = 1;
     case (hdr.mtype)
       `BBL_REQ_V: allowed = cls != 0;
       `BBL_REQ_S: allowed = cls != 2;
@@ -648,14 +660,19 @@ package bbl_ref_pkg;
       `BBL_REQ_O: allowed = cls == 2;
       default: allowed = cls != 1;
     endcase
-    if (!allowed || home_of(hdr.addr) != s) return 0;
+    if (!allowed) return `BBL_ERR_CLASS;
+    if (home_of(hdr.addr) != s) return `BBL_ERR_HOME;
     if (hdr.mtype == `BBL_REQ_WTDATA) begin
       bit pair = 0;
       for (int k = 0; k < 8; k++) if (hdr.mask == mask_t'(3 << (2 * k))) pair = 1;
-      if (popcount16(hdr.mask) != 1 && !pair) return 0;
-      if (hdr.amo > 4'd8) return 0;
+      if (popcount16(hdr.mask) != 1 && !pair) return `BBL_ERR_AMO;
+      if (hdr.amo > 4'd8) return `BBL_ERR_AMO;
     end
-    return 1;
+    return 4'h0;
+  endfunction
+
+  function automatic bit request_legal(int s, hdr_t hdr);
+    return request_error(s, hdr) == 0;
   endfunction
 
   // A request reaches its home slice
@@ -910,9 +927,9 @@ package bbl_ref_pkg;
     endcase
   endfunction
 
-  // Compute units take the testbench knob, accelerator caches their CTRL register
+  // Write-through agents take the testbench knob, accelerator caches their CTRL register
   function automatic int progress_limit(int agent);
-    if (class_of(agent) == 1) return knob_retry_limit;
+    if (!cache_agent(agent)) return knob_retry_limit;
     return retry_limit_reg[agent];
   endfunction
 
@@ -1358,7 +1375,8 @@ package bbl_ref_pkg;
   function automatic void check_predicted_forward(int agent, hdr_t hdr);
     int target = int'(hdr.dst);
     logic [31:0] reset_map = `BBL_CLASS_MAP_RESET;
-    bit ok = (hdr.mtype == `BBL_FWD_REQ_V || hdr.mtype == `BBL_FWD_WTFWD) && target < AGENTS &&
+    bit ok = build_pred && (hdr.mtype == `BBL_FWD_REQ_V || hdr.mtype == `BBL_FWD_WTFWD) &&
+        target < AGENTS &&
         target != agent && reset_map[2*agent+:2] == `BBL_CLASS_ACC &&
         reset_map[2*target+:2] == `BBL_CLASS_ACC && int'(hdr.req) == agent && hdr.htxn == 0;
     if (ok) pass();

@@ -107,6 +107,16 @@ package bbl_tb_pkg;
   bit knob_allow_illegal = 0;
   int knob_misroute_wb = -1;
 
+  // Options of the build as the BUILD register reports them
+  bit build_amo = 1;
+  bit build_acc = 1;
+  bit build_pred = 1;
+
+  // Agents 12 to 15 are accelerator caches only when ACC_EN is 1
+  function automatic bit cache_agent(int agent);
+    return build_acc && agent >= FIRST_ACC;
+  endfunction
+
   // Class of each agent as the NoC sets the request pool
   logic [31:0] class_map = `BBL_CLASS_MAP_RESET;
 

@@ -6,7 +6,11 @@
 `define TB_SETS 64
 `endif
 
-module tb_sys;
+module tb_sys #(
+    parameter int AMO_EN  = 1,
+    parameter int ACC_EN  = 1,
+    parameter int PRED_EN = 1
+);
 
   import bbl_tb_pkg::*;
 
@@ -175,7 +179,10 @@ module tb_sys;
   );
 
   bbl_llc #(
-      .SETS(SETS)
+      .SETS   (SETS),
+      .AMO_EN (AMO_EN),
+      .ACC_EN (ACC_EN),
+      .PRED_EN(PRED_EN)
   ) u_llc (
       .clk           (clk),
       .rst           (llc_rst),
@@ -449,93 +456,154 @@ module tb_sys;
     );
   end
 
-  // Accelerators: datapath driver in front of the accelerator cache
+  // Accelerators: datapath driver in front of the accelerator cache, or with ACC_EN 0
+  // write-through agents like the compute units
   for (genvar a = 12; a < 16; a++) begin : g_acc
-    logic        dp_valid;
-    logic        dp_ready;
-    logic [ 2:0] dp_op;
-    logic [39:0] dp_addr;
-    logic [31:0] dp_wdata;
-    logic [ 3:0] dp_amo;
-    logic        dp_aq;
-    logic        dp_rl;
-    logic [ 1:0] dp_pred;
-    logic [ 1:0] dp_succ;
-    logic        done_valid;
-    logic [31:0] done_rdata;
-    logic        done_error;
-    logic        quiesce_req;
-    logic        quiesce_ack;
-    logic        psel;
-    logic        penable;
-    logic        pwrite;
-    logic [ 3:0] paddr;
-    logic [31:0] pwdata;
-    logic [ 3:0] pstrb;
-    logic [31:0] prdata;
-    logic        pready;
-    logic        pslverr;
+    logic          dp_valid;
+    logic          dp_ready;
+    logic   [ 2:0] dp_op;
+    logic   [39:0] dp_addr;
+    logic   [31:0] dp_wdata;
+    logic   [ 3:0] dp_amo;
+    logic          dp_aq;
+    logic          dp_rl;
+    logic   [ 1:0] dp_pred;
+    logic   [ 1:0] dp_succ;
+    logic          done_valid;
+    logic   [31:0] done_rdata;
+    logic          done_error;
+    logic          quiesce_req;
+    logic          quiesce_ack;
+    logic          psel;
+    logic          penable;
+    logic          pwrite;
+    logic   [ 3:0] paddr;
+    logic   [31:0] pwdata;
+    logic   [ 3:0] pstrb;
+    logic   [31:0] prdata;
+    logic          pready;
+    logic          pslverr;
+    logic   [ 7:0] peek_write_open;
+    laddr_t        peek_write_line    [8];
+    logic   [ 7:0] peek_coalesced;
+    laddr_t        peek_coalesced_line[8];
 
-    bbl_acc_cache u_cache (
-        .clk           (clk),
-        .rst           (acc_rst[a-12]),
-        .agent_id      (4'(a)),
-        .m_req_valid   (agent_req_valid[a]),
-        .m_req_flit    (agent_req_flit[a*REQ_W+:REQ_W]),
-        .m_req_tx_ready(agent_req_tx_ready[a]),
-        .m_req_credit  (agent_req_credit[a]),
-        .m_req_rx_ready(agent_req_rx_ready[a]),
-        .s_fwd_valid   (agent_fwd_valid[a]),
-        .s_fwd_flit    (agent_fwd_flit[a*HALF_W+:HALF_W]),
-        .s_fwd_tx_ready(agent_fwd_tx_ready[a]),
-        .s_fwd_credit  (agent_fwd_credit[a]),
-        .s_fwd_rx_ready(agent_fwd_rx_ready[a]),
-        .s_rsp_valid   (agent_rsp_valid[a]),
-        .s_rsp_flit    (agent_rsp_flit[a*HALF_W+:HALF_W]),
-        .s_rsp_tx_ready(agent_rsp_tx_ready[a]),
-        .s_rsp_credit  (agent_rsp_credit[a]),
-        .s_rsp_rx_ready(agent_rsp_rx_ready[a]),
-        .m_rsp_valid   (agent_rspi_valid[a]),
-        .m_rsp_flit    (agent_rspi_flit[a*HALF_W+:HALF_W]),
-        .m_rsp_tx_ready(agent_rspi_tx_ready[a]),
-        .m_rsp_credit  (agent_rspi_credit[a]),
-        .m_rsp_rx_ready(agent_rspi_rx_ready[a]),
-        .m_fwd_valid   (agent_fwdi_valid[a]),
-        .m_fwd_flit    (agent_fwdi_flit[a*HALF_W+:HALF_W]),
-        .m_fwd_tx_ready(agent_fwdi_tx_ready[a]),
-        .m_fwd_credit  (agent_fwdi_credit[a]),
-        .m_fwd_rx_ready(agent_fwdi_rx_ready[a]),
-        .s_dp_valid    (dp_valid),
-        .s_dp_ready    (dp_ready),
-        .s_dp_op       (dp_op),
-        .s_dp_addr     (dp_addr),
-        .s_dp_wdata    (dp_wdata),
-        .s_dp_amo      (dp_amo),
-        .s_dp_aq       (dp_aq),
-        .s_dp_rl       (dp_rl),
-        .s_dp_pred     (dp_pred),
-        .s_dp_succ     (dp_succ),
-        .m_dp_valid    (done_valid),
-        .m_dp_rdata    (done_rdata),
-        .m_dp_error    (done_error),
-        .s_apb_psel    (psel),
-        .s_apb_penable (penable),
-        .s_apb_pwrite  (pwrite),
-        .s_apb_paddr   (paddr),
-        .s_apb_pwdata  (pwdata),
-        .s_apb_pstrb   (pstrb),
-        .s_apb_prdata  (prdata),
-        .s_apb_pready  (pready),
-        .s_apb_pslverr (pslverr),
-        .quiesce_req   (quiesce_req),
-        .quiesce_ack   (quiesce_ack)
-    );
+    if (ACC_EN != 0) begin : g_cache
+      bbl_acc_cache #(
+          .PRED_EN(PRED_EN)
+      ) u_cache (
+          .clk           (clk),
+          .rst           (acc_rst[a-12]),
+          .agent_id      (4'(a)),
+          .m_req_valid   (agent_req_valid[a]),
+          .m_req_flit    (agent_req_flit[a*REQ_W+:REQ_W]),
+          .m_req_tx_ready(agent_req_tx_ready[a]),
+          .m_req_credit  (agent_req_credit[a]),
+          .m_req_rx_ready(agent_req_rx_ready[a]),
+          .s_fwd_valid   (agent_fwd_valid[a]),
+          .s_fwd_flit    (agent_fwd_flit[a*HALF_W+:HALF_W]),
+          .s_fwd_tx_ready(agent_fwd_tx_ready[a]),
+          .s_fwd_credit  (agent_fwd_credit[a]),
+          .s_fwd_rx_ready(agent_fwd_rx_ready[a]),
+          .s_rsp_valid   (agent_rsp_valid[a]),
+          .s_rsp_flit    (agent_rsp_flit[a*HALF_W+:HALF_W]),
+          .s_rsp_tx_ready(agent_rsp_tx_ready[a]),
+          .s_rsp_credit  (agent_rsp_credit[a]),
+          .s_rsp_rx_ready(agent_rsp_rx_ready[a]),
+          .m_rsp_valid   (agent_rspi_valid[a]),
+          .m_rsp_flit    (agent_rspi_flit[a*HALF_W+:HALF_W]),
+          .m_rsp_tx_ready(agent_rspi_tx_ready[a]),
+          .m_rsp_credit  (agent_rspi_credit[a]),
+          .m_rsp_rx_ready(agent_rspi_rx_ready[a]),
+          .m_fwd_valid   (agent_fwdi_valid[a]),
+          .m_fwd_flit    (agent_fwdi_flit[a*HALF_W+:HALF_W]),
+          .m_fwd_tx_ready(agent_fwdi_tx_ready[a]),
+          .m_fwd_credit  (agent_fwdi_credit[a]),
+          .m_fwd_rx_ready(agent_fwdi_rx_ready[a]),
+          .s_dp_valid    (dp_valid),
+          .s_dp_ready    (dp_ready),
+          .s_dp_op       (dp_op),
+          .s_dp_addr     (dp_addr),
+          .s_dp_wdata    (dp_wdata),
+          .s_dp_amo      (dp_amo),
+          .s_dp_aq       (dp_aq),
+          .s_dp_rl       (dp_rl),
+          .s_dp_pred     (dp_pred),
+          .s_dp_succ     (dp_succ),
+          .m_dp_valid    (done_valid),
+          .m_dp_rdata    (done_rdata),
+          .m_dp_error    (done_error),
+          .s_apb_psel    (psel),
+          .s_apb_penable (penable),
+          .s_apb_pwrite  (pwrite),
+          .s_apb_paddr   (paddr),
+          .s_apb_pwdata  (pwdata),
+          .s_apb_pstrb   (pstrb),
+          .s_apb_prdata  (prdata),
+          .s_apb_pready  (pready),
+          .s_apb_pslverr (pslverr),
+          .quiesce_req   (quiesce_req),
+          .quiesce_ack   (quiesce_ack)
+      );
 
+      // Write-out state that the release tests read
+      for (genvar e = 0; e < 8; e++) begin : g_peek
+        assign peek_write_open[e] = u_cache.mshr.valid_reg[e] && u_cache.mshr.kind_reg[e] == 2'd3;
+        assign peek_write_line[e] = u_cache.mshr.line_reg[e];
+        assign peek_coalesced[e] = u_cache.wcb.state_reg[e] == 2'd1;
+        assign peek_coalesced_line[e] = u_cache.wcb.line_reg[e];
+      end
+    end else begin : g_wt
+      assign agent_fwdi_valid[a] = 1'b0;
+      assign agent_fwdi_flit[a*HALF_W+:HALF_W] = '0;
+      assign agent_fwdi_tx_ready[a] = 1'b0;
+      assign dp_ready = 1'b0;
+      assign done_valid = 1'b0;
+      assign done_rdata = '0;
+      assign done_error = 1'b0;
+      assign quiesce_ack = 1'b0;
+      assign peek_write_open = '0;
+      assign peek_coalesced = '0;
+
+      // No register block: every access completes with pslverr
+      assign prdata = '0;
+      assign pready = psel && penable;
+      assign pslverr = 1'b1;
+
+      bbl_cu_bfm #(
+          .AGENT(a)
+      ) u_cu (
+          .clk           (clk),
+          .rst           (acc_rst[a-12]),
+          .m_req_valid   (agent_req_valid[a]),
+          .m_req_flit    (agent_req_flit[a*REQ_W+:REQ_W]),
+          .m_req_tx_ready(agent_req_tx_ready[a]),
+          .m_req_credit  (agent_req_credit[a]),
+          .m_req_rx_ready(agent_req_rx_ready[a]),
+          .s_fwd_valid   (agent_fwd_valid[a]),
+          .s_fwd_flit    (agent_fwd_flit[a*HALF_W+:HALF_W]),
+          .s_fwd_tx_ready(agent_fwd_tx_ready[a]),
+          .s_fwd_credit  (agent_fwd_credit[a]),
+          .s_fwd_rx_ready(agent_fwd_rx_ready[a]),
+          .s_rsp_valid   (agent_rsp_valid[a]),
+          .s_rsp_flit    (agent_rsp_flit[a*HALF_W+:HALF_W]),
+          .s_rsp_tx_ready(agent_rsp_tx_ready[a]),
+          .s_rsp_credit  (agent_rsp_credit[a]),
+          .s_rsp_rx_ready(agent_rsp_rx_ready[a]),
+          .m_rsp_valid   (agent_rspi_valid[a]),
+          .m_rsp_flit    (agent_rspi_flit[a*HALF_W+:HALF_W]),
+          .m_rsp_tx_ready(agent_rspi_tx_ready[a]),
+          .m_rsp_credit  (agent_rspi_credit[a]),
+          .m_rsp_rx_ready(agent_rspi_rx_ready[a])
+      );
+    end
+
+    // The driver waits in reset when no cache stands behind it
     bbl_acc_driver #(
         .AGENT(a)
     ) u_drv (
         .clk        (clk),
-        .rst        (noc_rst),
+        .rst        (noc_rst || ACC_EN == 0),
         .m_dp_valid (dp_valid),
         .m_dp_ready (dp_ready),
         .m_dp_op    (dp_op),

@@ -149,15 +149,14 @@ int write_overlaps = 0;
 // Read the cache's own state through the hierarchy
 function automatic bit acc14_write_open(laddr_t line, int skip_txn);
   for (int e = 0; e < 8; e++)
-  if (e != skip_txn && g_acc[14].u_cache.mshr.valid_reg[e] &&
-      g_acc[14].u_cache.mshr.kind_reg[e] == 2'd3 && g_acc[14].u_cache.mshr.line_reg[e] == line)
+  if (e != skip_txn && g_acc[14].peek_write_open[e] && g_acc[14].peek_write_line[e] == line)
     return 1;
   return 0;
 endfunction
 
 function automatic bit acc14_line_coalesced(laddr_t line);
   for (int e = 0; e < 8; e++)
-  if (g_acc[14].u_cache.wcb.state_reg[e] == 2'd1 && g_acc[14].u_cache.wcb.line_reg[e] == line)
+  if (g_acc[14].peek_coalesced[e] && g_acc[14].peek_coalesced_line[e] == line)
     return 1;
   return 0;
 endfunction

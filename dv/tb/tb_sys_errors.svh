@@ -100,13 +100,15 @@ task automatic check_injection_used(string what);
         "%s: ERR_INJECT still armed (%h) after the write it targets", what, value));
 endtask
 
-// Hamming position of bit b of a stored data code word: data bits take the positions that are
-// not powers of two, check bit k sits at 2**k and the overall parity bit at 0
-function automatic int code_position(int b);
+// Hamming position of bit b of a stored code word of data_w bits and check_w check bits: data
+// bits take the positions that are not powers of two, check bit k sits at 2**k and the overall
+// parity bit, the top one, at 0
+function automatic int code_position(int b, int data_w = `BBL_WORD_W,
+                                     int check_w = `BBL_ECC_WORD_CHECK);
   int position = 2;
   int count = -1;
-  if (b >= `BBL_WORD_W + `BBL_ECC_WORD_CHECK - 1) return 0;
-  if (b >= `BBL_WORD_W) return 1 << (b - `BBL_WORD_W);
+  if (b >= data_w + check_w - 1) return 0;
+  if (b >= data_w) return 1 << (b - data_w);
   while (count < b) begin
     position++;
     if ((position & (position - 1)) != 0) count++;
@@ -118,6 +120,25 @@ endfunction
 function automatic logic [7:0] flip_syndrome(int bit_index, bit double);
   if (double) return 8'(code_position(bit_index) ^ code_position(bit_index + 1));
   return 8'h40 | 8'(code_position(bit_index));
+endfunction
+
+// Directory code word of the build: 100-bit entry and eight check bits, or with ACC_EN 0 the
+// 24-bit entry and six check bits
+function automatic int dir_entry_bits();
+  return build_acc ? `BBL_DIR_W : `BBL_DIRC_W;
+endfunction
+
+function automatic int dir_check_bits();
+  return build_acc ? 8 : 6;
+endfunction
+
+// Directory syndrome: the parity error sits above a position of seven or five bits
+function automatic logic [7:0] dir_syndrome(int bit_index, bit double);
+  int data_w = dir_entry_bits();
+  int check_w = dir_check_bits();
+  int position = code_position(bit_index, data_w, check_w);
+  if (double) position ^= code_position(bit_index + 1, data_w, check_w);
+  return 8'(position) | (double ? 8'h00 : 8'(1 << (check_w - 1)));
 endfunction
 
 // Error log of one slice
@@ -241,7 +262,9 @@ task automatic test_error_single();
   laddr_t tag_line = make_line(3, 22, 3000);
   err_log_t entry;
   longint ce_before;
+  longint ce_after;
   longint ue_total;
+  int dir_bit = build_acc ? 1 : `BBL_DIRC_W + 3;
   quiet_noc();
   hold_l2_lines();
 
@@ -257,6 +280,15 @@ task automatic test_error_single();
                 flip_syndrome(9, 0), entry);
   check(entry.ce == ce_before + 1, $sformatf(
         "slice 1 CE_COUNT went from %0d to %0d on one corrected word", ce_before, entry.ce));
+
+  // The scrub writes the word back, so a second read counts nothing
+  add_load(7, byte_addr(data_line, 6));
+  run_round();
+  read_count(1, `BBL_SREG_CE_COUNT, ce_after);
+  note($sformatf("slice 1 CE_COUNT %0d after reading the corrected word twice", ce_after));
+  check(ce_after == ce_before + 1, $sformatf(
+        "slice 1 CE_COUNT went from %0d to %0d after two reads of one corrected word", ce_before,
+        ce_after));
   check(entry.info[1] == 0, "slice 1 OVERFLOW set after one error");
   check_cause(1, 5'b00001, "corrected data word");
   check_irq(4'b0000, "corrected data word with CORRECTED disabled");
@@ -267,16 +299,14 @@ task automatic test_error_single();
 
   // Directory entry, flipped by the ReqS that makes the line Shared
   read_count(2, `BBL_SREG_CE_COUNT, ce_before);
-  arm_injection(2, `BBL_ARRAY_DIR, 0, 1, 0);
+  arm_injection(2, `BBL_ARRAY_DIR, 0, dir_bit, 0);
   add_load(7, byte_addr(dir_line, 1), VAR_SHARED);
   run_round();
   check_injection_used("directory entry");
   add_load(8, byte_addr(dir_line, 2));
   run_round();
-  check_err_log("single flip of a directory entry", 2, `BBL_ARRAY_DIR, 0, 0, dir_line, -1, 9, -1,
-                entry);
-  check(entry.info[13:8] == 6'(flip_syndrome(1, 0)), $sformatf(
-        "directory syndrome %h does not name position %0d", entry.info[15:8], code_position(1)));
+  check_err_log("single flip of a directory entry", 2, `BBL_ARRAY_DIR, 0, 0, dir_line, -1, 9,
+                dir_syndrome(dir_bit, 0), entry);
   check(entry.ce == ce_before + 1, $sformatf(
         "slice 2 CE_COUNT went from %0d to %0d on one corrected entry", ce_before, entry.ce));
   check_cause(2, 5'b00001, "corrected directory entry");
@@ -383,6 +413,10 @@ task automatic test_error_double_owned();
   longint ce_before;
   longint ue_before;
   line_t memory;
+  if (!build_acc) begin
+    error_double_owned_line();
+    return;
+  end
   quiet_noc();
   hold_l2_lines();
   acc_config = '{
@@ -483,6 +517,85 @@ task automatic test_error_double_owned();
   clear_errors(2);
 endtask
 
+// With ACC_EN 0 only a CPU owns, and it owns the whole line. The owner takes the line with
+// word 13 poisoned, and every later answer comes from the owner's copy or its revoked data.
+task automatic error_double_owned_line();
+  laddr_t line = make_line(2, 30, 3100);
+  laddr_t neighbour = make_line(2, 30, 3101);
+  int way = 6;
+  err_log_t entry;
+  longint ce_before;
+  longint ue_before;
+  line_t memory;
+  quiet_noc();
+  hold_l2_lines();
+  set_active(16'hFFFF);
+  read_count(2, `BBL_SREG_CE_COUNT, ce_before);
+  read_count(2, `BBL_SREG_UE_COUNT, ue_before);
+
+  // The fill of a compute unit's write brings word 13 in with two bits flipped
+  set_class_ways(1, 16'(1 << way));
+  arm_injection(2, `BBL_ARRAY_DATA, 1, 20, 13);
+  store_words(4, line, 16'h0001);
+  run_round();
+  set_class_ways(1, 16'hFFFF);
+  check_injection_used("word 13 of the line");
+
+  // CPU0 takes the line with ReqOdata, word 13 poisoned, and writes words 0 to 11
+  bbl_ref_pkg::expect_poison[{line, 4'd13}] = 1;
+  store_words(0, line, 16'h0FFF);
+  run_round();
+  for (int w = 0; w < 16; w++)
+    check(bbl_ref_pkg::owner_of({line, 4'(w)}) == 0, $sformatf(
+          "word %0d of line %h is owned by %0d, expected CPU0", w, line, bbl_ref_pkg::owner_of(
+          {line, 4'(w)})));
+
+  // A compute unit and an accelerator read from the owner
+  load_words(5, line, 16'hFFFF);
+  load_words(15, line, 16'hF001);
+  run_round();
+
+  // A CPU read recalls the line with FwdReqS
+  load_words(1, line, 16'hFFFF);
+  run_round();
+  for (int w = 0; w < 16; w++)
+    check(bbl_ref_pkg::owner_of({line, 4'(w)}) < 0, $sformatf(
+          "word %0d of line %h is still owned after a CPU read", w, line));
+  load_words(6, line, 16'hFFFF);
+  load_words(14, line, 16'h2FFF);
+  run_round();
+
+  check_err_log("double flip in word 13", 2, `BBL_ARRAY_DATA, 1, 0, line, 13, way,
+                flip_syndrome(20, 1), entry);
+  check(entry.ue >= ue_before + 1, $sformatf(
+        "UE_COUNT went from %0d to %0d with word 13 read uncorrectable", ue_before, entry.ue));
+  check(entry.ce == ce_before, $sformatf(
+        "CE_COUNT went from %0d to %0d on a double flip", ce_before, entry.ce));
+  check_cause(2, 5'b00010, "uncorrectable data word");
+  check_irq(4'b0100, "uncorrectable data word");
+
+  // The line leaves for memory with word 13 still poisoned
+  for (int a = 0; a < 4; a++) add(a, make_op(OP_FLUSH));
+  run_round();
+  set_class_ways(2, 16'(1 << way));
+  load_words(15, neighbour, 16'h0001);
+  run_round();
+  set_class_ways(2, 16'hFFFF);
+  memory = ddr_read(line);
+  check(ddr_poison[line] == 16'h2000, $sformatf(
+        "line %h written to memory with poison %h, expected 2000", line, ddr_poison[line]));
+  for (int w = 0; w < 16; w++) begin
+    logic [31:0] expected = bbl_ref_pkg::committed_value({line, 4'(w)});
+    if (w == 13) continue;
+    check(memory[w*32+:32] == expected, $sformatf(
+          "memory word %0d of line %h holds %h, expected %h", w, line, memory[w*32+:32], expected));
+  end
+  load_words(7, line, 16'hFFFF);
+  run_round();
+  clear_errors(2);
+  check_irq(4'b0000, "UNCORRECTABLE cleared");
+endtask
+
 // Walk a range of lines in the chosen slices and wait for DONE
 task automatic maint_walk(logic [1:0] op, int slices, laddr_t first, laddr_t last, int limit);
   logic [39:0] base = byte_addr(first, 0);
@@ -535,13 +648,14 @@ task automatic test_error_tag_fatal();
   longint ue_before;
   longint writes_before;
   line_t memory_before;
+  int dir_bit = build_acc ? 1 : dir_entry_bits() + dir_check_bits() - 2;
   quiet_noc();
   hold_l2_lines();
 
   // Directory entry made uncorrectable by the ReqS that writes it
   place_line(4, dir_line, 4);
   read_count(1, `BBL_SREG_UE_COUNT, ue_before);
-  arm_injection(1, `BBL_ARRAY_DIR, 1, 1, 0);
+  arm_injection(1, `BBL_ARRAY_DIR, 1, dir_bit, 0);
   add_load(5, byte_addr(dir_line, 3), VAR_SHARED);
   run_round();
   check_injection_used("directory entry");
@@ -561,7 +675,7 @@ task automatic test_error_tag_fatal();
   add_load(8, byte_addr(dir_line, 0));
   run_round();
   check_err_log("uncorrectable directory entry", 1, `BBL_ARRAY_DIR, -1, 1, dir_line, -1, 4,
-                flip_syndrome(1, 1), entry);
+                dir_syndrome(dir_bit, 1), entry);
   check(entry.ue >= ue_before + 1, $sformatf(
         "slice 1 UE_COUNT went from %0d to %0d on a directory error", ue_before, entry.ue));
   check(entry.cause[`BBL_IRQ_FATAL], "slice 1 FATAL cause not set");
@@ -998,19 +1112,21 @@ task automatic test_counters();
   check_counters("writes behind a held line");
 
   // A read nacked by its predicted owner is sent again to the home as a new lookup
-  acc_config[0] = pred_cfg(1, `BBL_ACFG_RTYPE_V, 1, 13, 1, `BBL_ACFG_WTYPE_WT, 0, 0);
-  configure_accs();
-  nacks_before = bbl_ref_pkg::got_count[12][`BBL_RSP_NACK];
-  for (int s = 0; s < SLICES; s++) add_load(12, byte_addr(lines[s][1][0], 14));
-  run_round();
-  note($sformatf("acc12 reads after a predicted owner: %0d RspNack",
-                 bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before));
-  check(bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before == SLICES, $sformatf(
-        "acc12 got %0d RspNack from its predicted owner for %0d reads",
-        bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before, SLICES));
-  check_counters("nacked reads");
-  acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
-  configure_accs();
+  if (build_pred) begin
+    acc_config[0] = pred_cfg(1, `BBL_ACFG_RTYPE_V, 1, 13, 1, `BBL_ACFG_WTYPE_WT, 0, 0);
+    configure_accs();
+    nacks_before = bbl_ref_pkg::got_count[12][`BBL_RSP_NACK];
+    for (int s = 0; s < SLICES; s++) add_load(12, byte_addr(lines[s][1][0], 14));
+    run_round();
+    note($sformatf("acc12 reads after a predicted owner: %0d RspNack",
+                   bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before));
+    check(bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before == SLICES, $sformatf(
+          "acc12 got %0d RspNack from its predicted owner for %0d reads",
+          bbl_ref_pkg::got_count[12][`BBL_RSP_NACK] - nacks_before, SLICES));
+    check_counters("nacked reads");
+    acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
+    configure_accs();
+  end
 
   // RspErr and poisoned answers count as errors; the illegal request is no lookup
   g_cu[4].u_cu.expect_errors = 1;

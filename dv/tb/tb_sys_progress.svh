@@ -780,11 +780,14 @@ endtask
 // One reader against two writers at one retry limit
 task automatic reader_part(int part, int limit);
   reader_line = make_line(3, 33 + part, 2100 + part);
-  acc_write(0, `BBL_ACC_REG_CTRL, limit);
+
+  // A write-through accelerator takes the testbench's retry limit
+  if (cache_agent(12)) acc_write(0, `BBL_ACC_REG_CTRL, limit);
+  else knob_retry_limit = limit;
   bbl_ref_pkg::progress_clear();
   set_active(16'h1003);
   for (int k = 0; k < READER_READS; k++) begin
-    add_load(12, byte_addr(reader_line, 2 + k % 14));
+    add_load(12, byte_addr(reader_line, 2 + k % 14), VAR_WORD);
     add(12, make_op(OP_ACQUIRE));
   end
   add(12, make_op(OP_RELEASE));
@@ -843,6 +846,7 @@ task automatic test_reader_progress();
   g_acc[12].u_drv.max_inflight = 1;
   reader_part(0, 2);
   reader_part(1, int'(`BBL_ACC_RETRY_RESET));
+  knob_retry_limit = int'(`BBL_ACC_RETRY_RESET);
 endtask
 
 // Run the given agents' programs as one phase

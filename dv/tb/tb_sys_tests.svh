@@ -116,8 +116,10 @@ function automatic void add_final_reads();
   for (int a = 0; a < AGENTS; a++) if (agent_active[a]) add(a, make_op(OP_END));
 endfunction
 
+// Write-through agents send atomics to the home, which needs AMO_EN
 function automatic bit may_amo(int agent);
-  return use_amo && (class_agent(agent) != 1 || knob_home_atomics);
+  bit write_through = class_agent(agent) == 1 || (agent >= FIRST_ACC && !cache_agent(agent));
+  return use_amo && (!write_through || (knob_home_atomics && build_amo));
 endfunction
 
 // Random data-race-free phases
@@ -203,8 +205,9 @@ function automatic void gen_drf();
   add_final_reads();
 endfunction
 
-// Program the accelerator caches
+// Program the accelerator caches, which exist only with ACC_EN 1
 task automatic configure_accs();
+  if (ACC_EN == 0) return;
   for (int i = 0; i < 4; i++) begin
     if (!agent_active[12+i]) continue;
     case (i)
@@ -249,6 +252,49 @@ task automatic check_llc_id();
   logic [31:0] value;
   u_llc_apb.read(`BBL_REG_ID, value);
   check(value == `BBL_ID_VALUE, $sformatf("LLC ID reads %h", value));
+endtask
+
+// BUILD value of the LLC and of an accelerator cache for the options the testbench was built with
+function automatic logic [31:0] build_value(bit acc_cache);
+  logic [31:0] value = '0;
+  value[`BBL_BUILD_AMO_BIT] = acc_cache ? 1'b0 : AMO_EN[0];
+  value[`BBL_BUILD_ACC_BIT] = acc_cache ? 1'b1 : ACC_EN[0];
+  value[`BBL_BUILD_PRED_BIT] = PRED_EN[0];
+  value[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB] = `BBL_RELEASE_MINOR;
+  value[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB] = `BBL_RELEASE_MAJOR;
+  return value;
+endfunction
+
+// Take the options from the BUILD register, and check that every module reports the same
+task automatic read_build();
+  logic [31:0] value;
+  u_llc_apb.read(`BBL_REG_BUILD, value);
+  build_amo  = value[`BBL_BUILD_AMO_BIT];
+  build_acc  = value[`BBL_BUILD_ACC_BIT];
+  build_pred = value[`BBL_BUILD_PRED_BIT];
+  note($sformatf(
+       "BUILD %h: AMO_EN %0d ACC_EN %0d PRED_EN %0d, release %0d.%0d",
+       value,
+       build_amo,
+       build_acc,
+       build_pred,
+       value[`BBL_BUILD_MAJOR_MSB:`BBL_BUILD_MAJOR_LSB],
+       value[`BBL_BUILD_MINOR_MSB:`BBL_BUILD_MINOR_LSB]
+       ));
+  check(value == build_value(0), $sformatf(
+        "LLC BUILD reads %h, expected %h for the testbench's options", value, build_value(0)));
+  if (build_acc != (ACC_EN != 0))
+    $fatal(1, "LLC BUILD reports ACC_EN %0d, the testbench attached agents for ACC_EN %0d",
+           build_acc, ACC_EN);
+  if (ACC_EN == 0) return;
+  for (int i = 0; i < 4; i++) begin
+    acc_read(i, `BBL_ACC_REG_BUILD, value);
+    check(value == build_value(1), $sformatf(
+          "acc%0d BUILD reads %h, expected %h", 12 + i, value, build_value(1)));
+    check(value[`BBL_BUILD_PRED_BIT] == build_pred, $sformatf(
+          "acc%0d BUILD reports PRED_EN %0d, the LLC %0d", 12 + i, value[`BBL_BUILD_PRED_BIT],
+          build_pred));
+  end
 endtask
 
 // Wait for every active agent to finish its program
@@ -446,6 +492,9 @@ endfunction
 
 // Tests
 task automatic test_drf_random();
+
+  // Without FwdWTfwd the home must still carry out ReqWTfwd from the compute units
+  if (!build_pred) knob_wtfwd = 1;
   note($sformatf(
        "drf_random: %0d phases, %0d lines and %0d reads per agent per phase",
        phases,
@@ -915,8 +964,18 @@ endtask
 task automatic send_illegal(string name, logic [4:0] mtype, laddr_t line, mask_t mask, int dst,
                             logic [3:0] amo, logic [3:0] expected, logic [3:0] also_ok = 4'hF);
   logic [3:0] code;
+  logic [3:0] predicted;
   int count_before;
   int count_after;
+  hdr_t hdr;
+  hdr.mtype = mtype;
+  hdr.src = 5'd4;
+  hdr.addr = line;
+  hdr.mask = mask;
+  hdr.amo = amo;
+  predicted = bbl_ref_pkg::request_error(dst - AGENTS, hdr);
+  check(predicted == expected || predicted == also_ok, $sformatf(
+        "%s: the model predicts code %0d, the test expects %0d", name, predicted, expected));
   illegal_count_sum(count_before);
   g_cu[4].u_cu.send_raw(mtype, line, mask, dst, amo, code);
   illegal_count_sum(count_after);
@@ -928,21 +987,30 @@ task automatic send_illegal(string name, logic [4:0] mtype, laddr_t line, mask_t
         "%s moved ILLEGAL_COUNT from %0d to %0d", name, count_before, count_after));
 endtask
 
+// Move agent 4 to another class while it is idle
+task automatic set_agent4_class(logic [1:0] cls);
+  logic [31:0] map = `BBL_CLASS_MAP_RESET;
+  map[9:8] = cls;
+  u_llc_apb.write(`BBL_REG_CLASS_MAP, map);
+  class_map = map;
+endtask
+
 task automatic test_illegal();
   laddr_t line = make_line(1, 3, 1900);
   int home = AGENTS + home_of(line);
-  logic [31:0] map = `BBL_CLASS_MAP_RESET;
   logic [3:0] atomic_code;
+  logic [3:0] no_acc_type;
   knob_home_atomics = 1;
   knob_wtfwd = 1;
-  atomic_code = `BBL_ERR_AMO;
+  atomic_code = build_amo ? `BBL_ERR_AMO : `BBL_ERR_TYPE;
+  no_acc_type = build_acc ? `BBL_ERR_CLASS : `BBL_ERR_TYPE;
   knob_allow_illegal = 1;
   g_cu[4].u_cu.expect_errors = 1;
   set_active(16'h0000);
   send_illegal("type 0", 5'h00, line, 16'h0001, home, 0, `BBL_ERR_TYPE);
   send_illegal("empty ReqV mask", `BBL_REQ_V, line, 16'h0000, home, 0, `BBL_ERR_MASK);
   send_illegal("partial ReqS", `BBL_REQ_S, line, 16'h00FF, home, 0, `BBL_ERR_MASK);
-  send_illegal("ReqO from a CU", `BBL_REQ_O, line, 16'h0001, home, 0, `BBL_ERR_CLASS);
+  send_illegal("ReqO from a CU", `BBL_REQ_O, line, 16'h0001, home, 0, no_acc_type);
   send_illegal("ReqWB from a CU", `BBL_REQ_WB, line, 16'hFFFF, home, 0, `BBL_ERR_CLASS);
   send_illegal("ReqV to the wrong slice", `BBL_REQ_V, line, 16'h0001, AGENTS + (home_of(line
                ) + 1) % SLICES, 0, `BBL_ERR_HOME);
@@ -957,18 +1025,70 @@ task automatic test_illegal();
     send_illegal("ReqWTfwd before it is built", `BBL_REQ_WTFWD, line, 16'h0001, home, 0,
                  `BBL_ERR_TYPE);
 
+  // Requests that the build removes
+  if (!build_amo) begin
+    send_illegal("ReqWTdata with AMO_EN 0", `BBL_REQ_WTDATA, line, 16'h0001, home, 1,
+                 `BBL_ERR_TYPE);
+    send_illegal("ReqWTdata pair with AMO_EN 0", `BBL_REQ_WTDATA, line, 16'h0030, home, 0,
+                 `BBL_ERR_TYPE);
+  end
+  if (!build_acc) begin
+    send_illegal("ReqO with empty mask and ACC_EN 0", `BBL_REQ_O, line, 16'h0000, home, 0,
+                 `BBL_ERR_TYPE);
+    send_illegal("partial ReqOdata from a CU with ACC_EN 0", `BBL_REQ_ODATA, line, 16'h0003,
+                 home, 0, `BBL_ERR_MASK);
+    send_illegal("partial ReqWB from a CU with ACC_EN 0", `BBL_REQ_WB, line, 16'h0100, home, 0,
+                 `BBL_ERR_MASK);
+  end
+
   // Agent 4 moved to the CPU class while it is idle
-  map[9:8] = 2'd0;
-  u_llc_apb.write(`BBL_REG_CLASS_MAP, map);
-  class_map = map;
+  set_agent4_class(2'd0);
   send_illegal("partial ReqOdata from a CPU", `BBL_REQ_ODATA, line, 16'h000F, home, 0,
                `BBL_ERR_MASK);
   send_illegal("partial ReqWB from a CPU", `BBL_REQ_WB, line, 16'h000F, home, 0, `BBL_ERR_MASK);
   send_illegal("ReqV from a CPU", `BBL_REQ_V, line, 16'h0001, home, 0, `BBL_ERR_CLASS);
+  if (!build_acc)
+    send_illegal("ReqO from a CPU with ACC_EN 0", `BBL_REQ_O, line, 16'hFFFF, home, 0,
+                 `BBL_ERR_TYPE);
+
+  // Agent 4 in the ACC class: the types an accelerator without its cache may not send
+  set_agent4_class(2'd2);
+  if (build_acc)
+    send_illegal("ReqS from an accelerator cache", `BBL_REQ_S, line, 16'hFFFF, home, 0,
+                 `BBL_ERR_CLASS);
+  else begin
+    send_illegal("ReqO from an accelerator", `BBL_REQ_O, line, 16'h0001, home, 0, `BBL_ERR_TYPE);
+    send_illegal("whole-line ReqO from an accelerator", `BBL_REQ_O, line, 16'hFFFF, home, 0,
+                 `BBL_ERR_TYPE);
+    send_illegal("partial ReqOdata from an accelerator", `BBL_REQ_ODATA, line, 16'h0010, home, 0,
+                 `BBL_ERR_MASK);
+    send_illegal("partial ReqWB from an accelerator", `BBL_REQ_WB, line, 16'h00F0, home, 0,
+                 `BBL_ERR_MASK);
+    send_illegal("whole-line ReqOdata from an accelerator", `BBL_REQ_ODATA, line, 16'hFFFF, home,
+                 0, `BBL_ERR_CLASS);
+    send_illegal("whole-line ReqWB from an accelerator", `BBL_REQ_WB, line, 16'hFFFF, home, 0,
+                 `BBL_ERR_CLASS);
+  end
+  if (!build_amo)
+    send_illegal("ReqWTdata from an accelerator with AMO_EN 0", `BBL_REQ_WTDATA, line, 16'h0001,
+                 home, 1, `BBL_ERR_TYPE);
+  else if (build_acc)
+    send_illegal("ReqWTdata from an accelerator cache", `BBL_REQ_WTDATA, line, 16'h0001, home, 1,
+                 `BBL_ERR_CLASS);
   u_llc_apb.write(`BBL_REG_CLASS_MAP, `BBL_CLASS_MAP_RESET);
   class_map = `BBL_CLASS_MAP_RESET;
   g_cu[4].u_cu.expect_errors = 0;
   knob_allow_illegal = 0;
+
+  // An illegal request is no array error: the error logs and their counts stay clear
+  for (int s = 0; s < SLICES; s++) begin
+    logic [11:0] base = 12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * s);
+    check_reg(base + `BBL_SREG_ERR_INFO, 32'h0, $sformatf("slice %0d ERR_INFO after illegal requests", s));
+    check_reg(base + `BBL_SREG_CE_COUNT, 32'h0, $sformatf("slice %0d CE_COUNT after illegal requests", s));
+    check_reg(base + `BBL_SREG_UE_COUNT, 32'h0, $sformatf("slice %0d UE_COUNT after illegal requests", s));
+    check_reg(base + `BBL_SREG_IRQ_CAUSE, 32'h0, $sformatf(
+              "slice %0d IRQ_CAUSE after illegal requests", s));
+  end
 endtask
 
 // Register reset values, writes, byte strobes and unmapped offsets
@@ -991,6 +1111,7 @@ task automatic test_registers();
   check_reg(`BBL_REG_WAYS_CU, `BBL_WAYS_RESET, "WAYS_CU");
   check_reg(`BBL_REG_WAYS_ACC, `BBL_WAYS_RESET, "WAYS_ACC");
   check_reg(`BBL_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+  check_reg(`BBL_REG_BUILD, build_value(0), "BUILD");
   for (int s = 0; s < SLICES; s++) begin
     logic [11:0] base = 12'(`BBL_REG_SLICE_BASE + `BBL_REG_SLICE_STRIDE * s);
     check_reg(base + `BBL_SREG_STATUS, 32'h0, $sformatf("slice %0d STATUS", s));
@@ -1012,16 +1133,31 @@ task automatic test_registers();
         ));
   u_llc_apb.transfer(1, 12'h0F8, 32'hFFFF_FFFF, 4'hF, value, slverr);
   check(slverr, "a write to unmapped offset 0x0F8 completes without pslverr");
-  for (int i = 0; i < 4; i++) begin
+  // BUILD is read-only
+  u_llc_apb.transfer(1, `BBL_REG_BUILD, 32'hFFFF_FFFF, 4'hF, value, slverr);
+  check_reg(`BBL_REG_BUILD, build_value(0), "BUILD after a write of ones");
+
+  // Accelerator caches, whose prediction fields read zero with PRED_EN 0
+  for (int i = 0; i < 4 && ACC_EN != 0; i++) begin
+    logic [31:0] writable = 32'h0000_FFFF;
+    if (!build_pred) begin
+      writable[`BBL_ACFG_R_OP_BIT] = 1'b0;
+      writable[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB] = '0;
+      writable[`BBL_ACFG_W_OP_BIT] = 1'b0;
+      writable[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB] = '0;
+    end
     acc_read(i, `BBL_ACC_REG_CONFIG, value);
     check(value == 0, $sformatf("acc%0d CONFIG reads %h after reset", 12 + i, value));
     acc_read(i, `BBL_ACC_REG_CTRL, value);
     check(value == 32'(`BBL_ACC_RETRY_RESET), $sformatf(
           "acc%0d CTRL reads %h after reset", 12 + i, value));
+    acc_read(i, `BBL_ACC_REG_BUILD, value);
+    check(value == build_value(1), $sformatf(
+          "acc%0d BUILD reads %h, expected %h", 12 + i, value, build_value(1)));
     acc_write(i, `BBL_ACC_REG_CONFIG, 32'hFFFF_FFFF);
     acc_read(i, `BBL_ACC_REG_CONFIG, value);
-    check(value == 32'h0000_FFFF, $sformatf(
-          "acc%0d CONFIG reads %h after writing ones", 12 + i, value));
+    check(value == writable, $sformatf(
+          "acc%0d CONFIG reads %h after writing ones, expected %h", 12 + i, value, writable));
     acc_write(i, `BBL_ACC_REG_CONFIG, 32'h0);
   end
   check_error_registers();
@@ -1073,6 +1209,7 @@ initial begin
   note($sformatf("test %s seed %0d sets %0d agents %h", test_name, seed, SETS, agent_mask));
   reset_all();
   check_llc_id();
+  read_build();
 
   // Run each test in a fork of its own, which Verilator emits as a separate
   // coroutine. Called inline, every test and its helpers were compiled as one
