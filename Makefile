@@ -33,37 +33,107 @@ MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 MUTANTS_CI := $(shell scripts/mutants.sh list ci)
 
 .PHONY: all lint elab test test-units test-sys model formal synth timing-units pnr mutants \
-	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build
+	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build test-options
 
 all: lint test elab
 
 # Keep the phony steps of pattern rules
 .SECONDARY:
 
-# Lint every shipped build
-lint: $(addprefix lint-,$(TOPS))
+# Builds as (AMO_EN, ACC_EN, PRED_EN); OPTIONS names the one that make test runs
+OPTIONS ?= default
+OPTION_NAMES := default no-amo no-pred no-amo-pred no-acc off
+OPTIONS_default := 1 1 1
+OPTIONS_no-amo := 0 1 1
+OPTIONS_no-pred := 1 1 0
+OPTIONS_no-amo-pred := 0 1 0
+OPTIONS_no-acc := 1 0 0
+OPTIONS_off := 0 0 0
+option_params = AMO_EN=$(word 1,$(OPTIONS_$(1))) ACC_EN=$(word 2,$(OPTIONS_$(1))) \
+	PRED_EN=$(word 3,$(OPTIONS_$(1)))
+ifeq ($(OPTIONS_$(OPTIONS)),)
+$(error OPTIONS=$(OPTIONS) names no build; the builds are $(OPTION_NAMES))
+endif
+
+# Every build of bbl_llc, the accelerator cache at both PRED_EN values and the translation unit
+LINT_BUILDS := $(addprefix bbl_llc-,$(OPTION_NAMES)) bbl_acc_cache-pred1 bbl_acc_cache-pred0 \
+	bbl_mesi_tu
+$(foreach b,$(OPTION_NAMES),$(eval TOP_bbl_llc-$(b) := bbl_llc)$(eval PARAMS_bbl_llc-$(b) := \
+	$(call option_params,$(b))))
+TOP_bbl_acc_cache-pred1 := bbl_acc_cache
+PARAMS_bbl_acc_cache-pred1 := PRED_EN=1
+TOP_bbl_acc_cache-pred0 := bbl_acc_cache
+PARAMS_bbl_acc_cache-pred0 := PRED_EN=0
+TOP_bbl_mesi_tu := bbl_mesi_tu
+
+# PRED_EN 1 with ACC_EN 0 must stop each tool with this message
+ILLEGAL_PARAMS := AMO_EN=1 ACC_EN=0 PRED_EN=1
+ILLEGAL_MESSAGE := PRED_EN 1 with ACC_EN 0 is not a legal build
+
+# Record one check of a run as passed, under its own name
+define check_passed
+	@mkdir -p $(LOG_DIR)
+	@echo pass > $(LOG_DIR)/$(subst /,_,$(1)).verdict
+endef
+
+# Pass only when the tool failed and printed the intended message
+define expect_illegal
+	@mkdir -p $(BUILD)/lint
+	@if $(2) > $(BUILD)/lint/illegal-$(1).log 2>&1; then \
+	  echo "lint: $(1) accepts the illegal build ($(ILLEGAL_PARAMS))"; exit 1; fi
+	@grep -qiF "$(ILLEGAL_MESSAGE)" $(BUILD)/lint/illegal-$(1).log || { \
+	  tail -5 $(BUILD)/lint/illegal-$(1).log; \
+	  echo "lint: $(1) stops the illegal build without the message '$(ILLEGAL_MESSAGE)'"; exit 1; }
+	@echo "lint: $(1) stops the illegal build with its message"
+endef
+
+# Lint every legal build, and check that the illegal one stops
+LINT_CHECKS := $(addprefix lint/,$(LINT_BUILDS) illegal-verilator illegal-slang)
+
+lint: $(LINT_CHECKS)
 	@echo "lint: clean"
 	$(call step_passed,lint)
 
-lint-%:
-	@echo "lint: verilator $*"
-	@$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$*.f --top-module $*
+lint/illegal-verilator:
+	$(call expect_illegal,verilator,$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/bbl_llc.f \
+	  --top-module bbl_llc $(addprefix -G,$(ILLEGAL_PARAMS)))
+	$(call check_passed,$@)
+
+lint/illegal-slang:
+	$(call expect_illegal,slang,$(SLANG) -q -Irtl/include -f rtl/bbl_llc.f --top bbl_llc \
+	  $(addprefix -G ,$(ILLEGAL_PARAMS)))
+	$(call check_passed,$@)
+
+lint/%:
+	@echo "lint: verilator $* ($(PARAMS_$*))"
+	@$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$(TOP_$*).f --top-module $(TOP_$*) \
+	  $(addprefix -G,$(PARAMS_$*))
 	@echo "lint: slang $*"
-	@$(SLANG) -q -Irtl/include -f rtl/$*.f --top $*
+	@$(SLANG) -q -Irtl/include -f rtl/$(TOP_$*).f --top $(TOP_$*) $(addprefix -G ,$(PARAMS_$*))
+	$(call check_passed,$@)
 
 ELAB_PASSES := hierarchy -check; proc; flatten; opt_clean; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; check -assert
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
-elab: $(addprefix elab-,$(TOPS))
+ELAB_CHECKS := $(addprefix elab/,$(LINT_BUILDS) illegal-yosys)
+
+elab: $(ELAB_CHECKS)
 	@echo "elab: clean"
 	$(call step_passed,elab)
 
-elab-%:
+elab/illegal-yosys:
+	$(call expect_illegal,yosys,$(YOSYS) -q -p 'read_slang -Irtl/include -f rtl/bbl_llc.f \
+	  --top bbl_llc $(addprefix -G ,$(ILLEGAL_PARAMS))')
+	$(call check_passed,$@)
+
+elab/%:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: $*"
+	@echo "elab: $* ($(PARAMS_$*))"
 	@$(YOSYS) -q -l $(BUILD)/elab/$*.log \
-	  -p 'read_slang -Irtl/include -f rtl/$*.f --top $*; $(ELAB_PASSES)'
+	  -p 'read_slang -Irtl/include -f rtl/$(TOP_$*).f --top $(TOP_$*) \
+	  $(addprefix -G ,$(PARAMS_$*)); $(ELAB_PASSES)'
+	$(call check_passed,$@)
 
 # Record a step of CI as passed; a step without this record counts as failed
 define step_passed
@@ -83,7 +153,8 @@ define build_tb
 	@echo "built: $(1) in $$(( $$(date +%s) - $$(cat $(1)/build.start) )) s"
 endef
 
-test: test-units test-sys
+# make test runs the build that OPTIONS names; the default build keeps its folders in $(BUILD)
+test: $(if $(filter default,$(OPTIONS)),test-units test-sys,opt-test/$(OPTIONS))
 
 # Build the units with the most mutants first, because their mutants wait for them
 UNITS_BY_MUTANTS := $(shell awk -F'\t' '!/^\#/ && NF {print $$2}' dv/mutants/mutants.tsv | sort | uniq -c | sort -k1,1nr -k2 | awk '{print $$2}')
@@ -118,6 +189,62 @@ sys-%: sys-build
 	@test=$*; seed=$${test##*-}; name=$${test%-*}; \
 	scripts/run_test.sh sys/$* $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed \
 	  || { mkdir -p $(BUILD)/sys/failed; touch $(BUILD)/sys/failed/$*; }
+
+# Other builds, each in $(BUILD)/<build>: the system testbench with the build's
+# test list, and the unit testbenches of the slice and the accelerator cache
+OPTION_UNITS := slice acc_cache
+SYS_LIST_default := dv/tb/tests.txt
+SYS_LIST_off := dv/tb/tests_off.txt
+sys_list = $(or $(SYS_LIST_$(1)),dv/tb/tests_release.txt)
+sys_tests = $(shell test -f $(call sys_list,$(1)) && grep -v '^\#' $(call sys_list,$(1)) | \
+	awk 'NF{print $$1"-"$$2}')
+option_flags = $(addprefix -G,$(call option_params,$(1)))
+unit_flags_slice = $(call option_flags,$(1))
+unit_flags_acc_cache = -GPRED_EN=$(word 3,$(OPTIONS_$(1)))
+first_part = $(firstword $(subst /, ,$(1)))
+last_part = $(lastword $(subst /, ,$(1)))
+
+.SECONDEXPANSION:
+
+opt-sys-build/%:
+	@echo "build: system testbench, build $*"
+	@rm -rf $(BUILD)/$*/sys/failed
+	$(call build_tb,$(BUILD)/$*/sys,dv/tb/tb.f,tb_sys,$(call option_flags,$*))
+
+opt-sys/%: opt-sys-build/$$(call first_part,$$*)
+	@build=$(call first_part,$*); test=$(call last_part,$*); seed=$${test##*-}; name=$${test%-*}; \
+	scripts/run_test.sh $$build/sys/$$test $(BUILD)/$$build/sys/Vtb_sys +test=$$name +seed=$$seed \
+	  || { mkdir -p $(BUILD)/$$build/sys/failed; touch $(BUILD)/$$build/sys/failed/$$test; }
+
+opt-test-sys/%: $$(addprefix opt-sys/$$*/,$$(call sys_tests,$$*))
+	@if [ -z "$(call sys_tests,$*)" ]; then echo "test-sys: no system tests listed for $*"; exit 1; fi
+	@if [ -n "$$(ls $(BUILD)/$*/sys/failed 2>/dev/null)" ]; then \
+	  echo "test-sys: build $* failing: $$(ls $(BUILD)/$*/sys/failed | tr '\n' ' ')"; exit 1; fi
+
+opt-unit-build/%:
+	@echo "build: unit $(call last_part,$*), build $(call first_part,$*)"
+	$(call build_tb,$(BUILD)/$*,dv/unit/$(call last_part,$*)/tb.f,tb_$(call last_part,$*),$(VFLAGS_UNIT) \
+	  $(call unit_flags_$(call last_part,$*),$(call first_part,$*)))
+
+opt-unit/%: opt-unit-build/$$(call first_part,$$*)/unit/$$(call last_part,$$*)
+	@scripts/run_test.sh $(call first_part,$*)/unit/$(call last_part,$*) \
+	  $(BUILD)/$(call first_part,$*)/unit/$(call last_part,$*)/Vtb_$(call last_part,$*) +seed=1
+
+opt-test-units/%: $$(addprefix opt-unit/$$*/,$(OPTION_UNITS))
+	@true
+
+opt-test/%: opt-test-units/% opt-test-sys/%
+	@true
+
+# Release set of the four builds that CI does not run, with a closing count of its own
+RELEASE_BUILDS := no-amo no-pred no-amo-pred no-acc
+RELEASE_CHECKS := $(foreach b,$(RELEASE_BUILDS),$(addprefix $(b)/sys/,$(call sys_tests,$(b))))
+
+test-options: export LOG_DIR := $(BUILD)/options-logs
+test-options:
+	@rm -rf $(LOG_DIR)
+	+@status=0; $(MAKE) -k --no-print-directory $(addprefix opt-test-sys/,$(RELEASE_BUILDS)) \
+	  || status=1; scripts/summary.sh $(RELEASE_CHECKS) || status=1; exit $$status
 
 formal:
 	@set -e; for proof in formal/*/*.sby; do \
@@ -207,14 +334,18 @@ clean:
 
 # Everything CI runs; every check runs even after a failure, then one closing count
 CI_STEPS := lint elab mutants-ci formal
-CI_CHECKS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(SYS_TESTS)) $(addprefix step/,$(CI_STEPS))
+CI_CHECKS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(SYS_TESTS)) $(addprefix step/,$(CI_STEPS)) \
+	$(addprefix off/unit/,$(OPTION_UNITS)) $(addprefix off/sys/,$(call sys_tests,off)) \
+	$(LINT_CHECKS) $(ELAB_CHECKS)
 
 ci:
 	@rm -rf $(LOG_DIR)
 	+@status=0; $(MAKE) -k --no-print-directory ci-checks || status=1; \
 	scripts/summary.sh $(CI_CHECKS) || status=1; exit $$status
 
-# Start the long serial chains first: the system testbench build, the unit
-# builds that the mutants wait for and the proof. The system tests follow the
-# build, and the mutants, lint and elab fill the job slots around them.
-ci-checks: sys-build test-units formal test-sys mutants-ci lint elab
+# Start the long serial chains first: the two system testbench builds, the unit
+# builds that the mutants wait for and the proof. The system tests follow their
+# builds, and the off build's units, the mutants, lint and elab fill the job
+# slots around them.
+ci-checks: sys-build opt-sys-build/off test-units formal test-sys opt-test-sys/off \
+	opt-test-units/off mutants-ci lint elab
