@@ -68,7 +68,7 @@ TOP_bbl_mesi_tu := bbl_mesi_tu
 
 # PRED_EN 1 with ACC_EN 0 must stop each tool with this message
 ILLEGAL_PARAMS := AMO_EN=1 ACC_EN=0 PRED_EN=1
-ILLEGAL_MESSAGE := PRED_EN 1 with ACC_EN 0 is not a legal build
+ILLEGAL_MESSAGE := PRED_EN=1 needs ACC_EN=1
 
 # Record one check of a run as passed, under its own name
 define check_passed
@@ -123,7 +123,7 @@ elab: $(ELAB_CHECKS)
 	$(call step_passed,elab)
 
 elab/illegal-yosys:
-	$(call expect_illegal,yosys,$(YOSYS) -q -p 'read_slang -Irtl/include -f rtl/bbl_llc.f \
+	$(call expect_illegal,yosys,$(YOSYS) -p 'read_slang -Irtl/include -f rtl/bbl_llc.f \
 	  --top bbl_llc $(addprefix -G ,$(ILLEGAL_PARAMS))')
 	$(call check_passed,$@)
 
