@@ -115,6 +115,8 @@ lint/%:
 ELAB_PASSES := hierarchy -check; proc; flatten; opt_clean; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; check -assert
 
+elab_read = read_slang -Irtl/include -f rtl/$(1).f --top $(1) $(addprefix -G ,$(2))
+
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 ELAB_CHECKS := $(addprefix elab/,$(LINT_BUILDS) illegal-yosys)
 
@@ -123,16 +125,13 @@ elab: $(ELAB_CHECKS)
 	$(call step_passed,elab)
 
 elab/illegal-yosys:
-	$(call expect_illegal,yosys,$(YOSYS) -p 'read_slang -Irtl/include -f rtl/bbl_llc.f \
-	  --top bbl_llc $(addprefix -G ,$(ILLEGAL_PARAMS))')
+	$(call expect_illegal,yosys,$(YOSYS) -p '$(call elab_read,bbl_llc,$(ILLEGAL_PARAMS))')
 	$(call check_passed,$@)
 
 elab/%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $* ($(PARAMS_$*))"
-	@$(YOSYS) -q -l $(BUILD)/elab/$*.log \
-	  -p 'read_slang -Irtl/include -f rtl/$(TOP_$*).f --top $(TOP_$*) \
-	  $(addprefix -G ,$(PARAMS_$*)); $(ELAB_PASSES)'
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call elab_read,$(TOP_$*),$(PARAMS_$*)); $(ELAB_PASSES)'
 	$(call check_passed,$@)
 
 # Record a step of CI as passed; a step without this record counts as failed
