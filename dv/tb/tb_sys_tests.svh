@@ -973,6 +973,9 @@ task automatic send_illegal(string name, logic [4:0] mtype, laddr_t line, mask_t
   hdr.addr = line;
   hdr.mask = mask;
   hdr.amo = amo;
+
+  // Let the model take a class map written on the last edge
+  repeat (2) @(posedge clk);
   predicted = bbl_ref_pkg::request_error(dst - AGENTS, hdr);
   check(predicted == expected || predicted == also_ok, $sformatf(
         "%s: the model predicts code %0d, the test expects %0d", name, predicted, expected));
