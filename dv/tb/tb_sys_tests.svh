@@ -508,6 +508,8 @@ task automatic test_drf_random();
   configure_accs();
   gen_drf();
   run_programs();
+  if (!build_pred) require_sent(FIRST_CU, FIRST_ACC - 1, `BBL_REQ_WTFWD);
+  if (!build_acc) require_sent(FIRST_ACC, AGENTS - 1, `BBL_REQ_WTFWD);
 endtask
 
 // Every request type from each class that uses it, on a miss and on a hit
