@@ -4,7 +4,7 @@
 # The table dv/mutants/mutants.tsv lists deliberate test bugs. Each row is
 # applied to a copy of the tree, never to the product, and run against the
 # unit test named in the row. Columns: id, unit, file, line, kind, old, new,
-# test.
+# test, sample (ci for the rows that make ci runs, - for the others).
 set -u
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.tsv
@@ -39,6 +39,10 @@ draw() {
   for kind in control data; do
     local want=$((count / 2))
     local candidates
+
+    # Skip lines that a row already names, by number or by text, because edits
+    # above a drawn line shift it. Skip loop headers too, because a changed
+    # step or bound leaves a loop that never ends rather than a fault.
     candidates=$(for spec in "$@"; do
       # A FILE:FIRST-LAST spec draws only from those lines
       local file=${spec%%:*} first=1 last=0
@@ -49,7 +53,9 @@ draw() {
       fi
       awk -v f="$file" -v first="$first" -v last="$last" \
         'NR >= first && (last == 0 || NR <= last) {print f "\t" NR "\t" $0}' "$file"
-    done | grep -vE $'\t''\s*(//|`|module|input|output|inout|parameter|localparam|wire|reg|integer|genvar|endmodule|endcase|endfunction|end|begin|\.|\))' \
+    done | awk -F'\t' 'NR == FNR {if (!/^#/) {line[$3 "\t" $4] = 1; text[$3 "\t" $6] = 1}; next}
+        {t = $3; sub(/^[ \t]+/, "", t)} !(($1 "\t" $2) in line) && !(($1 "\t" t) in text)' "$table" - \
+      | grep -vE $'\t''\s*(//|`|module|input|output|inout|parameter|localparam|wire|reg|integer|genvar|for|endmodule|endcase|endfunction|end|begin|\.|\))' \
       | { if [ $kind = control ]; then grep -E "$control_re"; else grep -vE "$control_re"; fi; } \
       | shuf --random-source=<(yes "$seed$kind"))
     while IFS=$'\t' read -r file line text && [ "$want" -gt 0 ]; do
@@ -59,8 +65,9 @@ draw() {
           local unit
           unit=$(awk -F'\t' -v f="$file" '$2 == f {print $1}' "$units")
           local changed=${text/"$old"/"$new"}
-          printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$kind" \
+          printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$unit" "$file" "$line" "$kind" \
             "$(echo "$text" | sed 's/^ *//')" "$(echo "$changed" | sed 's/^ *//')" "unit/$unit" >> "$table"
+          echo "draw: M$(printf %02d "$next") $kind at $file:$line"
           next=$((next + 1))
           want=$((want - 1))
           break
@@ -194,16 +201,9 @@ PY
   fi
 }
 
-# Print the rows of one run: every row, or those of units that CI covers
+# Print the rows of one run: every row, or the sample marked ci in the table
 list_rows() {
-  local filter=$1
-  while IFS=$'\t' read -r id unit rest; do
-    [[ "$id" == \#* || -z "$id" ]] && continue
-    if [ "$filter" = ci ] && ! awk -F'\t' -v u="$unit" '$1 == u && $3 == "yes"' "$units" | grep -q .; then
-      continue
-    fi
-    echo "$id"
-  done < "$table"
+  awk -F'\t' -v filter="$1" '!/^#/ && NF && (filter != "ci" || $9 == "ci") {print $1}' "$table"
 }
 
 # Count the results of one run; a row without a result did not run
