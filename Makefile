@@ -151,6 +151,41 @@ mutants-ci: $(addprefix mutant-,$(MUTANTS_CI_ORDERED))
 	@scripts/mutants.sh report ci
 	$(call step_passed,mutants-ci)
 
+# Run every unit test and one seed of each system test, two of drf_random,
+# from two more random-reset seeds. Each run is logged in its own folder under
+# a name of its own, so dv/known_failures.txt can list it apart and the logs of
+# make test stay untouched.
+XINIT := $(BUILD)/xinit
+XINIT_SEEDS := 11 23
+XINIT_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | \
+	awk 'NF && (!seen[$$1]++ || ($$1 == "drf_random" && seen[$$1] <= 2)) {print $$1"-"$$2}')
+XINIT_UNIT_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(UNITS)))
+XINIT_SYS_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(XINIT_SYS)))
+XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sys/,$(XINIT_SYS_RUNS))
+
+.PHONY: xinit xinit-runs
+
+xinit:
+	@rm -rf $(XINIT)/logs
+	@date +%s > $(XINIT).start
+	+@$(MAKE) -k --no-print-directory xinit-runs || true
+	@LOG_DIR=$(XINIT)/logs scripts/summary.sh $(XINIT_CHECKS)
+	@echo "xinit: took $$(( $$(date +%s) - $$(cat $(XINIT).start) )) s"
+
+xinit-runs: $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS))
+
+$(foreach run,$(XINIT_UNIT_RUNS),$(eval xinit-unit-$(run): unit-build-$(firstword $(subst -reset, ,$(run)))))
+
+xinit-unit-%:
+	@run=$*; unit=$${run%-reset*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/unit/$$run $(BUILD)/unit/$$unit/Vtb_$$unit +seed=1
+
+xinit-sys-%: sys-build
+	@run=$*; test=$${run%-reset*}; seed=$${test##*-}; name=$${test%-*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/sys/$$run $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(YOSYS) -l $(BUILD)/synth/synth.log -s syn/synth.ys

@@ -5,6 +5,7 @@ name=$1
 shift
 log_dir=${LOG_DIR:-build/logs}
 limit=${TEST_TIMEOUT:-1200}
+reset_seed=${RESET_SEED:-7}
 mkdir -p "$log_dir"
 log="$log_dir/${name//\//_}.log"
 verdict="$log_dir/${name//\//_}.verdict"
@@ -22,7 +23,7 @@ stopped=""
 if [ -n "${STOP_AT_FAILURE:-}" ]; then
   # Mutant runs stop at the first failing check, because a broken unit can
   # take minutes to run out every case's own time limit
-  timeout "$limit" "$@" +verilator+rand+reset+2 +verilator+seed+7 > "$log" 2>&1 &
+  timeout "$limit" "$@" +verilator+rand+reset+2 +verilator+seed+"$reset_seed" > "$log" 2>&1 &
   pid=$!
   while kill -0 "$pid" 2> /dev/null; do
     first_failure=$(grep -m1 -E "$failure_re" "$log")
@@ -36,7 +37,7 @@ if [ -n "${STOP_AT_FAILURE:-}" ]; then
   wait "$pid"
   status=$?
 else
-  timeout "$limit" "$@" +verilator+rand+reset+2 +verilator+seed+7 > "$log" 2>&1
+  timeout "$limit" "$@" +verilator+rand+reset+2 +verilator+seed+"$reset_seed" > "$log" 2>&1
   status=$?
 fi
 took=$((SECONDS - start))
