@@ -146,8 +146,8 @@ run_one() {
 
 # Apply one row to a copy of the tree and run its test
 judge_one() {
-  local want=$1 id unit file line kind old new test
-  IFS=$'\t' read -r id unit file line kind old new test < <(awk -F'\t' -v i="$want" '$1 == i' "$table")
+  local want=$1 id unit file line kind old new test sample
+  IFS=$'\t' read -r id unit file line kind old new test sample < <(awk -F'\t' -v i="$want" '$1 == i' "$table")
   local dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
