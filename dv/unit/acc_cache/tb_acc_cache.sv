@@ -2815,6 +2815,39 @@ module tb_acc_cache;
     report($sformatf("random traffic seed %0d config %08h", run_seed, config_word), start_errors);
   endtask
 
+  // Forwards behind a deferred owner forward are answered while it waits
+  task automatic test_deferred_behind();
+    int     start_errors = errors;
+    word_t  none                   [16];
+    longint line = lines[5];
+    int     home = home_node(line);
+    longint since;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0);
+
+    // Hold the grant, so that a revoke of the pending word is deferred
+    hold_rsp[home] = 1'b1;
+    amo(line, 4, `BBL_AMO_ADD, 32'd7, 1'b0, 1'b0);
+    wait_cycles(40);
+    void'(forward(`BBL_FWD_RVK_O, line, 16'h0010, AGENT, none));
+    wait_cycles(20);
+
+    // Send an invalidation of an absent line behind it
+    since = cycle;
+    void'(forward(`BBL_FWD_INV, lines[20], 16'h8001, AGENT, none));
+    wait_cycles(60);
+    if (count_answers(`BBL_RSP_INV_ACK, since) != 1) begin
+      error("forward behind a deferred one not answered while the grant is held");
+    end
+    if (count_answers(`BBL_RSP_RVK_O, since) != 0) error("owner forward answered before the data");
+
+    // Release the grant and let the deferred revoke finish
+    hold_rsp[home] = 1'b0;
+    drain("atomic");
+    wait_records("deferred revoke and invalidation");
+    report("forward behind a deferred one", start_errors);
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
 
@@ -2862,6 +2895,7 @@ module tb_acc_cache;
     test_random(seed + 3, 32'h0000_0505, 1500);
     test_random(seed + 4, 32'h0000_E7D3, 1500);
     test_random(seed + 5, 32'h0000_0500, 1500);
+    test_deferred_behind();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
