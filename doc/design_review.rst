@@ -202,8 +202,8 @@ architecture and the specification.
      - high
      - Every retirement also wakes the oldest waiter on the entry's victim
        line.
-     - ``make model`` (bbl_pipeline, old rule deadlocks); directed test from
-       ``model_victim_waiter_sleeps.txt`` not written yet
+     - ``make model`` (bbl_pipeline, old rule deadlocks); system test
+       ``model_victim_waiter_sleeps``
    * - M3
      - A retirement wakes the set waiter only if no line waiter exists. The
        woken line waiter hits and retires without holding a way, so it wakes
@@ -212,8 +212,7 @@ architecture and the specification.
      - high
      - Every retirement wakes the oldest line waiter, the oldest victim-line
        waiter and the oldest set waiter.
-     - directed test from ``model_set_waiter_behind_line_waiter.txt`` not
-       written yet
+     - system test ``model_set_waiter_behind_line_waiter``
    * - M4
      - CPU0 is in its write-back window and answers a FwdReqS from the copy,
        so the home lists it as a sharer. A later eviction sends it FwdInv
@@ -223,8 +222,77 @@ architecture and the specification.
      - The unit acknowledges the FwdInv and changes nothing. The window ends
        with FwdWBAck, and a FwdInv never reaches a line that the L2 holds in
        M.
-     - ``make model`` (bbl_messages); directed test from
-       ``model_inv_in_writeback_window.txt`` not written yet
+     - ``make model`` (bbl_messages); system test
+       ``model_inv_in_writeback_window``
+
+Build options
+-------------
+
+The build options were read the same way by a reviewer who had no part in
+them, with the requirements and the options and closure parts of the plan.
+The tests named below run in the build with every option off (``off``) unless
+the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 9 24 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - ``ACC_EN`` off. CPU0 and CPU1 fight over a line while ACC12, which has
+       no cache, reads a word with ReqV and is nacked eight times. Its only
+       escalations are a partial ReqOdata, which the build makes illegal, or
+       ReqS, which its class may not send. A whole-line ReqOdata would make an
+       agent without a cache an owner that can never answer FwdRvkO.
+     - high
+     - The ACC class takes the compute units' request set and escalates a
+       starving ReqV to ReqS. ReqO, and ReqOdata or ReqWB with a partial mask,
+       are illegal.
+     - ``illegal_requests``; ``reader_progress`` keeps its bound, but its
+       check that the limit of 8 led to an escalation fails and is listed in
+       ``dv/known_failures.txt``
+   * - B2
+     - ``AMO_EN`` off. A corrected data word is queued for a scrub, whose
+       write pass needs the S0 slot of the atomic write pass. With that slot
+       removed the scrub's entry never retires and its set hangs.
+     - high
+     - The option removes only the ALU, the operand storage and acceptance of
+       ReqWTdata. The write pass stays.
+     - ``error_single`` (the word is read twice and ``CE_COUNT`` is 1)
+   * - B3
+     - Every option off. CU4 sends ReqWTfwd, which is in the compute units'
+       request set. The home answers with an error and drops the write, so a
+       released value is lost.
+     - high
+     - ReqWTfwd stays legal in every build. With ``PRED_EN`` off the home
+       carries it out as ReqWT.
+     - ``drf_random`` seeds 1 to 5, which require ReqWTfwd from the
+       write-through agents, and a reference model that fails on any
+       FwdWTfwd from the home
+   * - B4
+     - The release step builds each option off alone. ``ACC_EN`` off with
+       ``PRED_EN`` at its default stops elaboration, and the legal build with
+       only ``PRED_EN`` off is never linted.
+     - medium
+     - Six legal builds are listed. CI lints and elaborates all six and checks
+       that the illegal one stops with its message, tests the default and the
+       ``off`` build, and the other four run their release set before each
+       release.
+     - ``make lint``, ``make elab``, ``make ci``, ``make test-options``
+   * - B5
+     - Every option off. A test arms ``ERR_INJECT`` at bit 60 of the
+       directory code word, which is 30 bits wide in this build, so nothing is
+       flipped and the fatal mark never comes.
+     - medium
+     - The specification gives the directory code word of each ``ACC_EN``
+       value. The reference model and the tests take the layout from
+       ``BUILD``.
+     - ``error_single`` (bit 27), ``error_tag_fatal`` (bits 28 and 29),
+       ``error_double_owned``
 
 Model runs
 ----------
