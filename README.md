@@ -48,13 +48,14 @@ encodings.
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
 | Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
 | Scrub of corrected data words: a four-entry queue, one scrub at a time through an internal TSB entry, re-read and written only while the error remains | built |
+| Build options `AMO_EN` (home atomics), `ACC_EN` (word-owning accelerator caches; off, the directory keeps one owner per line in a 24-bit entry) and `PRED_EN` (owner prediction), six legal builds, a read-only `BUILD` register in `bbl_regs` and in `bbl_acc_cache` | built |
 
 ## Contents
 
 | folder | contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, file lists `bbl_llc.f`, `bbl_mesi_tu.f`, `bbl_acc_cache.f`, shared definitions in `rtl/include/bbl_defs.vh` |
-| `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), covergroup monitors (`dv/cov/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
 | `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst`, `coverage.rst` (how coverage is counted and what no test reaches) |
 | `model/` | rumur models of the protocol and of the directory pipeline |
 | `formal/` | SymbiYosys proofs |
@@ -71,16 +72,43 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration, failing on latches, combinational loops,
-undriven and multiply driven nets), `make formal` (the TSB proof), `make test`
-(unit and system tests) and the mutants of the units whose own tests pass, all
-in one pool of make jobs that shares a ccache of the Verilator C++ objects,
-and closes with a line `N passed, N failed`. Outside CI, `make coverage`
-builds the unit tests and one seed of each system test with Verilator line,
-toggle and user coverage and prints a figure per unit, `make model` runs the
-rumur models, `make synth` synthesizes the full-size `bbl_llc`, `make
-timing-units` times every unit alone, `make -C syn synth-flow` and `make -C
-syn floorplan` stop the layout flow after synthesis and after the floorplan,
-and `make pnr` takes one slice at 64 KiB through the OpenROAD flow for ASAP7.
+undriven and multiply driven nets), `make formal` (the TSB proof at four
+entries and a bounded check of the 32-entry TSB), `make test` (unit and system
+tests of the default build), the unit and system tests of the build with every
+option off, and the CI sample of the mutant table, all in one pool of make jobs
+that shares a ccache of the Verilator C++ objects, and closes with a line `N
+passed, N failed`. Lint and elab cover `bbl_llc` in its six legal builds,
+`bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
+illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
+message. The CI sample is the rows marked `ci` in `dv/mutants/mutants.tsv`, at
+least one per unit test, chosen for a short build.
+
+Outside CI:
+
+| command | what it runs |
+| --- | --- |
+| `make mutants` | every row of the mutant table |
+| `make test OPTIONS=NAME` | the unit and system tests of one build |
+| `make test-options` | the release set (`dv/tb/tests_release.txt`) of the four builds that CI does not test |
+| `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
+| `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
+| `make model` | the rumur models |
+| `make synth` | synthesis of the full-size `bbl_llc` |
+| `make timing-units` | synthesis and timing of every unit alone |
+| `make -C syn synth-flow`, `make -C syn floorplan` | the layout flow up to synthesis or the floorplan |
+| `make -C syn profile` | cells and flops per module from a synthesis that keeps the hierarchy |
+| `make pnr`, `make -C syn pnr-report` | one slice at 64 KiB through the OpenROAD flow for ASAP7, and its figures |
+
+The builds that `OPTIONS` names are (`AMO_EN`, `ACC_EN`, `PRED_EN`):
+
+| name | options | tested |
+| --- | --- | --- |
+| `default` | 1, 1, 1 | `make ci` |
+| `off` | 0, 0, 0 | `make ci` |
+| `no-amo` | 0, 1, 1 | `make test-options` |
+| `no-pred` | 1, 1, 0 | `make test-options` |
+| `no-amo-pred` | 0, 1, 0 | `make test-options` |
+| `no-acc` | 1, 0, 0 | `make test-options` |
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys,
 ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
@@ -105,10 +133,9 @@ header, for example one that lets Verilator remove a signal that became
 constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
-with the same checks passing. The prerequisites of `ci-checks` list the system
-testbench build, the unit builds and the proof first, then the system tests,
-the mutants (those with a proof or a full test run ahead of the others), lint
-and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
+with the same checks passing. The prerequisites of `ci-checks` list the two
+system testbench builds, the unit builds and the proofs first, then the system
+tests, the unit tests of the `off` build, the mutant sample, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
 for their prerequisites. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
