@@ -563,8 +563,10 @@ module tb_mesi_tu;
     int seen_before[32];
     seen_before = u_home.poison_seen;
 
-    // Fill in M with two lost words, then a FwdReqS: RspS and RspRvkO
-    poison_set(0, 16'h0810);
+    // Fill in M with lost words, then a FwdReqS: RspS and RspRvkO
+    // Poison three words inside the FwdReqO mask below, because each of the
+    // two stores to the line overwrites one random word and clears its mark.
+    poison_set(0, 16'h0B10);
     l2_do(ACT_STORE, 0);
     expect_true(u_l2.is_modified(0), "the poisoned fill was not installed");
     expect_true(u_l2.marks[0] == poison_truth[0], "the L2 did not keep the poison marks");
