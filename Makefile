@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR := /tmp
-export LOG_DIR := $(BUILD)/logs
+export LOG_DIR ?= $(BUILD)/logs
 export MUTANT_WORK := $(BUILD)/mutants
 
 # Share one compiler cache between every testbench build and mutant copy

@@ -143,7 +143,7 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from the logs of one `make ci` run of a clean clone of the final tree on six cores (`taskset -c 2-7`), in which every system test passed except the listed `tag_error_one_lookup`. The per-unit timing of `bbl_ingress` and `bbl_dir_pipe` was measured on the final RTL, that of `bbl_tsb` and `bbl_datapath` with the walk and the scrub, and that of the other units before the walk and the scrub were merged. The ten worst slice paths were measured before the atomics, counters, error injection, walk and scrub were added to the RTL.
+The figures from system tests were read from the logs of one `.ci/run` of a clean clone of the final RTL on four cores (`taskset -c 2-5`, empty compiler cache and HOME), in which every check passed and the two failures were the listed `tag_error_one_lookup` and the `off` build's `reader_progress`. That tree differs from the final one only in the README, the review table and one poison mask of the translation unit's unit test, whose unit test was run again on the final tree. Figures that a row marks as measured before a change were not repeated after it.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -157,31 +157,35 @@ The figures from system tests were read from the logs of one `make ci` run of a 
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
-| TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` |
-| Time of the TSB proof inside a CI run on 2 cores (`taskset -c 0,1`) | passed 103 s after the run started | fits in the CI time | `make ci` (`make formal`) |
-| CI run of a clean clone of the final tree on 6 cores (`taskset -c 2-7`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,706 s (81 checks passed, 0 failed, 1 listed known failure); formal at 287 s, lint and elab at 536 s, system testbench built at 570 s, system tests done at 723 s, mutants done at 1,705 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the final tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 6-core run above) | still running when last read at 71 min, so the whole time was not measured and is over 60 min. Formal passed at 19.5 min, every system test was done at 27 min and every unit test at 31 min; at 71 min 41 of 55 mutant rows were decided (every one killed), and lint, elab, the proof rows (M16, M20, M21, M27, M28), M06 and the last slice mutants were left | 60 min for the whole run | `make ci` |
-| Testbench build and run per mutant in an earlier 2-core run, with the compiler cache of the unit builds | `slice`, 9 mutants, built in 134 s on average (677 s at most) and ran 43 s. `acc_cache`, 9 mutants, built in 48 s on average (236 s at most) and ran 7 s. `mesi_tu`, 3 mutants, built in 17 s on average (18 s at most) and ran 2 s. `regs`, 4 mutants, built in 10 s on average (12 s at most) and ran 1 s. `common`, 1 mutant, built in 18 s and ran 1 s. `mem_unit`, 1 mutant, built in 7 s and ran 0 s. | fits in the CI time | `make mutants-ci` |
+| TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
+| The same properties on the 32-entry TSB | bounded check passes at depth 12, in 5.4 min on one core; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+__FORMAL2__
+__CI4__
+__CI2__
+| The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line and branch coverage of the RTL, nine unit tests and 49 system tests (the first seed of each of the 51 system tests, without the two that were listed known failures when this was measured), per unit in the table below | 98.6% (1,958 of 1,985 points, 12 excluded with their reason); toggle 96.9% (126,026 of 130,092); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
-| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17.7 on eight cores when read during the first run) | 46.8 min with a cold compiler cache, of which the system testbench build took 22.2 min; 23.6 min in a second run with the compiler cache warm (system testbench build 3.6 min), with the same figures | 30 min for the whole CI run once coverage joins it | `make coverage` |
-| Cells of one 64 KiB slice after synthesis | 124,630 (13,850 flops, 136 register files and SRAMs) | 60,000 for one slice (40,000 for a whole-block layout) | `make -C syn synth-flow` |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +239 ps | 0 | `make timing-units` |
-| Mutants, 55 rows (M01 to M56, M12 retired), all in the CI set | in the six-core CI run of the final tree: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 surviving and waived as equivalent, M27 surviving (listed in `dv/known_failures.txt`). M41 is killed by the `scrub_from_agent_zero` assertion of the scrub checker | 30 killed or proved equivalent, at most two waived | `make mutants-ci`, and `scripts/mutants.sh one` for single rows |
+| Line and branch coverage of the RTL before the area work and the build options, nine unit tests and the first seed of each system test with `mixed_soak` 103 (71 of 72 runs; the listed `tag_error_one_lookup` writes no data) | 98.7% (1,964 of 1,989 points, 12 excluded with their reason); toggle 97.1% (126,919 of 130,750); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
+| Covergroup bins of the same runs (16 covergroups on home decisions, the TSB, errors, walks, atomics, the translation unit and the accelerator cache) | 412 of 523 hit; every bin not hit is listed with its reason in `doc/coverage.rst` | every bin hit or listed | `make coverage` |
+| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average about 21 on eight cores) | 95 min with a cold compiler cache, of which the system testbench build took 44 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
+| Cells of one 64 KiB slice of the default build after synthesis | 108,562 (12,327 flops, 137 register files and SRAMs), 141,186 before the area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
+| One 64 KiB slice of the default and the `off` build, measured before the area work | default 140,603 cells, 15,451 flops, directory 110,592 bits (1,024 x 108); `off` 126,852 cells, 14,629 flops, directory 30,720 bits (1,024 x 30) | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +168 ps | 0 | `make timing-units` |
+| Cells of the agent units | `bbl_acc_cache` 63,238 (7,126 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
+| Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
+| Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); the system tests of `make xinit` were not run | every run passes | `make xinit` |
+__TOPT__
+__PNR__
 
 Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
 
-The coverage of each unit from every unit test and the system tests, measured
-by `make coverage`, is below. The line figure counts Verilator's line and
-branch points. `class_share` and `release_during_predicted_write`, both listed
-known failures when this was measured, stopped the testbench before it wrote
-coverage data and are not included. The RTL has not changed since, but the
-reworked `release_during_predicted_write` and the new accelerator cache unit
-case have not been run with coverage. The lines and branches that no test reaches are listed with their
-reasons in `doc/coverage.rst`.
+The coverage of each unit below comes from the run of `make coverage` before
+the one in the results table, on the RTL before the area work and the build
+options, and was not measured per unit again. The line figure counts
+Verilator's line and branch points. The lines and branches that no test
+reaches are listed with their reasons in `doc/coverage.rst`.
 
 | unit | line and branch | toggle | cover properties |
 | --- | --- | --- | --- |
@@ -201,47 +205,77 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
 | `bbl_ingress` (timed again with the least-debt choice of the arbiter) | 15,232 | 2,879 | +928 ps | `s_req_flit[59]` to `illegal_pulse` |
-| `bbl_dir_pipe` (timed again with the way choice and the set hazard in modules of their own) | 35,562 | 3,196 | +261 ps | `maint_tag_first[0]` to `s2_way_reg[1]` |
-| `bbl_tsb` (timed again with the walk and the scrub) | 58,421 | 5,371 | +781 ps | `fill_tsb[0]` to `data_mask_reg[466]` |
+| `bbl_dir_pipe` (timed again with the NRU bits and fatal marks in the tag RAM rows, before the build options) | 21,877 | 1,116 | +311 ps | `ways_cu[15]` to `s2_way_reg[1]` |
+| `bbl_tsb` (timed again with fields written per entry and four age queries) | 42,017 | 5,351 | +614 ps | not recorded |
 | `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
-| `bbl_datapath` (timed again with the scrub) | 28,983 | 2,699 | +647 ps | `s4_scrub_write` to `inject_applied` |
+| `bbl_datapath` (timed again with the response links as FIFOs of message rows, before the build options) | 24,413 | 2,013 | +568 ps | `s4_scrub_write` to `inject_applied` |
 | `bbl_mem_unit` | 11,214 | 1,583 | +681 ps | `s4_wb_addr[18]` to `u_wb_buffer.rd_slot_reg[2]` |
-| `bbl_mesi_tu` | 42,806 | 8,263 | +1,130 ps | `u_mshr` entry 3 `state_reg[2]` to entry 2 `def_reg[19]` |
-| `bbl_acc_cache` | 129,993 | 20,788 | +239 ps | `rsp_flit_reg[70]` to `dpq.status_reg[6][1]` |
+| `bbl_mesi_tu` (timed again with the line buffer and deferred forwards in register files) | 19,578 | 3,375 | +1,177 ps | not recorded |
+| `bbl_acc_cache` (timed again with its line-wide storage in register files) | 63,238 | 7,126 | +168 ps | `rsp_flit_reg` to `dpq.status_reg` |
 
-The whole 64 KiB slice, synthesized and floorplanned by the layout flow and timed before placement by `make -C syn floorplan`, has these ten worst endpoints:
+The whole 64 KiB slice of the RTL before the area work and the build options,
+floorplanned in the layout run (`make pnr`) and timed before placement with the
+reset port left out, has these ten worst endpoints. Every one of them starts
+at the way mask of the compute units.
 
 | startpoint | endpoint | setup slack |
 | --- | --- | --- |
-| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_half_reg` | +344 ps |
-| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[0]` | +379 ps |
-| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[1]` | +379 ps |
-| `dir_pipe.s4_op_reg[21]` | `mem_unit.u_wb_buffer.rd_slot_reg[2]` | +398 ps |
-| `dir_pipe.s1_op_reg[21]` | `dir_pipe.s2_way_reg[1]` | +426 ps |
-| `dir_pipe.s1_op_reg[23]` | `dir_pipe.s2_way_reg[0]` | +437 ps |
-| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 0, column 0 | +503 ps |
-| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 0, column 1 | +503 ps |
-| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 1, column 0 | +503 ps |
-| `dir_pipe.s1_op_reg[21]` | `raddr_in[1]` of directory register file row 1, column 1 | +503 ps |
+| `ways_cu[7]` | `dir_pipe.dir_err_way[0]` | +340 ps |
+| `ways_cu[7]` | `dir_pipe.dir_err_way[1]` | +358 ps |
+| `ways_cu[7]` | `dir_pipe.dir_err_way[3]` | +370 ps |
+| `ways_cu[7]` | `raddr_in[0]` of seven of the directory register files | +417 ps |
+
+The default 64 KiB slice of the final RTL, synthesized with its hierarchy kept
+by `make -C syn profile`, splits as below. Cells are counted per instance with
+everything below it, so a module's figure includes its children. Without the
+hierarchy the same RTL is 108,562 cells.
+
+| instance | cells | flops | macros |
+| --- | --- | --- | --- |
+| `bbl_slice` | 121,561 | 13,511 | 139 |
+| `tsb` | 41,279 | 5,351 | 18 |
+| `tsb.u_age` | 5,396 | 496 | 0 |
+| `tsb.u_sink` | 3,977 | 293 | 0 |
+| `datapath` | 23,946 | 2,041 | 48 |
+| `datapath.data_array` | 6,811 | 0 | 16 |
+| `datapath.rsp_links` | 5,673 | 736 | 32 |
+| `datapath.amo_gen.amo_alu` | 2,804 | 240 | 0 |
+| `dir_pipe` | 23,127 | 1,122 | 25 |
+| `dir_pipe.tag_array` | 5,370 | 7 | 9 |
+| `dir_pipe.protocol` | 5,077 | 0 | 0 |
+| `dir_pipe.way_choice` (with `maint_pick`, 3,086) | 4,278 | 6 | 0 |
+| `dir_pipe.dir_array` | 2,556 | 3 | 16 |
+| `ingress` (three class queues of 3,464 each, replay FIFO 3,606) | 16,352 | 2,903 | 12 |
+| `mem_unit` (write-back buffer 7,122, read tracker 2,936) | 11,286 | 1,583 | 20 |
+| `fwd_engine` | 2,736 | 194 | 16 |
+| `maint_walk` | 1,593 | 147 | 0 |
+| `scrub` | 1,023 | 162 | 0 |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
+| The default 64 KiB slice is 108,562 cells (12,327 flops, 137 macros) in `make -C syn synth-flow`, over its budget of 70,000. The TSB went from 58,421 to 42,017 cells (fields written per entry, the offered entry's fields read from a register file, four age queries instead of six), the tag array's NRU bits and fatal marks moved into spare columns of its RAM rows, and each response link became one FIFO of message rows. The per-line waiter lists of the TSB and a maintenance pick of one way per cycle are not built | the largest parts left are the TSB's per-entry address compares and wake selects (41,279 cells in `make -C syn profile`), the data path (23,946), the directory pipeline (23,127) and ingress (16,352) |
+| In the build with every option off, `reader_progress` fails and is listed in `dv/known_failures.txt`. The write-through ACC12 keeps its bound at retry limits 2 and 8, but at limit 8 its longest chain is 4 nacked rounds, so the check that the limit led to an escalation fails | the two CPUs do not keep the line moving long enough for a write-through reader to be nacked eight times in a row, so the stimulus is too weak for that check |
+| 111 of the 523 covergroup bins are not hit. Each is listed in `doc/coverage.rst` with its reason; some cannot happen, and the reachable ones (atomics on poisoned words for most operations, ReqO and ReqWTfwd with two or more former owners, whole-line write-throughs, walks that meet a line held in the TSB or a fatal line, several TSB quota and occupancy crosses, write escalation to ReqWT, and 28 bins of the translation unit's L2 requests) have no test yet | no directed test was written for them; the translation unit bins need an L2 model that sends a new request for a line before its previous one is answered |
+| The coverage figures were measured on the RTL before the area work and the build options were merged, and the covergroup monitors read internal signals of the TSB, the translation unit and the accelerator cache that this work changed. The coverage build of the final tree was linted with its monitors but not run | a whole coverage run takes longer than the time that was left |
+| `make xinit` has run its unit tests (all 18 runs pass), but its system tests have not been run | the system testbench build was given up to the mutant runs |
+| `make test-options` __TOPT__ | |
+| Register-file models are used only in the unit tests of `common`, `mem_unit` and the translation unit. The system testbench and the other unit testbenches, that of the accelerator cache among them, build every array in flops, so a read used a cycle late in the accelerator cache's new register files would not be caught | the macro models return random data in a cycle after no read, and only those three testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
-| Mutant M27 survives the accelerator cache unit test and is listed in `dv/known_failures.txt`. It is equivalent in the cache by reasoning, and the `replacement_written` assertion checks the invariant that the reasoning rests on, but no proof has finished | at the `bbl_acc_array` ports the mutant differs right after reset, so a proof must include the lookup that reads the bits, and a from-reset abc pdr proof of the array with the issue, lookup and epoch units at two sets has not finished |
-| `.ci/run` does not finish within 60 minutes on 2 cores. The run of the final tree had decided 41 of 55 mutant rows at 71 min, after every system and unit test had passed by 31 min | mutants that change a generated class header still recompile their whole unit testbench (M48 and M49 of `bbl_protocol.v` took 444 to 588 s each on six cores, M06 677 s in an earlier run), Verilator alone takes 35 to 100 s per slice mutant, and the unit testbenches without inlining take longer to build cold. Two attempts were made (the forked system test dispatch with small mutant copies, then unit testbenches without inlining); mutant schemata or a cheaper slice testbench for mutants are not tried |
+| Mutants M27, M58, M59 and M67 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M27 (a reset value of the accelerator cache's replacement bits), M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run or finished for them. M67 (the forward engine's payload-loaded flag at reset) reached the 800 s limit of its from-reset proof undecided. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it | M27 and M67 differ at their module ports right after reset, so a proof must include the logic that reads the bits, and such proofs have not finished; M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free |
+__CI__
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
-| `make pnr` has not been run. One 64 KiB slice synthesizes to 124,630 cells (13,850 flops), over the 60,000 cells that a layout here can route in 24 GB and over the 40,000 cells for a whole-block layout | after the forward-engine queue and the TSB's offered fields moved into register files, most of what is left is logic: the TSB's per-entry address compares and age matrix, the directory pipeline, the data path and ingress |
-| The ten worst slice paths in the results were measured before the atomics, the forwarded write-through, the counters, the error injection, the walk and the scrub were added, and have not been repeated | the floorplan step alone takes about 37 minutes |
+__PNR__
+| The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the area work and the build options, and they have not been repeated on the final RTL | a layout run takes hours; the unit timing of the changed units was repeated instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
-| `bbl_acc_cache` has a NOR2 driving 34 loads (1,071 ps before buffering) in its timing report; its +239 ps slack is before placement | no wire delay or buffering is modelled before placement |
-| `bbl_dir_pipe.v` is still 1,158 lines (433 of declarations, 424 of logic and 151 of port connections) after the way choice (`bbl_dir_way_choice.v`) and the set hazard (`bbl_dir_set_hazard.v`) were split out | the S2 to S4 stages share the operation and stage registers, so a further part would take most of them as ports, and mutant rows M13, M40 and M45 to M47 name lines there |
-| `make coverage` is not part of `make ci`. With a cold compiler cache its run alone takes longer than the half hour that the whole CI run aims at (see the results) | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
+| `bbl_dir_pipe.v` is 1,264 lines after the build options added the directory expansion, the compression and the atomic decode under generate blocks | the S2 to S4 stages share the operation and stage registers, so a further part would take most of them as ports, and mutant rows M13, M40 and M45 to M47 name lines there |
+| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
