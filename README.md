@@ -158,10 +158,10 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
-| The same properties on the 32-entry TSB | bounded check passes at depth 12, in 5.4 min on one core; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-__FORMAL2__
-__CI4__
-__CI2__
+| The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`) | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started | fits in the CI time | `make ci` (`make formal`) |
+| CI run of a clean clone of the final RTL on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,932 s (116 checks passed, 0 failed, 2 listed known failures); proofs done at 941 s (the bounded 32-entry check took 239 s), system testbench built at 1,077 s, unit tests done at 1,196 s, `off` system testbench built at 1,549 s, system tests done at 1,810 s, lint and elab at 1,821 s, `off` tests at 1,900 s, mutant sample at 1,930 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
 | The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
@@ -176,10 +176,10 @@ __CI2__
 | Cells of the agent units | `bbl_acc_cache` 63,238 (7,126 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
 | Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); the system tests of `make xinit` were not run | every run passes | `make xinit` |
-__TOPT__
-__PNR__
+| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL | 16 of 16 pass; each system testbench built in 1,636 to 1,678 s, four at a time on four cores | every test passes | `make test-options` |
+| Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | not finished when last read: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min. After clock tree synthesis 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files, and the hold repair was still running | no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
-Timing figures come from synthesis with ideal clocks and no wires. No layout has been run, the fast corner and hold have not been checked, and the full-size `bbl_llc` has not been timed.
+The unit timing figures below come from synthesis with ideal clocks and no wires. The one layout run is the last row above, and the full-size `bbl_llc` has not been timed.
 
 The coverage of each unit below comes from the run of `make coverage` before
 the one in the results table, on the RTL before the area work and the build
@@ -251,6 +251,41 @@ hierarchy the same RTL is 108,562 cells.
 | `maint_walk` | 1,593 | 147 | 0 |
 | `scrub` | 1,023 | 162 | 0 |
 
+The agent units, synthesized alone with their hierarchy kept by
+`syn/unit_timing.sh` (generic cells before mapping, so the totals differ from
+the mapped figures above), split as below. A row counts the cells of that
+instance alone, and each register file counts as one cell.
+
+| `bbl_acc_cache` instance | cells | flops |
+| --- | --- | --- |
+| `lookup` | 8,840 | 266 |
+| `mshr` | 7,344 | 1,228 |
+| `finish` | 5,610 | 0 |
+| `dpq` | 4,449 | 509 |
+| `array` | 2,770 | 1,142 |
+| `wcb` (its data RAM in register files) | 2,100 | 435 |
+| `fwd` with its flit FIFO | 2,372 | 1,050 |
+| top level | 1,636 | 352 |
+| `wb` (16 word banks in register files) | 1,411 | 204 |
+| `rspq.job_fifo` | 1,311 | 640 |
+| `req_fifo` | 1,271 | 620 |
+| `fwdq.flit_fifo` | 1,251 | 617 |
+| `alu` | 1,191 | 0 |
+| `rspq` | 924 | 4 |
+| other instances (issue, epoch, registers, flush, credit links) | 1,842 | 161 |
+| total | 44,322 | 7,228 |
+
+| `bbl_mesi_tu` instance | cells | flops |
+| --- | --- | --- |
+| `u_mshr` | 6,747 | 2,072 |
+| `u_mshr.u_line_ram` (twelve 32x46 register files) | 12 | 0 |
+| `u_mshr.u_defer_ram` (one 32x46 register file) | 1 | 0 |
+| `u_fwd` | 2,402 | 698 |
+| `u_fwd.u_fifo` | 548 | 293 |
+| `u_fwd.u_answers` | 541 | 289 |
+| credit links and top level | 189 | 26 |
+| total | 10,440 | 3,378 |
+
 ## Known issues
 
 | issue | reason |
@@ -260,18 +295,17 @@ hierarchy the same RTL is 108,562 cells.
 | 111 of the 523 covergroup bins are not hit. Each is listed in `doc/coverage.rst` with its reason; some cannot happen, and the reachable ones (atomics on poisoned words for most operations, ReqO and ReqWTfwd with two or more former owners, whole-line write-throughs, walks that meet a line held in the TSB or a fatal line, several TSB quota and occupancy crosses, write escalation to ReqWT, and 28 bins of the translation unit's L2 requests) have no test yet | no directed test was written for them; the translation unit bins need an L2 model that sends a new request for a line before its previous one is answered |
 | The coverage figures were measured on the RTL before the area work and the build options were merged, and the covergroup monitors read internal signals of the TSB, the translation unit and the accelerator cache that this work changed. The coverage build of the final tree was linted with its monitors but not run | a whole coverage run takes longer than the time that was left |
 | `make xinit` has run its unit tests (all 18 runs pass), but its system tests have not been run | the system testbench build was given up to the mutant runs |
-| `make test-options` __TOPT__ | |
 | Register-file models are used only in the unit tests of `common`, `mem_unit` and the translation unit. The system testbench and the other unit testbenches, that of the accelerator cache among them, build every array in flops, so a read used a cycle late in the accelerator cache's new register files would not be caught | the macro models return random data in a cycle after no read, and only those three testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | Mutants M27, M58, M59 and M67 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M27 (a reset value of the accelerator cache's replacement bits), M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run or finished for them. M67 (the forward engine's payload-loaded flag at reset) reached the 800 s limit of its from-reset proof undecided. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it | M27 and M67 differ at their module ports right after reset, so a proof must include the logic that reads the bits, and such proofs have not finished; M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free |
-__CI__
+| The 2-core CI run of the final RTL took 55.8 of its 60 minutes, so a slower machine or a few more tests can push it over | the two system testbench builds and the slice unit builds take most of it, and only the mutant table was cut to a sample |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
-__PNR__
+| `make pnr` has not finished. Its only run, on the RTL before the area work (141,186 cells), reached clock tree synthesis with setup failing by 579 ps after repair, mostly at output ports once the clock tree's insertion delay counts against the port budget, and with hold failing by up to 1,069 ps at the register files' write data, which the flow repairs with a buffer at a time. Routing, the corner report and the gate-level check of the synthesized netlist have not been run | the port delays in `syn/constraint.sdc` are set against an ideal clock, several slice outputs leave from logic rather than flops, and the hold figure of the register-file models needs its own look; the final RTL at 108,562 cells has not been laid out |
 | The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the area work and the build options, and they have not been repeated on the final RTL | a layout run takes hours; the unit timing of the changed units was repeated instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
