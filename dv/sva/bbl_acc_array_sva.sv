@@ -25,21 +25,19 @@ module bbl_acc_array_sva #(
 
   // Record the replacement bits written since reset
   logic [WAYS-2:0] written_reg   [SETS];
-  logic            read_seen_reg;
+  logic            read_valid_reg;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int set = 0; set < SETS; set++) begin
         written_reg[set] <= '0;
       end
-      read_seen_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
     end else begin
       if (touch_en) begin
         written_reg[touch_set] <= written_reg[touch_set] | (touch_way[WAY_W-1] ? 3'b101 : 3'b011);
       end
-      if (rd_en) begin
-        read_seen_reg <= 1'b1;
-      end
+      read_valid_reg <= rd_en;
     end
   end
 
@@ -56,11 +54,11 @@ module bbl_acc_array_sva #(
 
   // The reset value of the replacement bits is never read. A way gets state
   // only from a fill, which touches the way, so the root and the pair bit of
-  // every way holding state were written since reset. The first read comes
-  // after the reset walk, so earlier read data is not checked.
+  // every way holding state were written since reset. Check only the cycle
+  // after a read, because a RAM macro returns garbage after an idle cycle.
   replacement_written :
   assert property (@(posedge clk) disable iff (rst)
-      read_seen_reg && (plru_set == read_set) |-> ((needed & ~written_reg[plru_set]) == '0));
+      read_valid_reg && (plru_set == read_set) |-> ((needed & ~written_reg[plru_set]) == '0));
 
   // A data read never comes with a new write, so the write register still
   // holds the row that the read merges in the next cycle

@@ -1,4 +1,8 @@
 +incdir+rtl/include
++define+BBL_ASAP7_MACROS
+dv/unit/common/fakeregfile_32x46.sv
+dv/unit/common/fakeregfile_64x64.sv
+dv/unit/common/fakeregfile_128x64.sv
 rtl/common/bbl_fifo.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_credit_tx.v
