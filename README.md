@@ -161,6 +161,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`) | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started | fits in the CI time | `make ci` (`make formal`) |
 | CI run of a clean clone of the final RTL on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,932 s (116 checks passed, 0 failed, 2 listed known failures); proofs done at 941 s (the bounded 32-entry check took 239 s), system testbench built at 1,077 s, unit tests done at 1,196 s, `off` system testbench built at 1,549 s, system tests done at 1,810 s, lint and elab at 1,821 s, `off` tests at 1,900 s, mutant sample at 1,930 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final tree on 6 cores (`taskset -c 0-5`, `.ci/run`, empty compiler cache and HOME) | passed in 1,065 s (116 checks passed, 0 failed, 2 listed known failures) | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
 | The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
@@ -177,7 +178,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
 | Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); the system tests of `make xinit` were not run | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL | 16 of 16 pass; each system testbench built in 1,636 to 1,678 s, four at a time on four cores | every test passes | `make test-options` |
-| Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | not finished when last read: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min. After clock tree synthesis 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files, and the hold repair was still running | no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
+| Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min, clock tree synthesis 83 min at 2.6 GB. After the clock tree 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files; 10,283 hold buffers left -1,011 ps, and detailed placement then failed to place one of them (DPL-0036) | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
 The unit timing figures below come from synthesis with ideal clocks and no wires. The one layout run is the last row above, and the full-size `bbl_llc` has not been timed.
 
@@ -305,7 +306,7 @@ instance alone, and each register file counts as one cell.
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
-| `make pnr` has not finished. Its only run, on the RTL before the area work (141,186 cells), reached clock tree synthesis with setup failing by 579 ps after repair, mostly at output ports once the clock tree's insertion delay counts against the port budget, and with hold failing by up to 1,069 ps at the register files' write data, which the flow repairs with a buffer at a time. Routing, the corner report and the gate-level check of the synthesized netlist have not been run | the port delays in `syn/constraint.sdc` are set against an ideal clock, several slice outputs leave from logic rather than flops, and the hold figure of the register-file models needs its own look; the final RTL at 108,562 cells has not been laid out |
+| `make pnr` does not pass. Its only run, on the RTL before the area work (141,186 cells), stopped in clock tree synthesis when detailed placement could not place one of 10,283 hold buffers. Setup failed by 579 ps after repair, mostly at output ports once the clock tree's insertion delay counts against the port budget, and hold by up to 1,069 ps at the register files' write data. Routing, the corner report and the gate-level check of the synthesized netlist have not been run | the port delays in `syn/constraint.sdc` are set against an ideal clock, several slice outputs leave from logic rather than flops, and the hold figure of the register-file macros needs its own look; the final RTL at 108,562 cells has not been laid out |
 | The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the area work and the build options, and they have not been repeated on the final RTL | a layout run takes hours; the unit timing of the changed units was repeated instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
