@@ -422,8 +422,17 @@ module tb_sys #(
     );
   end
 
-  // Compute units, which never predict owners and so keep their forward injection link down
-  for (genvar a = 4; a < 12; a++) begin : g_cu
+  // Compute units, and with ACC_EN 0 the accelerators as write-through agents. They
+  // never predict owners and so keep their forward injection link down.
+  for (genvar a = 4; a < ((ACC_EN != 0) ? 12 : 16); a++) begin : g_cu
+    logic unit_rst;
+
+    if (a < 12) begin : g_rst_cu
+      assign unit_rst = cu_rst[a-4];
+    end else begin : g_rst_acc
+      assign unit_rst = acc_rst[a-12];
+    end
+
     assign agent_fwdi_valid[a] = 1'b0;
     assign agent_fwdi_flit[a*HALF_W+:HALF_W] = '0;
     assign agent_fwdi_tx_ready[a] = 1'b0;
@@ -432,7 +441,7 @@ module tb_sys #(
         .AGENT(a)
     ) u_cu (
         .clk           (clk),
-        .rst           (cu_rst[a-4]),
+        .rst           (unit_rst),
         .m_req_valid   (agent_req_valid[a]),
         .m_req_flit    (agent_req_flit[a*REQ_W+:REQ_W]),
         .m_req_tx_ready(agent_req_tx_ready[a]),
@@ -554,9 +563,6 @@ module tb_sys #(
         assign peek_coalesced_line[e] = u_cache.wcb.line_reg[e];
       end
     end else begin : g_wt
-      assign agent_fwdi_valid[a] = 1'b0;
-      assign agent_fwdi_flit[a*HALF_W+:HALF_W] = '0;
-      assign agent_fwdi_tx_ready[a] = 1'b0;
       assign dp_ready = 1'b0;
       assign done_valid = 1'b0;
       assign done_rdata = '0;
@@ -569,33 +575,6 @@ module tb_sys #(
       assign prdata = '0;
       assign pready = psel && penable;
       assign pslverr = 1'b1;
-
-      bbl_cu_bfm #(
-          .AGENT(a)
-      ) u_cu (
-          .clk           (clk),
-          .rst           (acc_rst[a-12]),
-          .m_req_valid   (agent_req_valid[a]),
-          .m_req_flit    (agent_req_flit[a*REQ_W+:REQ_W]),
-          .m_req_tx_ready(agent_req_tx_ready[a]),
-          .m_req_credit  (agent_req_credit[a]),
-          .m_req_rx_ready(agent_req_rx_ready[a]),
-          .s_fwd_valid   (agent_fwd_valid[a]),
-          .s_fwd_flit    (agent_fwd_flit[a*HALF_W+:HALF_W]),
-          .s_fwd_tx_ready(agent_fwd_tx_ready[a]),
-          .s_fwd_credit  (agent_fwd_credit[a]),
-          .s_fwd_rx_ready(agent_fwd_rx_ready[a]),
-          .s_rsp_valid   (agent_rsp_valid[a]),
-          .s_rsp_flit    (agent_rsp_flit[a*HALF_W+:HALF_W]),
-          .s_rsp_tx_ready(agent_rsp_tx_ready[a]),
-          .s_rsp_credit  (agent_rsp_credit[a]),
-          .s_rsp_rx_ready(agent_rsp_rx_ready[a]),
-          .m_rsp_valid   (agent_rspi_valid[a]),
-          .m_rsp_flit    (agent_rspi_flit[a*HALF_W+:HALF_W]),
-          .m_rsp_tx_ready(agent_rspi_tx_ready[a]),
-          .m_rsp_credit  (agent_rspi_credit[a]),
-          .m_rsp_rx_ready(agent_rspi_rx_ready[a])
-      );
     end
 
     // The driver waits in reset when no cache stands behind it
