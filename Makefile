@@ -88,7 +88,7 @@ define expect_illegal
 endef
 
 # Lint every legal build, and check that the illegal one stops
-LINT_CHECKS := $(addprefix lint/,$(LINT_BUILDS) illegal-verilator illegal-slang)
+LINT_CHECKS := $(addprefix lint/,$(LINT_BUILDS) illegal-verilator illegal-slang headers)
 
 lint: $(LINT_CHECKS)
 	@echo "lint: clean"
@@ -102,6 +102,11 @@ lint/illegal-verilator:
 lint/illegal-slang:
 	$(call expect_illegal,slang,$(SLANG) -q -Irtl/include -f rtl/bbl_llc.f --top bbl_llc \
 	  $(addprefix -G ,$(ILLEGAL_PARAMS)))
+	$(call check_passed,$@)
+
+# Compare the C register headers with the RTL register map
+lint/headers:
+	@scripts/check_headers.sh
 	$(call check_passed,$@)
 
 lint/%:

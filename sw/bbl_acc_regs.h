@@ -7,6 +7,7 @@
 #define BBL_ACC_CONFIG            0x0u
 #define BBL_ACC_CTRL              0x4u
 #define BBL_ACC_STATUS            0x8u
+#define BBL_ACC_BUILD             0xCu
 
 /* Reset values */
 #define BBL_ACC_CONFIG_RESET      0x00000000u
@@ -45,5 +46,13 @@
 #define BBL_ACC_STATUS_IDLE       (1u << 0)
 #define BBL_ACC_STATUS_SWEEP      (1u << 1)
 #define BBL_ACC_STATUS_WRITE_ERROR (1u << 2)
+
+/* BUILD: read only, the options and release the cache was built with */
+#define BBL_ACC_BUILD_ACC_EN      (1u << 1)  /* reads 1 */
+#define BBL_ACC_BUILD_PRED_EN     (1u << 2)
+#define BBL_ACC_BUILD_MINOR_SHIFT 8u
+#define BBL_ACC_BUILD_MINOR_MASK  (0xFFu << BBL_ACC_BUILD_MINOR_SHIFT)
+#define BBL_ACC_BUILD_MAJOR_SHIFT 16u
+#define BBL_ACC_BUILD_MAJOR_MASK  (0xFFu << BBL_ACC_BUILD_MAJOR_SHIFT)
 
 #endif
