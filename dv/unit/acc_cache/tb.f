@@ -41,4 +41,9 @@ dv/sva/bbl_acc_wb_sva.sv
 dv/sva/bbl_acc_rspq_sva.sv
 dv/sva/bbl_acc_fwdq_sva.sv
 dv/sva/bbl_acc_flush_sva.sv
+dv/cov/bbl_cov_acc_op.sv
+dv/cov/bbl_cov_acc_wcb.sv
+dv/cov/bbl_cov_acc_escalation.sv
+dv/cov/bbl_cov_acc_predict.sv
+dv/cov/bbl_cov_bind.sv
 dv/unit/acc_cache/tb_acc_cache.sv

@@ -11,6 +11,9 @@ dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv
 dv/sva/bbl_mesi_tu_sva.sv
+dv/cov/bbl_cov_mesi_l2.sv
+dv/cov/bbl_cov_mesi_fwd.sv
+dv/cov/bbl_cov_bind.sv
 dv/unit/common/fakeregfile_32x46.sv
 dv/unit/mesi_tu/tb_mesi_tu_pkg.sv
 dv/unit/mesi_tu/tb_mesi_l2.sv
