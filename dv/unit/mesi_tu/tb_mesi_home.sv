@@ -135,6 +135,7 @@ module tb_mesi_home
   int       reads_seen;
   int       ops_done;
   int       poison_seen          [   32];
+  int       requests_of          [LINES] [32];
 
   function automatic void clear();
     for (int line = 0; line < LINES; line++) begin
@@ -147,6 +148,7 @@ module tb_mesi_home
       dut_messages[line] = 0;
       dut_flits[line]    = 0;
       fill_expected[line] = 0;
+      for (int kind = 0; kind < 32; kind++) requests_of[line][kind] = 0;
     end
     fwd_queue.delete();
     rsp_queue.delete();
@@ -425,6 +427,7 @@ module tb_mesi_home
         request.kind != `BBL_REQ_WB) begin
       fail($sformatf("request type %h", request.kind));
     end
+    requests_of[request.line][request.kind & 31]++;
     requests.push_back(request);
   endfunction
 

@@ -78,6 +78,11 @@ module tb_mesi_l2
   int              ready_percent = 100;
   int              answer_delay = 3;
 
+  // Processor operation run in the cycle that the line's answer or forward is
+  // taken, as an L2 does that sends its next request for the line at once
+  int              follow_kind         [LINES];
+  bit              follow_forward      [LINES];
+
   // Observations for directed cases
   int              inv_fills           [LINES];
   int              upgrade_invs        [LINES];
@@ -114,6 +119,8 @@ module tb_mesi_l2
       fill_cycle[line]    = -1;
       getm_cycle[line]    = -1;
       last_poison[line]   = '0;
+      follow_kind[line]   = -1;
+      follow_forward[line] = 0;
     end
     requests.delete();
     actions.delete();
@@ -235,6 +242,18 @@ module tb_mesi_l2
     endcase
   endfunction
 
+  // Arm or run the operation that follows an answer or a forward at once
+  function automatic void follow_at_once(int kind, int line, bit on_forward);
+    follow_kind[line]    = kind;
+    follow_forward[line] = on_forward;
+  endfunction
+
+  function automatic void follow(int line, bit forward);
+    if (follow_kind[line] < 0 || follow_forward[line] != forward) return;
+    perform(follow_kind[line], line);
+    follow_kind[line] = -1;
+  endfunction
+
   // Apply a response
   function automatic void take_response();
     int line = line_index(m_l2rsp_addr);
@@ -247,6 +266,7 @@ module tb_mesi_l2
         fail($sformatf("PutAck for line %0d in %s", line, state_name(state[line])));
       end
       state[line] = ST_I;
+      follow(line, 0);
       return;
     end
     if (state[line] != ST_IS && state[line] != ST_IM && state[line] != ST_SM) begin
@@ -308,6 +328,7 @@ module tb_mesi_l2
       if (store_pending[line]) write_word(line);
       store_pending[line] = 0;
     end
+    follow(line, 0);
   endfunction
 
   // Apply a forward and queue its answer
@@ -371,6 +392,7 @@ module tb_mesi_l2
     endcase
     answers.push_back('{due: cycle + longint'(rnd_below(answer_delay + 1)), data: data[line],
                       poison: marks[line], has_data: has});
+    follow(line, 1);
   endfunction
 
   // Drive the channels

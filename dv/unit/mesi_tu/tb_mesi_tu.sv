@@ -9,6 +9,7 @@ module tb_mesi_tu;
   localparam int RANDOM_CYCLES = 40000;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
+  localparam int TU_ENTRIES = 8;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -219,6 +220,26 @@ module tb_mesi_tu;
         $display("[%0d] l2 ans has_data %0d", cycle, s_l2ans_has_data);
       end
     end
+  end
+
+  // Trace each entry's state and line with +verbose
+  logic [TU_ENTRIES*3-1:0] states_traced;
+
+  always @(posedge clk) begin
+    if (verbose && !dut_rst && dut.state_flat !== states_traced) begin
+      automatic string text = "";
+      for (int entry = 0; entry < TU_ENTRIES; entry++) begin
+        if (dut.state_flat[entry*3+:3] != 0) begin
+          text = {
+            text,
+            $sformatf(" %0d:%0d/line %0d", entry, dut.state_flat[entry*3+:3], line_index(
+                      dut.addr_flat[entry*`BBL_LINE_ADDR_W+:`BBL_LINE_ADDR_W]))
+          };
+        end
+      end
+      $display("[%0d] entries%s", cycle, text);
+    end
+    states_traced <= dut.state_flat;
   end
 
   // Count the corner cases a run reached
@@ -613,6 +634,167 @@ module tb_mesi_tu;
     expect_true(u_home.poison_seen[`BBL_REQ_WB] > seen_before[`BBL_REQ_WB], "no poison in ReqWB");
   endtask
 
+  // Send the next request for a line in the cycle after the L2 takes the
+  // previous answer
+  task automatic case_request_after_answer();
+    // Upgrade right after a shared fill
+    u_l2.follow_at_once(ACT_STORE, 0, 0);
+    l2_do(ACT_LOAD, 0);
+    expect_true(u_l2.is_modified(0), "the upgrade after the shared fill did not complete");
+    expect_true(u_home.requests_of[0][`BBL_REQ_S] == 1 &&
+                u_home.requests_of[0][`BBL_REQ_ODATA] == 1,
+                "the fill and the upgrade were not one ReqS and one ReqOdata");
+
+    // Drop a shared copy right after its fill
+    u_l2.follow_at_once(ACT_EVICT, 1, 0);
+    l2_do(ACT_LOAD, 1);
+    expect_true(u_l2.is_invalid(1), "PutS after the shared fill was not acknowledged");
+    expect_true(u_home.requests_of[1][`BBL_REQ_S] == 1 &&
+                u_home.requests_of[1][`BBL_REQ_WB] == 0, "PutS of a shared copy reached the home");
+
+    // Write back right after an ownership fill
+    u_l2.follow_at_once(ACT_EVICT, 2, 0);
+    l2_do(ACT_STORE, 2);
+    expect_true(u_l2.is_invalid(2), "PutM after the ownership fill was not acknowledged");
+    expect_true(u_home.requests_of[2][`BBL_REQ_ODATA] == 1 &&
+                u_home.requests_of[2][`BBL_REQ_WB] == 1,
+                "the fill and the write-back were not one ReqOdata and one ReqWB");
+    expect_true(u_home.owned_by(2, DUT_AGENT) == 0, "the home still names the unit as owner");
+
+    // Read and write again right after a PutAck
+    l2_do(ACT_STORE, 3);
+    u_l2.follow_at_once(ACT_LOAD, 3, 0);
+    l2_do(ACT_EVICT, 3);
+    expect_true(u_l2.is_shared(3), "the load after the PutAck did not install the line");
+    expect_true(u_home.requests_of[3][`BBL_REQ_WB] == 1 &&
+                u_home.requests_of[3][`BBL_REQ_S] == 1,
+                "the write-back and the reload were not one ReqWB and one ReqS");
+    l2_do(ACT_STORE, 4);
+    u_l2.follow_at_once(ACT_STORE, 4, 0);
+    l2_do(ACT_EVICT, 4);
+    expect_true(u_l2.is_modified(4), "the store after the PutAck did not complete");
+    expect_true(u_home.requests_of[4][`BBL_REQ_ODATA] == 2,
+                "the store after the PutAck sent no ReqOdata");
+  endtask
+
+  // Follow a use-once fill at once with a load or a store to the line
+  task automatic use_once_then(int line, int kind);
+    u_home.auto_service = 0;
+    u_l2.follow_at_once(kind, line, 0);
+    u_l2.post(ACT_LOAD, line);
+    wait_requests(1);
+    u_home.rsp_delay = 80;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_home.rsp_delay = -1;
+    u_home.fwd_delay = 0;
+    home_do(CMD_CU_WRITE, 0, line, 16'h0003, 0);
+    u_home.fwd_delay = -1;
+    u_home.auto_service = 1;
+    while (u_l2.follow_kind[line] >= 0 && !abort) tick();
+    u_l2.wait_stable(line);
+    expect_true(u_l2.inv_fills[line] == 1, "the fill was not marked use-once");
+  endtask
+
+  task automatic case_request_after_use_once();
+    use_once_then(0, ACT_LOAD);
+    expect_true(u_l2.is_shared(0), "the load after the use-once fill did not install the line");
+    expect_true(u_home.requests_of[0][`BBL_REQ_S] == 2,
+                "the load after the use-once fill sent no ReqS");
+    use_once_then(1, ACT_STORE);
+    expect_true(u_l2.is_modified(1), "the store after the use-once fill did not complete");
+    expect_true(u_home.requests_of[1][`BBL_REQ_ODATA] == 1,
+                "the store after the use-once fill sent no ReqOdata");
+  endtask
+
+  // Defer an owner forward behind a GetM, and send the L2's next request for
+  // the line as soon as it takes the fill or the replayed forward
+  task automatic replay_then(int line, int command, int kind, bit on_forward);
+    u_home.auto_service = 0;
+    u_l2.answer_delay = 30;
+    u_l2.follow_at_once(kind, line, on_forward);
+    u_l2.post(ACT_STORE, line);
+    wait_requests(1);
+    u_home.rsp_delay = 80;
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_home.rsp_delay = -1;
+    u_home.auto_service = 1;
+    u_home.fwd_delay = 0;
+    home_do(command, ACC_A, line, FULL, 0);
+    u_home.fwd_delay = -1;
+    wait_expects();
+    while (u_l2.follow_kind[line] >= 0 && !abort) tick();
+    u_l2.wait_stable(line);
+    u_l2.answer_delay = 3;
+  endtask
+
+  task automatic case_request_after_replay();
+    replay_then(0, CMD_ACC_OWN, ACT_LOAD, 1);
+    expect_true(u_l2.is_shared(0), "the load after the replayed FwdReqO did not install the line");
+    expect_true(u_home.requests_of[0][`BBL_REQ_S] == 1, "the load after the replay sent no ReqS");
+    replay_then(1, CMD_ACC_OWN, ACT_STORE, 1);
+    expect_true(u_l2.is_modified(1), "the store after the replayed FwdReqO did not complete");
+    expect_true(u_home.requests_of[1][`BBL_REQ_ODATA] == 2,
+                "the store after the replay sent no ReqOdata");
+    replay_then(2, CMD_CPU_READ, ACT_EVICT, 1);
+    expect_true(u_l2.is_invalid(2), "PutS after the replayed FwdReqS was not acknowledged");
+    expect_true(u_home.requests_of[2][`BBL_REQ_ODATA] == 1 &&
+                u_home.requests_of[2][`BBL_REQ_WB] == 0,
+                "PutS after the replayed FwdReqS reached the home");
+    replay_then(3, CMD_CPU_READ, ACT_STORE, 1);
+    expect_true(u_l2.is_modified(3), "the upgrade after the replayed FwdReqS did not complete");
+    expect_true(u_home.requests_of[3][`BBL_REQ_ODATA] == 2,
+                "the upgrade after the replay sent no ReqOdata");
+
+    // Send a PutM while the forward waits, so its ReqWB finds the words given away
+    replay_then(4, CMD_ACC_OWN, ACT_EVICT, 0);
+    expect_true(u_l2.is_invalid(4), "PutM during the replay was not acknowledged");
+    expect_true(u_l2.forwards_seen[4] == 1, "the replayed forward did not reach the L2");
+    expect_true(u_home.requests_of[4][`BBL_REQ_WB] == 1, "PutM during the replay sent no ReqWB");
+    expect_true(u_home.owned_by(4, ACC_A) == FULL, "the stale ReqWB changed the owners");
+  endtask
+
+  // Send forwards into the write-back window after the copy was given up
+  task automatic case_writeback_released();
+    int seen;
+    int nacks;
+    l2_do(ACT_STORE, 1);
+    l2_do(ACT_STORE, 2);
+    u_home.auto_service = 0;
+    seen = u_l2.forwards_seen[1];
+    u_l2.post(ACT_EVICT, 1);
+    wait_requests(1);
+
+    // Recall the words from the copy, then expect the predictions refused
+    home_do(CMD_RECALL, 0, 1, FULL, 0);
+    nacks = u_home.nacks_seen;
+    home_do(CMD_PRED_READ, ACC_B, 1, 16'hF0F0, 0);
+    wait_expects();
+    expect_true(u_home.nacks_seen == nacks + 1,
+                "a predicted FwdReqV after the recall was answered");
+    home_do(CMD_PRED_WRITE, ACC_A, 1, 16'h0FF0, 0);
+    wait_expects();
+    expect_true(u_home.nacks_seen == nacks + 2,
+                "a predicted FwdWTfwd after the recall was applied");
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_l2.wait_stable(1);
+    expect_true(u_l2.is_invalid(1), "the write-back did not complete");
+
+    // Make the unit a sharer with FwdReqS, so a write sends FwdInv into the window
+    u_l2.post(ACT_EVICT, 2);
+    wait_requests(1);
+    home_do(CMD_CPU_READ, 0, 2, 0, 0);
+    wait_expects();
+    home_do(CMD_CU_WRITE, 0, 2, 16'h0100, 0);
+    expect_true(u_home.acks_seen == 1,
+                "the FwdInv in the write-back window was not acknowledged");
+    home_do(CMD_SERVE, 0, 0, 0, 0);
+    u_l2.wait_stable(2);
+    expect_true(u_l2.is_invalid(2), "the write-back did not complete");
+    expect_true(u_l2.forwards_seen[1] == seen && u_l2.forwards_seen[2] == 0,
+                "the L2 saw a forward during its write-back");
+    u_home.auto_service = 1;
+  endtask
+
   task automatic case_random(int run);
     u_l2.random_ops       = 1;
     u_l2.op_percent       = 12 + 4 * run;
@@ -653,6 +835,10 @@ module tb_mesi_tu;
       9: return "rsp_err_poison";
       10: return "fwdwtfwd_nack";
       11 + RANDOM_RUNS: return "poison_return";
+      12 + RANDOM_RUNS: return "request_after_answer";
+      13 + RANDOM_RUNS: return "request_after_use_once";
+      14 + RANDOM_RUNS: return "request_after_replay";
+      15 + RANDOM_RUNS: return "writeback_released";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -677,6 +863,10 @@ module tb_mesi_tu;
       9: case_error_poison();
       10: case_wtfwd_nack();
       11 + RANDOM_RUNS: case_poison_return();
+      12 + RANDOM_RUNS: case_request_after_answer();
+      13 + RANDOM_RUNS: case_request_after_use_once();
+      14 + RANDOM_RUNS: case_request_after_replay();
+      15 + RANDOM_RUNS: case_writeback_released();
       default: case_random(index - 11);
     endcase
     drain();
@@ -699,7 +889,7 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 12 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < 16 + RANDOM_RUNS; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
     end
     $display("%0d passed, %0d failed", passed, failed);
