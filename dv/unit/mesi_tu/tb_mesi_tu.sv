@@ -239,7 +239,7 @@ module tb_mesi_tu;
       end
       $display("[%0d] entries%s", cycle, text);
     end
-    states_traced <= dut.state_flat;
+    if (verbose) states_traced <= dut.state_flat;
   end
 
   // Count the corner cases a run reached
