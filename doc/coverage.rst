@@ -167,8 +167,11 @@ read RTL signals and drive nothing.
 Every monitor and every bind statement is inside ``ifdef BBL_FCOV``, and
 only ``VFLAGS_COVERAGE`` sets the define. The build of ``make test`` and
 ``make ci`` therefore contains no covergroup and runs at its usual speed, and
-only the coverage build of the system testbench samples the groups. The unit
-testbenches contain no monitors.
+only the coverage builds sample the groups. The unit testbenches of the
+translation unit and the accelerator cache list their own unit's monitors and
+the bind file in their ``tb.f``, and Verilator ignores a bind into a module
+that the testbench does not contain. The other unit testbenches contain no
+monitors.
 
 Verilator returns 0 from ``get_coverage()`` and ignores ``binsof``, so every
 cross is a plain cross of all its coverpoint bins, and the report counts the
@@ -338,7 +341,7 @@ test is missing.
 ==========================  ========  =====
 covergroup                  bins hit  total
 ==========================  ========  =====
-``cg_acc_escalation``              1      2
+``cg_acc_escalation``              2      2
 ``cg_acc_op``                     27     27
 ``cg_acc_predict``                11     11
 ``cg_acc_wcb``                    15     17
@@ -350,28 +353,17 @@ covergroup                  bins hit  total
 ``cg_home_owner``                 51     53
 ``cg_home_retry``                 21     23
 ``cg_home_walk``                  21     29
-``cg_mesi_fwd``                   34     53
+``cg_mesi_fwd``                   42     53
 ``cg_mesi_l2``                    11     39
 ``cg_tsb_quota``                  32     41
 ``cg_tsb_wake``                    3      3
-all                              412    523
+all                              421    523
 ==========================  ========  =====
 
-cg_acc_escalation
-^^^^^^^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 10 40
-
-   * - bins
-     - reachable
-     - case
-   * - ``cg_acc_escalation.cp_escalation.write_as_req_wt``
-     - yes
-     - A forwarded write-through whose every round is nacked up to the retry
-       limit, then sent as ReqWT. No test keeps an accelerator's
-       write-throughs refused that long.
+The rows of the translation unit and accelerator cache groups also count the
+unit tests of these two units (``make cov-unit-mesi_tu`` and ``make
+cov-unit-acc_cache``, seed 1), which were run on the current tree. Their bins
+were added to those of the system runs above, which were not run again.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -385,10 +377,14 @@ cg_acc_wcb
      - case
    * - ``cg_acc_wcb.x_used_store.empty_x_coalesce``
      - no
-     - A store into an empty buffer always opens an entry.
+     - A store coalesces only into the open entry of its own line. With no
+       entry in use its line is not in the buffer, so it takes the lowest
+       free entry.
    * - ``cg_acc_wcb.x_used_store.full_x_allocate``
      - no
-     - A store that needs a new entry waits while all eight are in use.
+     - A store that needs a new entry waits while all eight entries are
+       held, open or written out and not yet acknowledged, and is stored
+       only once one is free. It therefore finds seven or fewer in use.
 
 cg_errors
 ^^^^^^^^^
@@ -586,6 +582,12 @@ cg_home_walk
 cg_mesi_fwd
 ^^^^^^^^^^^
 
+The home model of the translation unit's unit test also sends predicted
+FwdReqV and FwdWTfwd to the unit, which the specification tells the unit how
+to answer, although an accelerator never predicts a CPU-class agent. The
+FwdWTfwd bins and those of a predicted FwdReqV in the Invalid-to-Shared state
+or in a released write-back window are hit only by that stimulus.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 10 40
@@ -593,47 +595,51 @@ cg_mesi_fwd
    * - bins
      - reachable
      - case
-   * - ``cg_mesi_fwd.cp_type.fwd_wtfwd``
-     - no
-     - The home never forwards a write-through to a CPU-class owner, and an
-       accelerator predicts only agents that are accelerators in the reset
-       class map, so a translation unit receives no FwdWTfwd.
    * - ``cg_mesi_fwd.x_type_unit.fwd_req_o_x_invalid_to_shared``,
        ``cg_mesi_fwd.x_type_unit.fwd_req_odata_x_invalid_to_shared``,
        ``cg_mesi_fwd.x_type_unit.fwd_req_s_x_invalid_to_shared``,
        ``cg_mesi_fwd.x_type_unit.fwd_rvk_o_x_invalid_to_shared``
      - no
-     - The home sends owner forwards only to owners, and a unit with a GetS
-       outstanding owns nothing.
+     - The home sends these forwards only for words that its directory names
+       the unit as owner of. The L2 sends GetS only for a line in I. If the
+       unit owned the line before, it gave it up either with a ReqWB, which
+       the home took before its FwdWBAck, or by answering an owner forward,
+       which returns every word of the line because a MESI cluster owns whole
+       lines. Only a ReqWB answered with RspErr leaves words named, and a
+       correct NoC never misroutes a write-back.
    * - ``cg_mesi_fwd.x_type_unit.fwd_req_o_x_write_back_released``,
        ``cg_mesi_fwd.x_type_unit.fwd_req_odata_x_write_back_released``,
        ``cg_mesi_fwd.x_type_unit.fwd_req_s_x_write_back_released``,
-       ``cg_mesi_fwd.x_type_unit.fwd_req_v_x_write_back_released``,
        ``cg_mesi_fwd.x_type_unit.fwd_rvk_o_x_write_back_released``
-     - yes
-     - An owner forward that reaches the unit after the home has taken its
-       ReqWB words away and before the FwdWBAck. The forward must be sent in
-       the short window before the home handles the write-back.
-   * - ``cg_mesi_fwd.x_type_unit.fwd_req_v_x_invalid_to_shared``
      - no
-     - The home sends FwdReqV, FwdReqS, FwdReqO, FwdReqOdata and FwdRvkO only
-       to owners, and a unit with a GetS outstanding owns nothing. The
-       accelerators predict only accelerators.
+     - The unit releases its write-back copy by answering the first owner
+       forward in the window, and that answer returns every word of the line
+       to the requester or the home. The directory then names the unit as
+       owner of no word until its next ReqOdata, which the unit sends only
+       after the window has closed, so the home sends it no other owner
+       forward in the window. ``writeback_released`` reaches the released
+       window with a predicted FwdReqV and FwdWTfwd and with FwdInv.
    * - ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_invalid_to_shared``,
-       ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_to_modified``
+       ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_to_modified``,
+       ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_none``
      - no
      - FwdWBAck answers the unit's own ReqWB, so its entry is in the
        write-back window.
-   * - ``cg_mesi_fwd.x_type_unit.fwd_wb_ack_x_none``
-     - no
-     - FwdWBAck answers the unit's own ReqWB, so its entry is in the
-       write-back window.
-   * - ``cg_mesi_fwd.x_type_unit.fwd_wtfwd_x_*``
-     - no
-     - As above, a translation unit receives no FwdWTfwd.
 
 cg_mesi_l2
 ^^^^^^^^^^
+
+A MESI L2 sends a request for a line only from I, S or M, once it has taken
+the answer to its previous request for that line: GetS from I, GetM from I or
+S, PutS from S and PutM from M. The unit test prints the entry states with
+``+verbose``. A GetS or GetM entry goes from ``wait_data`` through ``done`` to
+``handed`` and is freed in the cycle that the L2 takes the Data, unless a
+forward was deferred in it (below). A PutM entry goes from ``write_back``
+through ``write_back_acked`` to ``handed`` and is freed as the L2 takes the
+PutAck, and a PutS takes no entry. In ``request_after_answer`` and
+``request_after_use_once`` the L2 model sends its next request in the cycle
+after each answer, and every one of these requests found no entry for its
+line.
 
 .. list-table::
    :header-rows: 1
@@ -647,35 +653,23 @@ cg_mesi_l2
        ``cg_mesi_l2.cp_state.wait_data``,
        ``cg_mesi_l2.cp_state.write_back``,
        ``cg_mesi_l2.cp_state.write_back_acked``,
-       ``cg_mesi_l2.x_request_state.getm_x_done``,
-       ``cg_mesi_l2.x_request_state.getm_x_handed``,
-       ``cg_mesi_l2.x_request_state.getm_x_replay``,
-       ``cg_mesi_l2.x_request_state.getm_x_wait_data``,
-       ``cg_mesi_l2.x_request_state.getm_x_write_back``,
-       ``cg_mesi_l2.x_request_state.getm_x_write_back_acked``,
-       ``cg_mesi_l2.x_request_state.gets_x_done``,
-       ``cg_mesi_l2.x_request_state.gets_x_handed``,
+       ``cg_mesi_l2.x_request_state.*_x_done``,
+       ``cg_mesi_l2.x_request_state.*_x_handed``,
+       ``cg_mesi_l2.x_request_state.*_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.*_x_write_back``,
+       ``cg_mesi_l2.x_request_state.*_x_write_back_acked``
+     - no
+     - The entry is in this state only while the L2 waits for the answer to
+       its request, and the L2 sends no other request for the line then.
+   * - ``cg_mesi_l2.x_request_state.getm_x_replay``,
        ``cg_mesi_l2.x_request_state.gets_x_replay``,
-       ``cg_mesi_l2.x_request_state.gets_x_wait_data``,
-       ``cg_mesi_l2.x_request_state.gets_x_write_back``,
-       ``cg_mesi_l2.x_request_state.gets_x_write_back_acked``,
-       ``cg_mesi_l2.x_request_state.putm_x_done``,
-       ``cg_mesi_l2.x_request_state.putm_x_handed``,
-       ``cg_mesi_l2.x_request_state.putm_x_wait_data``,
-       ``cg_mesi_l2.x_request_state.putm_x_write_back``,
-       ``cg_mesi_l2.x_request_state.putm_x_write_back_acked``,
-       ``cg_mesi_l2.x_request_state.puts_x_done``,
-       ``cg_mesi_l2.x_request_state.puts_x_handed``,
-       ``cg_mesi_l2.x_request_state.puts_x_replay``,
-       ``cg_mesi_l2.x_request_state.puts_x_wait_data``,
-       ``cg_mesi_l2.x_request_state.puts_x_write_back``,
-       ``cg_mesi_l2.x_request_state.puts_x_write_back_acked``
-     - yes
-     - An L2 request for a line that the unit still holds an entry for in
-       this state. The L2 model keeps one transaction per line and sends
-       nothing for a line until its answer is taken, so only the short tail
-       of an entry after its answer is reached. A model option that
-       re-requests a line at once is missing.
+       ``cg_mesi_l2.x_request_state.puts_x_replay``
+     - no
+     - Only a GetM entry defers a forward. It replays from the cycle that the
+       L2 takes the Data until the cycle that the L2 takes the replayed
+       forward, and in that time the L2 holds the line in M, so it can send
+       only PutM (``request_after_replay`` does). The GetS, GetM or PutS that
+       the L2 sends once it has taken the forward finds no entry.
 
 cg_tsb_quota
 ^^^^^^^^^^^^
