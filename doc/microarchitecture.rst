@@ -531,30 +531,40 @@ Storage that is read by index is kept in 32x46 register files with one row
 per entry, so every depth is ``BBL_TSB_ENTRIES`` (32). Fields that are
 compared or updated in every cycle stay in flops. A field written at
 allocation is loaded through an enable decoded per entry, and a field read by
-index is an OR of the entries gated by a decoded or one-hot index, so that
-neither becomes a shifter across the whole array.
+index from flops is an OR of the entries gated by a decoded or one-hot index,
+so that neither becomes a shifter across the whole array.
+
+A victim is always a line of its owner's set, so it shares the set and slice
+bits of the owner's line, and only its tag is stored (``LINE_W - SET_LSB -
+SET_W`` bits, 26 at ``SET_W`` 6). The set of an entry is read from its line
+address (``SET_LSB`` is ``BBL_SLICE_W``), and each lookup and wake compare
+tests the set and slice bits once for both the line and the victim.
 
 ======================  ==============  =============  ==========================
 storage                 entries x bits  kept in        reason
 ======================  ==============  =============  ==========================
-line and victim line    32 x 68         flops          compared with the S1
-                                                       lookup and the retired
+line and victim tag     32 x 60         flops          compared with the S1
+                        at ``SET_W`` 6                 lookup and the retired
                                                        entry in every cycle
-set                     32 x ``SET_W``  flops          compared likewise
 way and victim way      32 x 8          flops          give the held ways of the
                                                        S1 set in every cycle
 state, ``count``,       32 x 30         flops          updated or compared in
 ``data_mask`` and                                      every cycle
 flags
 age matrix              496 pair bits   flops          queried in every cycle
-class                   32 x 2          flops          read by a retirement
-write mask              32 x 16         flops          read by the sink and the
-                                                       fill in the cycle their
-                                                       index arrives
-write-back slot         32 x 3          flops          read by the sink and for
-                                                       ``wb_ready``
+write mask              32 x 16         flops          read by the fill in the
+                                                       cycle its index arrives
+write-back slot         32 x 3          flops          read for ``wb_ready``
 offered fields          32 x 149        register file  read only for the offer
                                                        and the entry read port
+retired fields          32 x 62         register file  line, victim tag and class,
+                        at ``SET_W`` 6                 read at retirement for the
+                                                       wake stage and
+                                                       ``retire_class``
+sink fields             32 x 81         register file  line, victim tag, victim
+                        at ``SET_W`` 6                 and copy flags, write mask
+                                                       and write-back slot, read
+                                                       with a response flit
 atomic operand          32 x 66         register file  read by entry in S3
 payload                 32 x 528        register file  read by entry in S3
 ======================  ==============  =============  ==========================
@@ -577,11 +587,20 @@ not hold its output.
 The write mask stays in flops because the fill port applies it in the cycle
 a beat arrives, and no earlier index of that beat is known to the TSB.
 
+The wake stage reads the line, victim tag and class of the retiring entry
+from the retired-fields register file at ``s4_tsb_retire_idx``, so they
+appear in the cycle after the retirement, when the wake compares need them.
+An allocation never shares that cycle with a retirement, so the read needs no
+bypass.
+
 The response sink takes every flit from the response-plane ejection link in
-the cycle it arrives. ``htxn`` selects the entry. A flit whose line address is
-the entry's victim goes to the write-back slot of the entry, merged under its
-mask; any other goes to the entry's payload, merged under its mask less the
-entry's ``write_mask``. The count is decremented once per message, on the flit
+the cycle it arrives. ``htxn`` selects the entry, whose sink fields are read
+from the register file in that cycle. The flit is registered and checked
+against them, and against the entry's state and count, in the next cycle,
+which is the cycle its payload write and count decrement are applied. A flit
+whose line address is the entry's victim goes to the write-back slot of the
+entry, merged under its mask; any other goes to the entry's payload, merged
+under its mask less the entry's ``write_mask``. The count is decremented once per message, on the flit
 of the last half that the message mask touches. When a victim's count reaches
 zero the TSB tells the memory unit (``wb_ready``, ``wb_ready_slot``).
 

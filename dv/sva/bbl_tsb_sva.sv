@@ -7,87 +7,94 @@ module bbl_tsb_sva #(
     parameter int IDX_W = 5,
     parameter int LINE_W = 34,
     parameter int SET_W = 9,
+    parameter int SET_LSB = 2,
     parameter int COUNT_W = 5,
     parameter int KIND_W = 3,
     parameter int SLOT_W = 3,
     parameter int WAY_W = 4,
     parameter int WB_SLOT_W = 3
 ) (
-    input logic                        clk,
-    input logic                        rst,
-    input logic [       ENTRIES*3-1:0] state_reg,
-    input logic [         ENTRIES-1:0] offered_reg,
-    input logic [ ENTRIES*COUNT_W-1:0] count_reg,
-    input logic [         ENTRIES-1:0] wait_mem_reg,
-    input logic [       ENTRIES*2-1:0] fill_seen_reg,
-    input logic [  ENTRIES*LINE_W-1:0] line_reg,
-    input logic [   ENTRIES*SET_W-1:0] set_reg,
-    input logic [  ENTRIES*LINE_W-1:0] victim_reg,
-    input logic [         ENTRIES-1:0] has_victim_reg,
-    input logic [         ENTRIES-1:0] sink_dec,
-    input logic [         ENTRIES-1:0] count_zero,
-    input logic                        sink_wr_en,
-    input logic [           IDX_W-1:0] sink_wr_idx,
-    input logic                        fill_wr_en,
-    input logic                        rsp_valid,
-    input logic [`BBL_HALF_FLIT_W-1:0] rsp_flit,
-    input logic                        sink_err_pulse,
-    input logic                        fill_valid,
-    input logic                        fill_ready,
-    input logic [           IDX_W-1:0] fill_tsb,
-    input logic                        fill_half,
-    input logic                        op_valid,
-    input logic                        op_ready,
-    input logic [          KIND_W-1:0] op_kind,
-    input logic [           IDX_W-1:0] op_tsb,
-    input logic                        s4_tsb_alloc,
-    input logic [           IDX_W-1:0] s4_tsb_idx,
-    input logic                        s4_tsb_taken,
-    input logic                        s4_tsb_waiter,
-    input logic [         COUNT_W-1:0] s4_tsb_count,
-    input logic                        s4_tsb_wait_mem,
-    input logic                        s4_tsb_has_victim,
-    input logic                        s4_tsb_operand_valid,
-    input logic                        s4_tsb_retire,
-    input logic [           IDX_W-1:0] s4_tsb_retire_idx,
-    input logic [         ENTRIES-1:0] wake_sel,
-    input logic [             IDX_W:0] busy_count,
-    input logic [         ENTRIES-1:0] wb_pend_reg,
-    input logic [      `BBL_MSG_W-1:0] op_type,
-    input logic [    `BBL_AGENT_W-1:0] op_src,
-    input logic [      `BBL_TXN_W-1:0] op_txn,
-    input logic [     `BBL_MASK_W-1:0] op_mask,
-    input logic [      `BBL_AMO_W-1:0] op_amo,
-    input logic [          SLOT_W-1:0] op_slot,
-    input logic                        op_has_slot,
-    input logic [      `BBL_MSG_W-1:0] s4_tsb_type,
-    input logic [    `BBL_AGENT_W-1:0] s4_tsb_src,
-    input logic [      `BBL_TXN_W-1:0] s4_tsb_txn,
-    input logic [     `BBL_MASK_W-1:0] s4_tsb_mask,
-    input logic [      `BBL_AMO_W-1:0] s4_tsb_amo,
-    input logic [          SLOT_W-1:0] s4_tsb_slot,
-    input logic                        s4_tsb_has_slot,
-    input logic [          LINE_W-1:0] op_addr,
-    input logic [    `BBL_CLASS_W-1:0] op_class,
-    input logic [          KIND_W-1:0] ent_kind,
-    input logic [           SET_W-1:0] ent_set,
-    input logic [           WAY_W-1:0] ent_way,
-    input logic                        ent_has_victim,
-    input logic [          LINE_W-1:0] ent_victim_addr,
-    input logic [           WAY_W-1:0] ent_victim_way,
-    input logic [       WB_SLOT_W-1:0] ent_wb_slot,
-    input logic [     `BBL_MASK_W-1:0] ent_write_mask,
-    input logic                        ent_rvk_class_cpu,
-    input logic [    `BBL_CLASS_W-1:0] s4_tsb_class,
-    input logic [          KIND_W-1:0] s4_tsb_kind,
-    input logic [          LINE_W-1:0] s4_tsb_addr,
-    input logic [           SET_W-1:0] s4_tsb_set,
-    input logic [           WAY_W-1:0] s4_tsb_way,
-    input logic [          LINE_W-1:0] s4_tsb_victim_addr,
-    input logic [           WAY_W-1:0] s4_tsb_victim_way,
-    input logic [       WB_SLOT_W-1:0] s4_tsb_wb_slot,
-    input logic [     `BBL_MASK_W-1:0] s4_tsb_write_mask,
-    input logic                        s4_tsb_rvk_class_cpu
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic [                     ENTRIES*3-1:0] state_reg,
+    input logic [                       ENTRIES-1:0] offered_reg,
+    input logic [               ENTRIES*COUNT_W-1:0] count_reg,
+    input logic [                       ENTRIES-1:0] wait_mem_reg,
+    input logic [                     ENTRIES*2-1:0] fill_seen_reg,
+    input logic [                ENTRIES*LINE_W-1:0] line_reg,
+    input logic [ENTRIES*(LINE_W-SET_LSB-SET_W)-1:0] victim_tag_reg,
+    input logic [                        LINE_W-1:0] s1_lookup_addr,
+    input logic [                         SET_W-1:0] s1_lookup_set,
+    input logic                                      wake_valid_reg,
+    input logic [                        LINE_W-1:0] wake_line,
+    input logic [          LINE_W-SET_LSB-SET_W-1:0] wake_victim_tag,
+    input logic                                      retire_valid,
+    input logic [                  `BBL_CLASS_W-1:0] retire_class,
+    input logic [                       ENTRIES-1:0] has_victim_reg,
+    input logic [                       ENTRIES-1:0] sink_dec,
+    input logic [                       ENTRIES-1:0] count_zero,
+    input logic                                      sink_wr_en,
+    input logic [                         IDX_W-1:0] sink_wr_idx,
+    input logic                                      fill_wr_en,
+    input logic                                      rsp_valid,
+    input logic [              `BBL_HALF_FLIT_W-1:0] rsp_flit,
+    input logic                                      sink_err_pulse,
+    input logic                                      fill_valid,
+    input logic                                      fill_ready,
+    input logic [                         IDX_W-1:0] fill_tsb,
+    input logic                                      fill_half,
+    input logic                                      op_valid,
+    input logic                                      op_ready,
+    input logic [                        KIND_W-1:0] op_kind,
+    input logic [                         IDX_W-1:0] op_tsb,
+    input logic                                      s4_tsb_alloc,
+    input logic [                         IDX_W-1:0] s4_tsb_idx,
+    input logic                                      s4_tsb_taken,
+    input logic                                      s4_tsb_waiter,
+    input logic [                       COUNT_W-1:0] s4_tsb_count,
+    input logic                                      s4_tsb_wait_mem,
+    input logic                                      s4_tsb_has_victim,
+    input logic                                      s4_tsb_operand_valid,
+    input logic                                      s4_tsb_retire,
+    input logic [                         IDX_W-1:0] s4_tsb_retire_idx,
+    input logic [                       ENTRIES-1:0] wake_sel,
+    input logic [                           IDX_W:0] busy_count,
+    input logic [                       ENTRIES-1:0] wb_pend_reg,
+    input logic [                    `BBL_MSG_W-1:0] op_type,
+    input logic [                  `BBL_AGENT_W-1:0] op_src,
+    input logic [                    `BBL_TXN_W-1:0] op_txn,
+    input logic [                   `BBL_MASK_W-1:0] op_mask,
+    input logic [                    `BBL_AMO_W-1:0] op_amo,
+    input logic [                        SLOT_W-1:0] op_slot,
+    input logic                                      op_has_slot,
+    input logic [                    `BBL_MSG_W-1:0] s4_tsb_type,
+    input logic [                  `BBL_AGENT_W-1:0] s4_tsb_src,
+    input logic [                    `BBL_TXN_W-1:0] s4_tsb_txn,
+    input logic [                   `BBL_MASK_W-1:0] s4_tsb_mask,
+    input logic [                    `BBL_AMO_W-1:0] s4_tsb_amo,
+    input logic [                        SLOT_W-1:0] s4_tsb_slot,
+    input logic                                      s4_tsb_has_slot,
+    input logic [                        LINE_W-1:0] op_addr,
+    input logic [                  `BBL_CLASS_W-1:0] op_class,
+    input logic [                        KIND_W-1:0] ent_kind,
+    input logic [                         SET_W-1:0] ent_set,
+    input logic [                         WAY_W-1:0] ent_way,
+    input logic                                      ent_has_victim,
+    input logic [                        LINE_W-1:0] ent_victim_addr,
+    input logic [                         WAY_W-1:0] ent_victim_way,
+    input logic [                     WB_SLOT_W-1:0] ent_wb_slot,
+    input logic [                   `BBL_MASK_W-1:0] ent_write_mask,
+    input logic                                      ent_rvk_class_cpu,
+    input logic [                  `BBL_CLASS_W-1:0] s4_tsb_class,
+    input logic [                        KIND_W-1:0] s4_tsb_kind,
+    input logic [                        LINE_W-1:0] s4_tsb_addr,
+    input logic [                         SET_W-1:0] s4_tsb_set,
+    input logic [                         WAY_W-1:0] s4_tsb_way,
+    input logic [                        LINE_W-1:0] s4_tsb_victim_addr,
+    input logic [                         WAY_W-1:0] s4_tsb_victim_way,
+    input logic [                     WB_SLOT_W-1:0] s4_tsb_wb_slot,
+    input logic [                   `BBL_MASK_W-1:0] s4_tsb_write_mask,
+    input logic                                      s4_tsb_rvk_class_cpu
 );
 
   localparam logic [2:0] ST_FREE = 3'd0;
@@ -106,8 +113,15 @@ module bbl_tsb_sva #(
     return line_reg[entry*LINE_W+:LINE_W];
   endfunction
 
+  // A victim keeps only its tag, below which it shares its line's bits
+  localparam int LOW_W = SET_LSB + SET_W;
+  localparam int TAG_W = LINE_W - LOW_W;
+
   function automatic logic [LINE_W-1:0] victim_of(input int entry);
-    return victim_reg[entry*LINE_W+:LINE_W];
+    logic [LINE_W-1:0] victim;
+    victim = line_of(entry);
+    victim[LINE_W-1:LOW_W] = victim_tag_reg[entry*TAG_W+:TAG_W];
+    return victim;
   endfunction
 
   // Record walk entries at allocation, since the entry type lives in a register file
@@ -404,6 +418,40 @@ module bbl_tsb_sva #(
       {ent_kind, ent_set, ent_way, ent_has_victim, ent_victim_addr, ent_victim_way, ent_wb_slot,
        ent_write_mask, ent_rvk_class_cpu} == ent_shadow[op_tsb]);
 
+  // The set and the victim's low bits are taken from the line address
+  lookup_set_in_line :
+  assert property (@(posedge clk) disable iff (rst)
+      s1_lookup_set == s1_lookup_addr[SET_LSB+:SET_W]);
+
+  alloc_set_in_line :
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc |->
+      s4_tsb_set == s4_tsb_addr[SET_LSB+:SET_W]);
+
+  alloc_victim_in_set :
+  assert property (@(posedge clk) disable iff (rst) s4_tsb_alloc && s4_tsb_has_victim |->
+      s4_tsb_victim_addr[LOW_W-1:0] == s4_tsb_addr[LOW_W-1:0]);
+
+  // The wake stage reads the retired entry's line, victim tag and class from a
+  // register file; compare them with the entry as the flops held it
+  logic [      LINE_W-1:0] retired_line;
+  logic [      LINE_W-1:0] retired_victim;
+  logic [`BBL_CLASS_W-1:0] retired_class;
+
+  always_ff @(posedge clk) begin
+    if (s4_tsb_retire) begin
+      retired_line   <= line_of(int'(s4_tsb_retire_idx));
+      retired_victim <= victim_of(int'(s4_tsb_retire_idx));
+      retired_class  <= fields_shadow[s4_tsb_retire_idx][`BBL_CLASS_W-1:0];
+    end
+  end
+
+  wake_reads_retired_entry :
+  assert property (@(posedge clk) disable iff (rst) wake_valid_reg |->
+      wake_line == retired_line && wake_victim_tag == retired_victim[LINE_W-1:LOW_W]);
+
+  retire_class_of_entry :
+  assert property (@(posedge clk) disable iff (rst) retire_valid |-> retire_class == retired_class);
+
 endmodule
 
 bind bbl_tsb bbl_tsb_sva #(
@@ -411,6 +459,7 @@ bind bbl_tsb bbl_tsb_sva #(
     .IDX_W(IDX_W),
     .LINE_W(LINE_W),
     .SET_W(SET_W),
+    .SET_LSB(SET_LSB),
     .COUNT_W(COUNT_W),
     .KIND_W(KIND_W),
     .SLOT_W(SLOT_W),
@@ -425,8 +474,14 @@ bind bbl_tsb bbl_tsb_sva #(
     .wait_mem_reg        (wait_mem_reg),
     .fill_seen_reg       (fill_seen_reg),
     .line_reg            (line_reg),
-    .set_reg             (set_reg),
-    .victim_reg          (victim_reg),
+    .victim_tag_reg      (victim_tag_reg),
+    .s1_lookup_addr      (s1_lookup_addr),
+    .s1_lookup_set       (s1_lookup_set),
+    .wake_valid_reg      (wake_valid_reg),
+    .wake_line           (wake_line),
+    .wake_victim_tag     (wake_victim_tag),
+    .retire_valid        (retire_valid),
+    .retire_class        (retire_class),
     .has_victim_reg      (has_victim_reg),
     .sink_dec            (sink_dec),
     .count_zero          (count_zero),

@@ -96,6 +96,7 @@ module bbl_tsb_formal #(
       .IDX_W  (IDX_W),
       .LINE_W (LINE_W),
       .SET_W  (SET_W),
+      .SET_LSB(0),
       .COUNT_W(COUNT_W),
       .WAYS   (2),
       .WAY_W  (1)
@@ -546,6 +547,29 @@ module bbl_tsb_formal #(
         return dut.u_fields.flop_gen.mem[entry][ADDR_LSB+:LINE_W];
       endfunction
 
+      // Line and victim tag in the retire and sink register files
+      localparam int SINK_TAG_LSB = 3 + 16 + 2;
+
+      function automatic logic [LINE_W-1:0] retire_line(input int entry);
+        return dut.u_retire.flop_gen.mem[entry][3+:LINE_W];
+      endfunction
+
+      function automatic logic retire_tag(input int entry);
+        return dut.u_retire.flop_gen.mem[entry][2];
+      endfunction
+
+      function automatic logic [LINE_W-1:0] sink_line(input int entry);
+        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB+1+:LINE_W];
+      endfunction
+
+      function automatic logic sink_tag(input int entry);
+        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB];
+      endfunction
+
+      function automatic logic sink_has_victim(input int entry);
+        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB-1];
+      endfunction
+
       logic helper_fault;
 
       always_comb begin
@@ -563,10 +587,15 @@ module bbl_tsb_formal #(
               helper_fault = 1'b1;
             if (dut.line_reg[entry*LINE_W+:LINE_W] != sh_line[entry]) helper_fault = 1'b1;
             if (ram_line(entry) != sh_line[entry]) helper_fault = 1'b1;
-            if (dut.set_reg[entry] != sh_line[entry][0]) helper_fault = 1'b1;
+            if (retire_line(entry) != sh_line[entry] || sink_line(entry) != sh_line[entry])
+              helper_fault = 1'b1;
+            if (sh_victim[entry][0] != sh_line[entry][0]) helper_fault = 1'b1;
+            if (retire_tag(entry) != sh_victim[entry][1] || sink_tag(entry) != sh_victim[entry][1])
+              helper_fault = 1'b1;
             if (sh_kind[entry] == SH_OWNER) begin
               if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
-              if (sh_has_victim[entry] && dut.victim_reg[entry*LINE_W+:LINE_W] != sh_victim[entry])
+              if (sink_has_victim(entry) != sh_has_victim[entry]) helper_fault = 1'b1;
+              if (sh_has_victim[entry] && dut.victim_tag_reg[entry] != sh_victim[entry][1])
                 helper_fault = 1'b1;
               if (dut.count_reg[entry*COUNT_W+:COUNT_W] - COUNT_W'(dut.sink_dec[entry]) !=
                 sh_count[entry])
@@ -621,12 +650,24 @@ module bbl_tsb_formal #(
         // Wake stage
         if (dut.wake_valid_reg != sh_wake_valid) helper_fault = 1'b1;
         if (sh_wake_valid) begin
-          if (dut.wake_line_reg != sh_wake_line || dut.wake_set_reg != sh_wake_line[0])
-            helper_fault = 1'b1;
+          if (dut.wake_line != sh_wake_line) helper_fault = 1'b1;
           if (dut.wake_has_victim_reg != sh_wake_has_victim) helper_fault = 1'b1;
-          if (sh_wake_has_victim && (dut.wake_victim_reg != sh_wake_victim ||
+          if (sh_wake_has_victim && (dut.wake_victim_tag != sh_wake_victim[1] ||
+                                   sh_wake_victim[0] != sh_wake_line[0] ||
                                    sh_wake_victim == sh_wake_line))
             helper_fault = 1'b1;
+        end
+
+        // Flit in the sink's check stage: a live owner still counting, whose
+        // fields were read with the flit
+        if (dut.u_sink.valid_reg) begin
+          if (!(sh_valid[dut.u_sink.idx_reg] && sh_kind[dut.u_sink.idx_reg] == SH_OWNER &&
+                !sh_taken[dut.u_sink.idx_reg]))
+            helper_fault = 1'b1;
+          if (dut.u_sink.fields_rd_data != dut.u_sink.u_fields.flop_gen.mem[dut.u_sink.idx_reg])
+            helper_fault = 1'b1;
+          if (dut.count_reg[dut.u_sink.idx_reg*COUNT_W+:COUNT_W] == '0) helper_fault = 1'b1;
+          if (!dut.u_sink.accept) helper_fault = 1'b1;
         end
 
         // Offered line, read a cycle ahead

@@ -7,6 +7,7 @@ module bbl_tsb #(
     parameter IDX_W = `BBL_TSB_IDX_W,
     parameter LINE_W = `BBL_LINE_ADDR_W,
     parameter SET_W = 9,
+    parameter SET_LSB = `BBL_SLICE_W,
     parameter COUNT_W = 5,
     parameter KIND_W = 3,
     parameter WAYS = 16,
@@ -18,8 +19,10 @@ module bbl_tsb #(
     input wire clk,
     input wire rst,
 
-    // S1 lookup
+    // S1 lookup. The set bits of the address are compared through s1_lookup_set.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [LINE_W-1:0] s1_lookup_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ SET_W-1:0] s1_lookup_set,
     output wire [  WAYS-1:0] tsb_held_ways,
     output wire              tsb_match,
@@ -140,8 +143,6 @@ module bbl_tsb #(
   localparam [ST_W-1:0] ST_WAIT_SET = 3'd3;
   localparam [ST_W-1:0] ST_READY = 3'd4;
 
-  localparam [COUNT_W-1:0] COUNT_ONE = 1;
-
   // Payload lanes: one word and its poison bit
   localparam LANE_W = `BBL_WORD_W + 1;
   localparam PAY_W = `BBL_WORDS * LANE_W;
@@ -155,97 +156,96 @@ module bbl_tsb #(
   localparam Q_OFFER = 3;
   localparam QUERIES = 4;
 
+  // A victim shares the set and slice bits of its line, so only its tag is kept
+  localparam LOW_W = SET_LSB + SET_W;
+  localparam TAG_W = LINE_W - LOW_W;
+
   // Control state
-  reg  [        ENTRIES*ST_W-1:0] state_reg;
-  reg  [        ENTRIES*ST_W-1:0] state_next;
-  reg  [             ENTRIES-1:0] offered_reg;
-  reg  [             ENTRIES-1:0] offered_next;
-  reg  [     ENTRIES*COUNT_W-1:0] count_reg;
-  reg  [     ENTRIES*COUNT_W-1:0] count_next;
-  reg  [             ENTRIES-1:0] wait_mem_reg;
-  reg  [             ENTRIES-1:0] wait_mem_next;
-  reg  [           ENTRIES*2-1:0] fill_seen_reg;
-  reg  [           ENTRIES*2-1:0] fill_seen_next;
-  reg  [             ENTRIES-1:0] wb_pend_reg;
-  reg  [             ENTRIES-1:0] wb_pend_next;
-  reg  [      ENTRIES*MASK_W-1:0] data_mask_reg;
-  reg  [      ENTRIES*MASK_W-1:0] data_mask_next;
-  reg  [                 IDX_W:0] busy_reg;
-  reg  [                 IDX_W:0] busy_next;
+  reg  [     ENTRIES*ST_W-1:0] state_reg;
+  reg  [     ENTRIES*ST_W-1:0] state_next;
+  reg  [          ENTRIES-1:0] offered_reg;
+  reg  [          ENTRIES-1:0] offered_next;
+  reg  [  ENTRIES*COUNT_W-1:0] count_reg;
+  reg  [  ENTRIES*COUNT_W-1:0] count_next;
+  reg  [          ENTRIES-1:0] wait_mem_reg;
+  reg  [          ENTRIES-1:0] wait_mem_next;
+  reg  [        ENTRIES*2-1:0] fill_seen_reg;
+  reg  [        ENTRIES*2-1:0] fill_seen_next;
+  reg  [          ENTRIES-1:0] wb_pend_reg;
+  reg  [          ENTRIES-1:0] wb_pend_next;
+  reg  [   ENTRIES*MASK_W-1:0] data_mask_reg;
+  reg  [   ENTRIES*MASK_W-1:0] data_mask_next;
+  reg  [              IDX_W:0] busy_reg;
+  reg  [              IDX_W:0] busy_next;
 
   // Entry fields, written only by an allocation
-  reg  [      ENTRIES*LINE_W-1:0] line_reg;
-  reg  [       ENTRIES*SET_W-1:0] set_reg;
-  reg  [       ENTRIES*WAY_W-1:0] way_reg;
-  reg  [      ENTRIES*LINE_W-1:0] victim_reg;
-  reg  [       ENTRIES*WAY_W-1:0] victim_way_reg;
-  reg  [             ENTRIES-1:0] has_victim_reg;
-  reg  [   ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
-  reg  [      ENTRIES*MASK_W-1:0] write_mask_reg;
-  reg  [             ENTRIES-1:0] copy_victim_reg;
-  reg  [ENTRIES*`BBL_CLASS_W-1:0] class_reg;
+  reg  [   ENTRIES*LINE_W-1:0] line_reg;
+  reg  [    ENTRIES*WAY_W-1:0] way_reg;
+  reg  [    ENTRIES*TAG_W-1:0] victim_tag_reg;
+  reg  [    ENTRIES*WAY_W-1:0] victim_way_reg;
+  reg  [          ENTRIES-1:0] has_victim_reg;
+  reg  [ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
+  reg  [   ENTRIES*MASK_W-1:0] write_mask_reg;
 
   // Wake stage, the entry retired last cycle
-  reg                             wake_valid_reg;
-  reg  [              LINE_W-1:0] wake_line_reg;
-  reg  [               SET_W-1:0] wake_set_reg;
-  reg  [              LINE_W-1:0] wake_victim_reg;
-  reg                             wake_has_victim_reg;
+  reg                          wake_valid_reg;
+  reg                          wake_has_victim_reg;
+  wire [           LINE_W-1:0] wake_line;
+  wire [            TAG_W-1:0] wake_victim_tag;
 
   // Output registers
-  reg                             wb_ready_reg;
-  reg  [           WB_SLOT_W-1:0] wb_ready_slot_reg;
-  reg                             retire_valid_reg;
-  reg  [        `BBL_CLASS_W-1:0] retire_class_reg;
+  reg                          wb_ready_reg;
+  reg  [        WB_SLOT_W-1:0] wb_ready_slot_reg;
+  reg                          retire_valid_reg;
 
   // Entry decode
-  wire [             ENTRIES-1:0] is_free;
-  wire [             ENTRIES-1:0] is_owner;
-  wire [             ENTRIES-1:0] is_wait_line;
-  wire [             ENTRIES-1:0] is_wait_set;
-  wire [             ENTRIES-1:0] is_ready;
-  wire [             ENTRIES-1:0] count_zero;
-  wire [             ENTRIES-1:0] count_one;
-  wire [             ENTRIES-1:0] sink_count_zero;
+  wire [          ENTRIES-1:0] is_free;
+  wire [          ENTRIES-1:0] is_owner;
+  wire [          ENTRIES-1:0] is_wait_line;
+  wire [          ENTRIES-1:0] is_wait_set;
+  wire [          ENTRIES-1:0] is_ready;
+  wire [          ENTRIES-1:0] count_zero;
 
   // Lookup and wake compares
-  wire [             ENTRIES-1:0] line_hit;
-  wire [             ENTRIES-1:0] victim_hit;
-  wire [             ENTRIES-1:0] owner_hit;
-  wire [             ENTRIES-1:0] set_hit;
-  wire [             ENTRIES-1:0] held_way_hit;
-  wire [        ENTRIES*WAYS-1:0] entry_ways;
-  wire [             ENTRIES-1:0] is_waiting;
-  wire [             ENTRIES-1:0] on_wake_line;
-  wire [             ENTRIES-1:0] on_wake_victim;
-  wire [             ENTRIES-1:0] on_wake_set;
-  wire [             ENTRIES-1:0] wake_line_member;
-  wire [             ENTRIES-1:0] wake_victim_member;
-  wire [             ENTRIES-1:0] wake_set_member;
-  wire [             ENTRIES-1:0] done_cand_next;
-  wire [             ENTRIES-1:0] ready_cand_next;
-  wire [             ENTRIES-1:0] offer_cand_next;
-  wire [             ENTRIES-1:0] wb_cand;
+  wire [          ENTRIES-1:0] low_hit;
+  wire [          ENTRIES-1:0] line_hit;
+  wire [          ENTRIES-1:0] victim_hit;
+  wire [          ENTRIES-1:0] owner_hit;
+  wire [          ENTRIES-1:0] set_hit;
+  wire [          ENTRIES-1:0] held_way_hit;
+  wire [     ENTRIES*WAYS-1:0] entry_ways;
+  wire [          ENTRIES-1:0] is_waiting;
+  wire [          ENTRIES-1:0] on_wake_low;
+  wire [          ENTRIES-1:0] on_wake_line;
+  wire [          ENTRIES-1:0] on_wake_victim;
+  wire [          ENTRIES-1:0] on_wake_set;
+  wire [          ENTRIES-1:0] wake_line_member;
+  wire [          ENTRIES-1:0] wake_victim_member;
+  wire [          ENTRIES-1:0] wake_set_member;
+  wire [          ENTRIES-1:0] done_cand_next;
+  wire [          ENTRIES-1:0] ready_cand_next;
+  wire [          ENTRIES-1:0] offer_cand_next;
+  wire [          ENTRIES-1:0] wb_cand;
 
   // Sink outputs
-  wire [             ENTRIES-1:0] sink_dec;
-  wire                            sink_wr_en;
-  wire [               IDX_W-1:0] sink_wr_idx;
+  wire [          ENTRIES-1:0] sink_dec;
+  wire                         sink_wr_en;
+  wire [            IDX_W-1:0] sink_wr_idx;
 
   // Write selects
-  wire [             ENTRIES-1:0] alloc_sel;
-  wire [             ENTRIES-1:0] retire_sel;
-  wire [             ENTRIES-1:0] fill_sel;
-  wire [             ENTRIES-1:0] fill_dec;
-  wire [             ENTRIES-1:0] fresh_sel;
-  wire [             ENTRIES-1:0] sink_wr_sel;
-  wire [             ENTRIES-1:0] wake_sel;
-  wire [             ENTRIES-1:0] op_sel;
-  wire [             ENTRIES-1:0] wb_sel;
-  wire [     QUERIES*ENTRIES-1:0] age_query;
-  wire [     QUERIES*ENTRIES-1:0] age_oldest;
+  wire [          ENTRIES-1:0] alloc_sel;
+  wire [          ENTRIES-1:0] retire_sel;
+  wire [          ENTRIES-1:0] fill_sel;
+  wire [          ENTRIES-1:0] fill_dec;
+  wire [          ENTRIES-1:0] fresh_sel;
+  wire [          ENTRIES-1:0] sink_wr_sel;
+  wire [          ENTRIES-1:0] wake_sel;
+  wire [          ENTRIES-1:0] op_sel;
+  wire [          ENTRIES-1:0] wb_sel;
+  wire [  QUERIES*ENTRIES-1:0] age_query;
+  wire [  QUERIES*ENTRIES-1:0] age_oldest;
 
-  wire [                WAYS-1:0] way_one = {{(WAYS - 1) {1'b0}}, 1'b1};
+  wire [             WAYS-1:0] way_one = {{(WAYS - 1) {1'b0}}, 1'b1};
 
   genvar entry;
   generate
@@ -262,29 +262,41 @@ module bbl_tsb #(
       assign is_ready[entry] = (state == ST_READY);
       assign is_waiting[entry] = is_wait_line[entry] || is_wait_set[entry];
       assign count_zero[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
-      assign count_one[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == COUNT_ONE);
 
-      // The sink sees the count after its own pending decrement, so a flit
-      // one past the last is still refused
-      assign sink_count_zero[entry] = count_zero[entry] || (sink_dec[entry] && count_one[entry]);
+      wire [LINE_W-1:0] line = line_reg[entry*LINE_W+:LINE_W];
+      wire [ TAG_W-1:0] victim_tag = victim_tag_reg[entry*TAG_W+:TAG_W];
+      wire              slice_hit;
+      wire              on_wake_slice;
+
+      // Compare the slice bits, which every line of the slice shares
+      if (SET_LSB > 0) begin : g_slice
+        assign slice_hit = (line[SET_LSB-1:0] == s1_lookup_addr[SET_LSB-1:0]);
+        assign on_wake_slice = (line[SET_LSB-1:0] == wake_line[SET_LSB-1:0]);
+      end else begin : g_no_slice
+        assign slice_hit = 1'b1;
+        assign on_wake_slice = 1'b1;
+      end
 
       // Compare against the S1 lookup
-      assign line_hit[entry] = !is_free[entry] &&
-          (line_reg[entry*LINE_W+:LINE_W] == s1_lookup_addr);
-      assign victim_hit[entry] = is_owner[entry] && has_victim_reg[entry] &&
-          (victim_reg[entry*LINE_W+:LINE_W] == s1_lookup_addr);
+      assign set_hit[entry] = (line[SET_LSB+:SET_W] == s1_lookup_set);
+      assign low_hit[entry] = set_hit[entry] && slice_hit;
+      assign line_hit[entry] = !is_free[entry] && low_hit[entry] &&
+          (line[LINE_W-1:LOW_W] == s1_lookup_addr[LINE_W-1:LOW_W]);
+      assign victim_hit[entry] = is_owner[entry] && has_victim_reg[entry] && low_hit[entry] &&
+          (victim_tag == s1_lookup_addr[LINE_W-1:LOW_W]);
       assign owner_hit[entry] = (is_owner[entry] && line_hit[entry]) || victim_hit[entry];
-      assign set_hit[entry] = (set_reg[entry*SET_W+:SET_W] == s1_lookup_set);
       assign held_way_hit[entry] = is_owner[entry] && set_hit[entry];
       assign entry_ways[entry*WAYS+:WAYS] = held_way_hit[entry] ?
           (way_one << way) | ({{(WAYS - 1) {1'b0}}, has_victim_reg[entry]} << victim_way) :
           {WAYS{1'b0}};
 
       // Compare against the entry retired last cycle
-      assign on_wake_line[entry] = (line_reg[entry*LINE_W+:LINE_W] == wake_line_reg);
-      assign on_wake_victim[entry] = wake_has_victim_reg &&
-          (line_reg[entry*LINE_W+:LINE_W] == wake_victim_reg);
-      assign on_wake_set[entry] = (set_reg[entry*SET_W+:SET_W] == wake_set_reg);
+      assign on_wake_set[entry] = (line[SET_LSB+:SET_W] == wake_line[SET_LSB+:SET_W]);
+      assign on_wake_low[entry] = on_wake_set[entry] && on_wake_slice;
+      assign on_wake_line[entry] = on_wake_low[entry] &&
+          (line[LINE_W-1:LOW_W] == wake_line[LINE_W-1:LOW_W]);
+      assign on_wake_victim[entry] = wake_has_victim_reg && on_wake_low[entry] &&
+          (line[LINE_W-1:LOW_W] == wake_victim_tag);
       assign wake_line_member[entry] = wake_valid_reg && is_waiting[entry] && on_wake_line[entry];
       assign wake_victim_member[entry] = wake_valid_reg && is_waiting[entry] &&
           on_wake_victim[entry];
@@ -541,34 +553,37 @@ module bbl_tsb #(
       .ENTRIES  (ENTRIES),
       .IDX_W    (IDX_W),
       .LINE_W   (LINE_W),
+      .LOW_W    (LOW_W),
       .WB_SLOT_W(WB_SLOT_W)
   ) u_sink (
-      .clk           (clk),
-      .rst           (rst),
-      .rsp_valid     (rsp_valid),
-      .rsp_flit      (rsp_flit),
-      .ent_owner     (is_owner),
-      .ent_count_zero(sink_count_zero),
-      .ent_line      (line_reg),
-      .ent_victim    (victim_reg),
-      .ent_has_victim(has_victim_reg),
-      .ent_copy      (copy_victim_reg),
-      .ent_write_mask(write_mask_reg),
-      .ent_wb_slot   (wb_slot_reg),
-      .dec           (sink_dec),
-      .pay_wr_en     (sink_wr_en),
-      .pay_wr_idx    (sink_wr_idx),
-      .pay_wr_half   (sink_wr_half),
-      .pay_wr_lanes  (sink_wr_lanes),
-      .pay_wr_data   (sink_wr_data),
-      .pay_wr_poison (sink_wr_poison),
-      .wbd_valid     (wbd_valid),
-      .wbd_slot      (wbd_slot),
-      .wbd_half      (wbd_half),
-      .wbd_mask      (wbd_mask),
-      .wbd_data      (wbd_data),
-      .wbd_poison    (wbd_poison),
-      .err_pulse     (sink_err_pulse)
+      .clk              (clk),
+      .rst              (rst),
+      .rsp_valid        (rsp_valid),
+      .rsp_flit         (rsp_flit),
+      .ent_owner        (is_owner),
+      .ent_count_zero   (count_zero),
+      .ent_wr_en        (s4_tsb_alloc),
+      .ent_wr_idx       (s4_tsb_idx),
+      .ent_wr_line      (s4_tsb_addr),
+      .ent_wr_victim_tag(s4_tsb_victim_addr[LINE_W-1:LOW_W]),
+      .ent_wr_has_victim(s4_tsb_has_victim),
+      .ent_wr_copy      (s4_tsb_copy_victim),
+      .ent_wr_write_mask(s4_tsb_write_mask),
+      .ent_wr_wb_slot   (s4_tsb_wb_slot),
+      .dec              (sink_dec),
+      .pay_wr_en        (sink_wr_en),
+      .pay_wr_idx       (sink_wr_idx),
+      .pay_wr_half      (sink_wr_half),
+      .pay_wr_lanes     (sink_wr_lanes),
+      .pay_wr_data      (sink_wr_data),
+      .pay_wr_poison    (sink_wr_poison),
+      .wbd_valid        (wbd_valid),
+      .wbd_slot         (wbd_slot),
+      .wbd_half         (wbd_half),
+      .wbd_mask         (wbd_mask),
+      .wbd_data         (wbd_data),
+      .wbd_poison       (wbd_poison),
+      .err_pulse        (sink_err_pulse)
   );
 
   // Write mask of the filled entry, an OR of decoded entries so that the
@@ -803,51 +818,55 @@ module bbl_tsb #(
     end
   end
 
-  // Fields of the retiring entry and of the finished victim
-  reg     [      LINE_W-1:0] retire_line;
-  reg     [       SET_W-1:0] retire_set;
-  reg     [      LINE_W-1:0] retire_victim;
-  reg                        retire_has_victim;
-  reg     [`BBL_CLASS_W-1:0] retire_class_pick;
-  reg     [   WB_SLOT_W-1:0] wb_slot_pick;
-  integer                    pick_index;
+  // Victim flag of the retiring entry and slot of the finished victim
+  reg                     retire_has_victim;
+  reg     [WB_SLOT_W-1:0] wb_slot_pick;
+  integer                 pick_index;
 
   always @* begin
-    retire_line = {LINE_W{1'b0}};
-    retire_set = {SET_W{1'b0}};
-    retire_victim = {LINE_W{1'b0}};
     retire_has_victim = 1'b0;
-    retire_class_pick = {`BBL_CLASS_W{1'b0}};
     wb_slot_pick = {WB_SLOT_W{1'b0}};
     for (pick_index = 0; pick_index < ENTRIES; pick_index = pick_index + 1) begin
-      retire_line = retire_line |
-          ({LINE_W{retire_sel[pick_index]}} & line_reg[pick_index*LINE_W+:LINE_W]);
-      retire_set = retire_set |
-          ({SET_W{retire_sel[pick_index]}} & set_reg[pick_index*SET_W+:SET_W]);
-      retire_victim = retire_victim |
-          ({LINE_W{retire_sel[pick_index]}} & victim_reg[pick_index*LINE_W+:LINE_W]);
       retire_has_victim = retire_has_victim ||
           (retire_sel[pick_index] && is_owner[pick_index] && has_victim_reg[pick_index]);
-      retire_class_pick = retire_class_pick | ({`BBL_CLASS_W{retire_sel[pick_index]}} &
-          class_reg[pick_index*`BBL_CLASS_W+:`BBL_CLASS_W]);
       wb_slot_pick = wb_slot_pick |
           ({WB_SLOT_W{wb_sel[pick_index]}} & wb_slot_reg[pick_index*WB_SLOT_W+:WB_SLOT_W]);
     end
   end
 
-  // Capture the retiring entry for next cycle's wake search
   always @(posedge clk) begin
     if (s4_tsb_retire) begin
-      wake_line_reg <= retire_line;
-      wake_set_reg <= retire_set;
-      wake_victim_reg <= retire_victim;
       wake_has_victim_reg <= retire_has_victim;
-      retire_class_reg <= retire_class_pick;
     end
     if (|wb_cand) begin
       wb_ready_slot_reg <= wb_slot_pick;
     end
   end
+
+  // Read the line, victim tag and class of the retiring entry into the wake
+  // stage. Retirement and allocation never share a cycle, so the read always
+  // sees the entry's own fields.
+  localparam RETIRE_W = LINE_W + TAG_W + `BBL_CLASS_W;
+
+  wire [RETIRE_W-1:0] retire_rd_data;
+
+  bbl_ram_1r1w #(
+      .WIDTH     (RETIRE_W),
+      .DEPTH     (ENTRIES),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) u_retire (
+      .clk    (clk),
+      .rd_en  (s4_tsb_retire),
+      .rd_addr(s4_tsb_retire_idx),
+      .rd_data(retire_rd_data),
+      .wr_en  (s4_tsb_alloc),
+      .wr_addr(s4_tsb_idx),
+      .wr_data({s4_tsb_addr, s4_tsb_victim_addr[LINE_W-1:LOW_W], s4_tsb_class}),
+      .wr_mask(1'b1)
+  );
+
+  assign {wake_line, wake_victim_tag, retire_class} = retire_rd_data;
 
   // Load the fields of an allocated entry
   generate
@@ -855,15 +874,12 @@ module bbl_tsb #(
       always @(posedge clk) begin
         if (alloc_sel[entry]) begin
           line_reg[entry*LINE_W+:LINE_W] <= s4_tsb_addr;
-          set_reg[entry*SET_W+:SET_W] <= s4_tsb_set;
           way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_way;
-          victim_reg[entry*LINE_W+:LINE_W] <= s4_tsb_victim_addr;
+          victim_tag_reg[entry*TAG_W+:TAG_W] <= s4_tsb_victim_addr[LINE_W-1:LOW_W];
           victim_way_reg[entry*WAY_W+:WAY_W] <= s4_tsb_victim_way;
           has_victim_reg[entry] <= s4_tsb_has_victim;
           wb_slot_reg[entry*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
           write_mask_reg[entry*MASK_W+:MASK_W] <= s4_tsb_write_mask;
-          copy_victim_reg[entry] <= s4_tsb_copy_victim;
-          class_reg[entry*`BBL_CLASS_W+:`BBL_CLASS_W] <= s4_tsb_class;
         end
       end
     end
@@ -872,7 +888,6 @@ module bbl_tsb #(
   assign wb_ready = wb_ready_reg;
   assign wb_ready_slot = wb_ready_slot_reg;
   assign retire_valid = retire_valid_reg;
-  assign retire_class = retire_class_reg;
   assign busy_count = busy_reg;
 
 endmodule
