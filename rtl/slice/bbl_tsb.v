@@ -268,7 +268,7 @@ module bbl_tsb #(
       wire              slice_hit;
       wire              on_wake_slice;
 
-      // Compare the slice bits, which every line of the slice shares
+      // Compare the slice bits below the set
       if (SET_LSB > 0) begin : g_slice
         assign slice_hit = (line[SET_LSB-1:0] == s1_lookup_addr[SET_LSB-1:0]);
         assign on_wake_slice = (line[SET_LSB-1:0] == wake_line[SET_LSB-1:0]);
