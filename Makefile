@@ -32,7 +32,7 @@ MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1 ":" $$8}' dv/mutants/
 MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 MUTANTS_CI := $(shell scripts/mutants.sh list ci)
 
-.PHONY: all lint elab test test-units test-sys model formal synth timing-units pnr mutants \
+.PHONY: all lint elab test test-units test-sys model formal formal-ci synth timing-units pnr mutants \
 	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build test-options
 
 all: lint test elab
@@ -220,9 +220,11 @@ opt-test-sys/%: $$(addprefix opt-sys/$$*/,$$(call sys_tests,$$*))
 	@if [ -n "$$(ls $(BUILD)/$*/sys/failed 2>/dev/null)" ]; then \
 	  echo "test-sys: build $* failing: $$(ls $(BUILD)/$*/sys/failed | tr '\n' ' ')"; exit 1; fi
 
+# No mutant is built from these, so they keep Verilator's module inlining,
+# which compiles in less time than one class per module
 opt-unit-build/%:
 	@echo "build: unit $(call last_part,$*), build $(call first_part,$*)"
-	$(call build_tb,$(BUILD)/$*,dv/unit/$(call last_part,$*)/tb.f,tb_$(call last_part,$*),$(VFLAGS_UNIT) \
+	$(call build_tb,$(BUILD)/$*,dv/unit/$(call last_part,$*)/tb.f,tb_$(call last_part,$*), \
 	  $(call unit_flags_$(call last_part,$*),$(call first_part,$*)))
 
 opt-unit/%: opt-unit-build/$$(call first_part,$$*)/unit/$$(call last_part,$$*)
@@ -245,15 +247,29 @@ test-options:
 	+@status=0; $(MAKE) -k --no-print-directory $(addprefix opt-test-sys/,$(RELEASE_BUILDS)) \
 	  || status=1; scripts/summary.sh $(RELEASE_CHECKS) || status=1; exit $$status
 
-formal:
-	@set -e; for proof in formal/*/*.sby; do \
+# CI proves the four-entry TSB only, because the bounded 32-entry check takes
+# about four minutes of one core and make formal runs it
+FORMAL_PROOFS := $(wildcard formal/*/*.sby)
+FORMAL_CI := $(filter-out formal/tsb/bbl_tsb_bmc.sby,$(FORMAL_PROOFS))
+
+define run_proofs
+	@if [ -z "$(strip $(1))" ]; then echo "formal: no proof found"; exit 1; fi
+	@set -e; for proof in $(1); do \
 	  echo "formal: $$proof"; \
 	  name=$$(basename $$proof .sby); mkdir -p $(BUILD)/formal; \
 	  (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > /dev/null) \
 	    || { echo "formal: $$proof did not pass"; exit 1; }; \
 	  grep -h "DONE (PASS" $(BUILD)/formal/$$name/logfile.txt; \
 	done
+endef
+
+formal:
+	$(call run_proofs,$(FORMAL_PROOFS))
 	$(call step_passed,formal)
+
+formal-ci:
+	$(call run_proofs,$(FORMAL_CI))
+	$(call step_passed,formal-ci)
 
 model:
 	@$(MAKE) -f model/model.mk model
@@ -278,16 +294,21 @@ mutants-ci: $(addprefix mutant-,$(MUTANTS_CI_ORDERED))
 	$(call step_passed,mutants-ci)
 
 # Run every unit test and one seed of each system test, two of drf_random,
-# from two more random-reset seeds. Each run is logged in its own folder under
-# a name of its own, so dv/known_failures.txt can list it apart and the logs of
-# make test stay untouched.
+# in the default build and the build with every option off, from two more
+# random-reset seeds. Each run is logged in its own folder under a name of its
+# own, so dv/known_failures.txt can list it apart and the logs of make test
+# stay untouched.
 XINIT := $(BUILD)/xinit
 XINIT_SEEDS := 11 23
-XINIT_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | \
+xinit_pick = $(shell test -f $(1) && grep -v '^\#' $(1) | \
 	awk 'NF && (!seen[$$1]++ || ($$1 == "drf_random" && seen[$$1] <= 2)) {print $$1"-"$$2}')
-XINIT_UNIT_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(UNITS)))
-XINIT_SYS_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(XINIT_SYS)))
-XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sys/,$(XINIT_SYS_RUNS))
+xinit_runs = $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(1)))
+XINIT_UNIT_RUNS := $(call xinit_runs,$(UNITS))
+XINIT_SYS_RUNS := $(call xinit_runs,$(call xinit_pick,dv/tb/tests.txt))
+XINIT_OFF_UNIT_RUNS := $(call xinit_runs,$(OPTION_UNITS))
+XINIT_OFF_SYS_RUNS := $(call xinit_runs,$(call xinit_pick,$(call sys_list,off)))
+XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sys/,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit/off/unit/,$(XINIT_OFF_UNIT_RUNS)) $(addprefix xinit/off/sys/,$(XINIT_OFF_SYS_RUNS))
 
 .PHONY: xinit xinit-runs
 
@@ -298,9 +319,14 @@ xinit:
 	@LOG_DIR=$(XINIT)/logs scripts/summary.sh $(XINIT_CHECKS)
 	@echo "xinit: took $$(( $$(date +%s) - $$(cat $(XINIT).start) )) s"
 
-xinit-runs: $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS))
+# Start both system testbench builds first, because every system run waits for one
+xinit-runs: sys-build opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS)) \
+	$(addprefix xinit-off-unit-,$(XINIT_OFF_UNIT_RUNS))
 
 $(foreach run,$(XINIT_UNIT_RUNS),$(eval xinit-unit-$(run): unit-build-$(firstword $(subst -reset, ,$(run)))))
+$(foreach run,$(XINIT_OFF_UNIT_RUNS),$(eval xinit-off-unit-$(run): \
+	opt-unit-build/off/unit/$(firstword $(subst -reset, ,$(run)))))
 
 xinit-unit-%:
 	@run=$*; unit=$${run%-reset*}; \
@@ -311,6 +337,16 @@ xinit-sys-%: sys-build
 	@run=$*; test=$${run%-reset*}; seed=$${test##*-}; name=$${test%-*}; \
 	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
 	  scripts/run_test.sh xinit/sys/$$run $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed
+
+xinit-off-unit-%:
+	@run=$*; unit=$${run%-reset*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/off/unit/$$run $(BUILD)/off/unit/$$unit/Vtb_$$unit +seed=1
+
+xinit-off-sys-%: opt-sys-build/off
+	@run=$*; test=$${run%-reset*}; seed=$${test##*-}; name=$${test%-*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/off/sys/$$run $(BUILD)/off/sys/Vtb_sys +test=$$name +seed=$$seed
 
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -373,7 +409,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs; every check runs even after a failure, then one closing count
-CI_STEPS := lint elab mutants-ci formal
+CI_STEPS := lint elab mutants-ci formal-ci
 CI_CHECKS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(SYS_TESTS)) $(addprefix step/,$(CI_STEPS)) \
 	$(addprefix off/unit/,$(OPTION_UNITS)) $(addprefix off/sys/,$(call sys_tests,off)) \
 	$(LINT_CHECKS) $(ELAB_CHECKS)
@@ -387,5 +423,5 @@ ci:
 # builds that the mutants wait for and the proof. The system tests follow their
 # builds, and the off build's units, the mutants, lint and elab fill the job
 # slots around them.
-ci-checks: sys-build opt-sys-build/off test-units formal test-sys opt-test-sys/off \
+ci-checks: sys-build opt-sys-build/off test-units formal-ci test-sys opt-test-sys/off \
 	opt-test-units/off mutants-ci lint elab

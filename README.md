@@ -72,16 +72,20 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration, failing on latches, combinational loops,
-undriven and multiply driven nets), `make formal` (the TSB proof at four
-entries and a bounded check of the 32-entry TSB), `make test` (unit and system
-tests of the default build), the unit and system tests of the build with every
-option off, and the CI sample of the mutant table, all in one pool of make jobs
+undriven and multiply driven nets), `make formal-ci` (the unbounded TSB proof
+at four entries), `make test` (unit and system tests of the default build), the
+unit and system tests of the build with every option off, and the CI sample of the mutant table, all in one pool of make jobs
 that shares a ccache of the Verilator C++ objects, and closes with a line `N
 passed, N failed`. Lint and elab cover `bbl_llc` in its six legal builds,
 `bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
 illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
 message. The CI sample is the rows marked `ci` in `dv/mutants/mutants.tsv`, at
 least one per unit test, chosen for a short build.
+
+The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
+out of CI to keep a 2-core run within its hour, because it takes about four
+minutes of one core. Run `make formal` for both proofs. Its last result is in
+the table of measured results: it passed at depth 12 in 239 s of one core.
 
 Outside CI:
 
@@ -90,7 +94,7 @@ Outside CI:
 | `make mutants` | every row of the mutant table |
 | `make test OPTIONS=NAME` | the unit and system tests of one build |
 | `make test-options` | the release set (`dv/tb/tests_release.txt`) of the four builds that CI does not test |
-| `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
+| `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) of the default and `off` builds from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
 | `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
 | `make model` | the rumur models |
 | `make synth` | synthesis of the full-size `bbl_llc` |
@@ -126,15 +130,17 @@ compared only while the guard given in the table holds. Each result line gives
 the mutant's time in seconds.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
-the builds take minutes. Unit testbenches are verilated without module inlining
-(`-fno-inline`), so every module keeps a C++ class of its own and a mutant copy
-recompiles only the classes its change touches. A change that alters a class
-header, for example one that lets Verilator remove a signal that became
+the builds take minutes. The unit testbenches of the default build are
+verilated without module inlining (`-fno-inline`), so every module keeps a C++
+class of its own and a mutant copy recompiles only the classes its change
+touches. The unit testbenches of the other builds have no mutants and are
+inlined, because the slice testbench compiles in less time that way (see the
+measured results). A change that alters a class header, for example one that lets Verilator remove a signal that became
 constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
 with the same checks passing. The prerequisites of `ci-checks` list the two
-system testbench builds, the unit builds and the proofs first, then the system
+system testbench builds, the unit builds and the proof first, then the system
 tests, the unit tests of the `off` build, the mutant sample, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
 for their prerequisites. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
