@@ -319,7 +319,12 @@ xinit:
 	@LOG_DIR=$(XINIT)/logs scripts/summary.sh $(XINIT_CHECKS)
 	@echo "xinit: took $$(( $$(date +%s) - $$(cat $(XINIT).start) )) s"
 
-# Start both system testbench builds first, because every system run waits for one
+# Start both system testbench builds first, because every system run waits for
+# one, and keep the system runs ahead of the unit builds, which make 4.4 would
+# otherwise start first as explicit targets
+.NOTINTERMEDIATE: opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS))
+
 xinit-runs: sys-build opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
 	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS)) \
 	$(addprefix xinit-off-unit-,$(XINIT_OFF_UNIT_RUNS))
@@ -423,5 +428,9 @@ ci:
 # builds that the mutants wait for and the proof. The system tests follow their
 # builds, and the off build's units, the mutants, lint and elab fill the job
 # slots around them.
+# Every target is secondary, and make 4.4 starts a missing secondary target
+# only after the explicit ones, so the off build is named here to keep it first
+.NOTINTERMEDIATE: opt-sys-build/off
+
 ci-checks: sys-build opt-sys-build/off test-units formal-ci test-sys opt-test-sys/off \
 	opt-test-units/off mutants-ci lint elab
