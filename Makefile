@@ -220,11 +220,9 @@ opt-test-sys/%: $$(addprefix opt-sys/$$*/,$$(call sys_tests,$$*))
 	@if [ -n "$$(ls $(BUILD)/$*/sys/failed 2>/dev/null)" ]; then \
 	  echo "test-sys: build $* failing: $$(ls $(BUILD)/$*/sys/failed | tr '\n' ' ')"; exit 1; fi
 
-# No mutant is built from these, so they keep Verilator's module inlining,
-# which compiles in less time than one class per module
 opt-unit-build/%:
 	@echo "build: unit $(call last_part,$*), build $(call first_part,$*)"
-	$(call build_tb,$(BUILD)/$*,dv/unit/$(call last_part,$*)/tb.f,tb_$(call last_part,$*), \
+	$(call build_tb,$(BUILD)/$*,dv/unit/$(call last_part,$*)/tb.f,tb_$(call last_part,$*),$(VFLAGS_UNIT) \
 	  $(call unit_flags_$(call last_part,$*),$(call first_part,$*)))
 
 opt-unit/%: opt-unit-build/$$(call first_part,$$*)/unit/$$(call last_part,$$*)

@@ -130,19 +130,21 @@ compared only while the guard given in the table holds. Each result line gives
 the mutant's time in seconds.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
-the builds take minutes. The unit testbenches of the default build are
-verilated without module inlining (`-fno-inline`), so every module keeps a C++
-class of its own and a mutant copy recompiles only the classes its change
-touches. The unit testbenches of the other builds have no mutants and are
-inlined, because the slice testbench compiles in less time that way (see the
-measured results). A change that alters a class header, for example one that lets Verilator remove a signal that became
+the builds take minutes. Unit testbenches are verilated without module inlining
+(`-fno-inline`), so every module keeps a C++ class of its own and a mutant copy
+recompiles only the classes its change touches. A change that alters a class
+header, for example one that lets Verilator remove a signal that became
 constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
 with the same checks passing. The prerequisites of `ci-checks` list the two
 system testbench builds, the unit builds and the proof first, then the system
 tests, the unit tests of the `off` build, the mutant sample, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
-for their prerequisites. The system test dispatch forks each test, so that
+for their prerequisites. Every target is secondary (`.SECONDARY`), and GNU
+make 4.4 starts a missing secondary target made by a pattern rule only after
+the explicit ones, so the `off` system testbench build is listed in
+`.NOTINTERMEDIATE` to keep it at the start. Without it the build started after
+every unit build. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
 way.
@@ -165,7 +167,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`) | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started | fits in the CI time | `make ci` (`make formal`) |
+| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
 | CI run of a clean clone of the final RTL on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,932 s (116 checks passed, 0 failed, 2 listed known failures); proofs done at 941 s (the bounded 32-entry check took 239 s), system testbench built at 1,077 s, unit tests done at 1,196 s, `off` system testbench built at 1,549 s, system tests done at 1,810 s, lint and elab at 1,821 s, `off` tests at 1,900 s, mutant sample at 1,930 s | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final tree on 6 cores (`taskset -c 0-5`, `.ci/run`, empty compiler cache and HOME) | passed in 1,065 s (116 checks passed, 0 failed, 2 listed known failures) | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
