@@ -32,7 +32,7 @@ MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1 ":" $$8}' dv/mutants/
 MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 MUTANTS_CI := $(shell scripts/mutants.sh list ci)
 
-.PHONY: all lint elab test test-units test-sys model formal synth timing-units pnr mutants \
+.PHONY: all lint elab test test-units test-sys model formal formal-ci synth timing-units pnr mutants \
 	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build test-options
 
 all: lint test elab
@@ -250,15 +250,29 @@ test-options:
 	+@status=0; $(MAKE) -k --no-print-directory $(addprefix opt-test-sys/,$(RELEASE_BUILDS)) \
 	  || status=1; scripts/summary.sh $(RELEASE_CHECKS) || status=1; exit $$status
 
-formal:
-	@set -e; for proof in formal/*/*.sby; do \
+# CI proves the four-entry TSB only, because the bounded 32-entry check takes
+# about four minutes of one core and make formal runs it
+FORMAL_PROOFS := $(wildcard formal/*/*.sby)
+FORMAL_CI := $(filter-out formal/tsb/bbl_tsb_bmc.sby,$(FORMAL_PROOFS))
+
+define run_proofs
+	@if [ -z "$(strip $(1))" ]; then echo "formal: no proof found"; exit 1; fi
+	@set -e; for proof in $(1); do \
 	  echo "formal: $$proof"; \
 	  name=$$(basename $$proof .sby); mkdir -p $(BUILD)/formal; \
 	  (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > /dev/null) \
 	    || { echo "formal: $$proof did not pass"; exit 1; }; \
 	  grep -h "DONE (PASS" $(BUILD)/formal/$$name/logfile.txt; \
 	done
+endef
+
+formal:
+	$(call run_proofs,$(FORMAL_PROOFS))
 	$(call step_passed,formal)
+
+formal-ci:
+	$(call run_proofs,$(FORMAL_CI))
+	$(call step_passed,formal-ci)
 
 model:
 	@$(MAKE) -f model/model.mk model
@@ -283,16 +297,21 @@ mutants-ci: $(addprefix mutant-,$(MUTANTS_CI_ORDERED))
 	$(call step_passed,mutants-ci)
 
 # Run every unit test and one seed of each system test, two of drf_random,
-# from two more random-reset seeds. Each run is logged in its own folder under
-# a name of its own, so dv/known_failures.txt can list it apart and the logs of
-# make test stay untouched.
+# in the default build and the build with every option off, from two more
+# random-reset seeds. Each run is logged in its own folder under a name of its
+# own, so dv/known_failures.txt can list it apart and the logs of make test
+# stay untouched.
 XINIT := $(BUILD)/xinit
 XINIT_SEEDS := 11 23
-XINIT_SYS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | \
+xinit_pick = $(shell test -f $(1) && grep -v '^\#' $(1) | \
 	awk 'NF && (!seen[$$1]++ || ($$1 == "drf_random" && seen[$$1] <= 2)) {print $$1"-"$$2}')
-XINIT_UNIT_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(UNITS)))
-XINIT_SYS_RUNS := $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(XINIT_SYS)))
-XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sys/,$(XINIT_SYS_RUNS))
+xinit_runs = $(foreach seed,$(XINIT_SEEDS),$(addsuffix -reset$(seed),$(1)))
+XINIT_UNIT_RUNS := $(call xinit_runs,$(UNITS))
+XINIT_SYS_RUNS := $(call xinit_runs,$(call xinit_pick,dv/tb/tests.txt))
+XINIT_OFF_UNIT_RUNS := $(call xinit_runs,$(OPTION_UNITS))
+XINIT_OFF_SYS_RUNS := $(call xinit_runs,$(call xinit_pick,$(call sys_list,off)))
+XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sys/,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit/off/unit/,$(XINIT_OFF_UNIT_RUNS)) $(addprefix xinit/off/sys/,$(XINIT_OFF_SYS_RUNS))
 
 .PHONY: xinit xinit-runs
 
@@ -303,9 +322,19 @@ xinit:
 	@LOG_DIR=$(XINIT)/logs scripts/summary.sh $(XINIT_CHECKS)
 	@echo "xinit: took $$(( $$(date +%s) - $$(cat $(XINIT).start) )) s"
 
-xinit-runs: $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS))
+# Start both system testbench builds first, because every system run waits for
+# one, and keep the system runs ahead of the unit builds, which make 4.4 would
+# otherwise start first as explicit targets
+.NOTINTERMEDIATE: opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS))
+
+xinit-runs: sys-build opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
+	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS)) $(addprefix xinit-unit-,$(XINIT_UNIT_RUNS)) \
+	$(addprefix xinit-off-unit-,$(XINIT_OFF_UNIT_RUNS))
 
 $(foreach run,$(XINIT_UNIT_RUNS),$(eval xinit-unit-$(run): unit-build-$(firstword $(subst -reset, ,$(run)))))
+$(foreach run,$(XINIT_OFF_UNIT_RUNS),$(eval xinit-off-unit-$(run): \
+	opt-unit-build/off/unit/$(firstword $(subst -reset, ,$(run)))))
 
 xinit-unit-%:
 	@run=$*; unit=$${run%-reset*}; \
@@ -316,6 +345,16 @@ xinit-sys-%: sys-build
 	@run=$*; test=$${run%-reset*}; seed=$${test##*-}; name=$${test%-*}; \
 	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
 	  scripts/run_test.sh xinit/sys/$$run $(BUILD)/sys/Vtb_sys +test=$$name +seed=$$seed
+
+xinit-off-unit-%:
+	@run=$*; unit=$${run%-reset*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/off/unit/$$run $(BUILD)/off/unit/$$unit/Vtb_$$unit +seed=1
+
+xinit-off-sys-%: opt-sys-build/off
+	@run=$*; test=$${run%-reset*}; seed=$${test##*-}; name=$${test%-*}; \
+	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
+	  scripts/run_test.sh xinit/off/sys/$$run $(BUILD)/off/sys/Vtb_sys +test=$$name +seed=$$seed
 
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -378,7 +417,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs; every check runs even after a failure, then one closing count
-CI_STEPS := lint elab mutants-ci formal
+CI_STEPS := lint elab mutants-ci formal-ci
 CI_CHECKS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(SYS_TESTS)) $(addprefix step/,$(CI_STEPS)) \
 	$(addprefix off/unit/,$(OPTION_UNITS)) $(addprefix off/sys/,$(call sys_tests,off)) \
 	$(LINT_CHECKS) $(ELAB_CHECKS)
@@ -392,5 +431,9 @@ ci:
 # builds that the mutants wait for and the proof. The system tests follow their
 # builds, and the off build's units, the mutants, lint and elab fill the job
 # slots around them.
-ci-checks: sys-build opt-sys-build/off test-units formal test-sys opt-test-sys/off \
+# Every target is secondary, and make 4.4 starts a missing secondary target
+# only after the explicit ones, so the off build is named here to keep it first
+.NOTINTERMEDIATE: opt-sys-build/off
+
+ci-checks: sys-build opt-sys-build/off test-units formal-ci test-sys opt-test-sys/off \
 	opt-test-units/off mutants-ci lint elab

@@ -72,16 +72,20 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration, failing on latches, combinational loops,
-undriven and multiply driven nets), `make formal` (the TSB proof at four
-entries and a bounded check of the 32-entry TSB), `make test` (unit and system
-tests of the default build), the unit and system tests of the build with every
-option off, and the CI sample of the mutant table, all in one pool of make jobs
+undriven and multiply driven nets), `make formal-ci` (the unbounded TSB proof
+at four entries), `make test` (unit and system tests of the default build), the
+unit and system tests of the build with every option off, and the CI sample of the mutant table, all in one pool of make jobs
 that shares a ccache of the Verilator C++ objects, and closes with a line `N
 passed, N failed`. Lint and elab cover `bbl_llc` in its six legal builds,
 `bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
 illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
 message. The CI sample is the rows marked `ci` in `dv/mutants/mutants.tsv`, at
 least one per unit test, chosen for a short build.
+
+The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
+out of CI to keep a 2-core run within its hour, because it takes about four
+minutes of one core. Run `make formal` for both proofs. Its last result is in
+the table of measured results: it passed at depth 12 in 239 s of one core.
 
 Outside CI:
 
@@ -90,7 +94,7 @@ Outside CI:
 | `make mutants` | every row of the mutant table |
 | `make test OPTIONS=NAME` | the unit and system tests of one build |
 | `make test-options` | the release set (`dv/tb/tests_release.txt`) of the four builds that CI does not test |
-| `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
+| `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) of the default and `off` builds from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
 | `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
 | `make model` | the rumur models |
 | `make synth` | synthesis of the full-size `bbl_llc` |
@@ -134,9 +138,13 @@ constant, still recompiles the whole testbench, because every generated file
 includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
 with the same checks passing. The prerequisites of `ci-checks` list the two
-system testbench builds, the unit builds and the proofs first, then the system
+system testbench builds, the unit builds and the proof first, then the system
 tests, the unit tests of the `off` build, the mutant sample, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
-for their prerequisites. The system test dispatch forks each test, so that
+for their prerequisites. Every target is secondary (`.SECONDARY`), and GNU
+make 4.4 starts a missing secondary target made by a pattern rule only after
+the explicit ones, so the `off` system testbench build is listed in
+`.NOTINTERMEDIATE` to keep it at the start. Without it the build started after
+every unit build. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
 way.
@@ -159,7 +167,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`) | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started | fits in the CI time | `make ci` (`make formal`) |
+| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
 | CI run of a clean clone of the final RTL on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,932 s (116 checks passed, 0 failed, 2 listed known failures); proofs done at 941 s (the bounded 32-entry check took 239 s), system testbench built at 1,077 s, unit tests done at 1,196 s, `off` system testbench built at 1,549 s, system tests done at 1,810 s, lint and elab at 1,821 s, `off` tests at 1,900 s, mutant sample at 1,930 s | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final tree on 6 cores (`taskset -c 0-5`, `.ci/run`, empty compiler cache and HOME) | passed in 1,065 s (116 checks passed, 0 failed, 2 listed known failures) | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
@@ -176,7 +184,8 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +168 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 63,238 (7,126 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
-| Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); the system tests of `make xinit` were not run | every run passes | `make xinit` |
+| Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); not repeated on this tree | every run passes | `make xinit` |
+| System tests of `make xinit`, default and `off` builds, random-reset seeds 11 and 23, run with the commands of its recipes while the unit builds were left out | 86 of the 130 system runs were judged in 2,129 s with four runs at a time on a loaded machine: 83 pass, and the three that fail (`tag_error_one_lookup` at seed 23 and the `off` build's `reader_progress` at both seeds) fail the same check as in `make test` and are listed in `dv/known_failures.txt`. Every `off` run finished. Of the default runs, 33 at each seed, every listed test except `reader_progress` ran at least once, and 44 runs were not reached | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL | 16 of 16 pass; each system testbench built in 1,636 to 1,678 s, four at a time on four cores | every test passes | `make test-options` |
 | Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min, clock tree synthesis 83 min at 2.6 GB. After the clock tree 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files; 10,283 hold buffers left -1,011 ps, and detailed placement then failed to place one of them (DPL-0036) | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
@@ -295,13 +304,13 @@ instance alone, and each register file counts as one cell.
 | In the build with every option off, `reader_progress` fails and is listed in `dv/known_failures.txt`. The write-through ACC12 keeps its bound at retry limits 2 and 8, but at limit 8 its longest chain is 4 nacked rounds, so the check that the limit led to an escalation fails | the two CPUs do not keep the line moving long enough for a write-through reader to be nacked eight times in a row, so the stimulus is too weak for that check |
 | 111 of the 523 covergroup bins are not hit. Each is listed in `doc/coverage.rst` with its reason; some cannot happen, and the reachable ones (atomics on poisoned words for most operations, ReqO and ReqWTfwd with two or more former owners, whole-line write-throughs, walks that meet a line held in the TSB or a fatal line, several TSB quota and occupancy crosses, write escalation to ReqWT, and 28 bins of the translation unit's L2 requests) have no test yet | no directed test was written for them; the translation unit bins need an L2 model that sends a new request for a line before its previous one is answered |
 | The coverage figures were measured on the RTL before the area work and the build options were merged, and the covergroup monitors read internal signals of the TSB, the translation unit and the accelerator cache that this work changed. The coverage build of the final tree was linted with its monitors but not run | a whole coverage run takes longer than the time that was left |
-| `make xinit` has run its unit tests (all 18 runs pass), but its system tests have not been run | the system testbench build was given up to the mutant runs |
+| `make xinit` has not been run whole on this tree. Its unit tests were last run on an earlier tree, and 44 of its 130 system runs (`reader_progress` at both reset seeds among them) were not reached | a whole run takes longer than the time that was left on the shared machine |
 | Register-file models are used only in the unit tests of `common`, `mem_unit`, the translation unit and the accelerator cache. The system testbench and the other unit testbenches build every array in flops, so a read used a cycle late in the slice's register files is caught only where those unit tests reach | the macro models return random data in a cycle after no read, which is what catches a late read, and only those four testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | Mutants M27, M58, M59 and M67 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M27 (a reset value of the accelerator cache's replacement bits), M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run or finished for them. M67 (the forward engine's payload-loaded flag at reset) reached the 800 s limit of its from-reset proof undecided. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it | M27 and M67 differ at their module ports right after reset, so a proof must include the logic that reads the bits, and such proofs have not finished; M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free |
-| The 2-core CI run of the final RTL took 55.8 of its 60 minutes, so a slower machine or a few more tests can push it over | the two system testbench builds and the slice unit builds take most of it, and only the mutant table was cut to a sample |
+| The 2-core CI run of the final RTL took 55.8 of its 60 minutes, so a slower machine or a few more tests can push it over. The bounded 32-entry TSB check (253 s of one core in that run) has since left CI, and the `off` system testbench build now starts with the default one, but no whole 2-core run of this tree has been timed. One was stopped after 63 minutes, before its first system testbench was built, with the load average at 28 on the eight cores | the two system testbench builds and the slice unit builds take most of it, and only the mutant table was cut to a sample |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
