@@ -6,10 +6,14 @@
 # unit test named in the row. Columns: id, unit, file, line, kind, old, new,
 # test, sample (ci for the rows that make ci runs, - for the others).
 set -u
+proved_by=
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.tsv
 work=${MUTANT_WORK:-build/mutants}
 mutant_timeout=${MUTANT_TIMEOUT:-300}
+
+# Lines by which the testbenches report a failing check, as in scripts/run_test.sh
+failure_re='(^|[] ])(ERROR|FAIL)([: ]|$)|^%(Error|Fatal)'
 
 # Operators tried in this order on a drawn line; the first that applies is used
 operators=(
@@ -96,12 +100,15 @@ prove_equivalent() {
 }
 
 # Prove a mutant of a register's reset value equivalent from reset. Both copies
-# are reset, state without reset starts equal, and abc pdr must show that every
-# like-named signal stays equal, except the register itself, which is compared
-# only while its guard holds.
+# are reset, state without reset starts equal, and ABC must show that every
+# like-named signal stays equal, except the register and the other names the
+# row lists after it (wires that only rename it), and the register itself is
+# compared only while its guard holds. dprove, which merges registers that
+# stay equal by induction, is tried first, then pdr.
 prove_from_reset() {
-  local id=$1 dir file=$3 register=$4 guard=$5 top root=$PWD
+  local id=$1 dir file=$3 names=$4 guard=$5 top root=$PWD register
   dir=$(cd "$2" && pwd)
+  register=${names%% *}
   top=$(basename "$file" .v)
   local proof=$dir/from_reset
   mkdir -p "$proof"
@@ -123,7 +130,7 @@ prove_from_reset() {
     script+="hierarchy -top $top; proc; flatten; memory_map; opt_clean; rename $top $side"$'\n'
     script+="design -stash $side"$'\n'
   done
-  echo "$register" > "$proof/blacklist"
+  tr ' ' '\n' <<< "$names" > "$proof/blacklist"
   script+="design -copy-from gold -as gold gold; design -copy-from gate -as gate gate"$'\n'
   script+="equiv_make -make_assert -blacklist $proof/blacklist gold gate equiv; hierarchy -top equiv"$'\n'
   script+="async2sync; sim -clock clk -reset rst -n 1 -w equiv; setundef -zero -init; setundef -zero"$'\n'
@@ -131,17 +138,48 @@ prove_from_reset() {
   script+="write_aiger -zinit $proof/equiv.aig"$'\n'
   echo "$script" > "$proof/equiv.ys"
 
-  echo "prove: $id from reset with abc pdr"
+  echo "prove: $id from reset with abc dprove"
   (cd "$proof" && timeout 900 yosys -q -l yosys.log equiv.ys > /dev/null 2>&1) || return 1
+  (cd "$proof" && timeout 900 yosys-abc -c "read_aiger equiv.aig; dprove" > dprove.log 2>&1)
+  if grep -q "^Networks are equivalent" "$proof/dprove.log"; then
+    proved_by="abc dprove"
+    return 0
+  fi
+  echo "prove: $id from reset with abc pdr"
   (cd "$proof" && timeout 900 yosys-abc -c "read_aiger equiv.aig; pdr -T 800" > pdr.log 2>&1)
-  grep -q "^Property proved" "$proof/pdr.log"
+  grep -q "^Property proved" "$proof/pdr.log" || return 1
+  proved_by="abc pdr"
+}
+
+# Prove a mutant equivalent with a SymbiYosys proof from formal/mutants. The
+# proof folder is copied to the same place in the mutant's copy, so the proof
+# reads the mutated RTL, and every task of it must pass.
+prove_with_sby() {
+  local id=$1 dir sby=$3 status=0
+  dir=$(cd "$2" && pwd)
+  [ -f "$sby" ] || { echo "prove: $id: $sby is missing"; return 1; }
+  mkdir -p "$dir/$(dirname "$sby")"
+  cp "$(dirname "$sby")"/* "$dir/$(dirname "$sby")/"
+
+  echo "prove: $id with $sby"
+  (cd "$dir/$(dirname "$sby")" && timeout 1800 sby -f "$(basename "$sby")" > "$dir/proof.log" 2>&1) || status=1
+  grep "DONE (" "$dir/proof.log"
+  [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/proof.log"
 }
 
 # Judge one row, then keep only its verdict and log, because every copy holds
 # a whole testbench build and all rows together would fill the disk
 run_one() {
   judge_one "$1"
-  find "$work/$1" -mindepth 1 -maxdepth 1 ! -name result ! -name mutant.log -exec rm -rf {} +
+  find "$work/$1" -mindepth 1 -maxdepth 1 ! -name result ! -name verdict ! -name mutant.log \
+    ! -name test.log ! -name check ! -name proof.log -exec rm -rf {} +
+}
+
+# Write one row's verdict: a line for the reader and the fields for the report
+record() {
+  local dir=$1 id=$2 verdict=$3 by=$4 took=$5 note=$6
+  echo "$verdict: $id ($note)" | tee "$dir/result"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$by" "$took" > "$dir/verdict"
 }
 
 # Apply one row to a copy of the tree and run its test
@@ -158,7 +196,10 @@ judge_one() {
   target=$(awk -v n="$line" -v t="$old" '{s = $0; sub(/^[ \t]+/, "", s)}
     s == t {d = NR - n; if (d < 0) d = -d; if (best == "" || d < best) {best = d; hit = NR}}
     END {if (hit != "") print hit}' "$dir/$file")
-  [ -n "$target" ] || { echo "gone: $id ($file:$line)" | tee "$dir/result"; return; }
+  if [ -z "$target" ]; then
+    record "$dir" "$id" gone - - "$file:$line, its line is no longer in the file"
+    return
+  fi
   line=$target
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -172,7 +213,10 @@ PY
   echo "mutant: $id ($file:$line, $test)"
   local start=$SECONDS
   local status=0
-  (cd "$dir" && STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1) || status=1
+  (cd "$dir" && LOG_DIR=build/logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
+    make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1) || status=1
+  local log=$dir/build/logs/${test//\//_}.log
+  [ -f "$log" ] && cp "$log" "$dir/test.log"
 
   # Split the time between the testbench build and the run
   local built took
@@ -180,24 +224,33 @@ PY
   took=$((SECONDS - start))
   echo "mutant: $id built in ${built:-?} s, ran $((took - ${built:-0})) s"
 
-  if [ $status -eq 0 ]; then
+  # Judge the run. A kill needs a failing check in the test's own log, so a
+  # build error, a crash or a missing log never counts as one.
+  local check
+  check=$(grep -m1 -E "$failure_re" "$dir/test.log" 2> /dev/null | cut -c1-100)
+  if [ -z "$built" ]; then
+    record "$dir" "$id" "no build" - "$took" "$file:$line, the testbench did not build, $took s"
+  elif [ $status -eq 0 ] && grep -q "^pass: $test " "$dir/mutant.log"; then
     local proof register guard
     IFS=$'\t' read -r _ proof register guard < <(awk -F'\t' -v i="$id" '$1 == i' dv/mutants/equivalent.tsv)
     if [[ "$proof" == eqy* ]] && prove_equivalent "$id" "$dir" "$file"; then
-      echo "equivalent: $id ($file:$line, proved by eqy, $((SECONDS - start)) s)" | tee "$dir/result"
-      return
+      record "$dir" "$id" equivalent eqy $((SECONDS - start)) "$file:$line, proved by eqy, $((SECONDS - start)) s"
+    elif [ "$proof" = "from reset" ] && prove_from_reset "$id" "$dir" "$file" "$register" "$guard"; then
+      record "$dir" "$id" equivalent "$proved_by" $((SECONDS - start)) \
+        "$file:$line, proved from reset by $proved_by, $((SECONDS - start)) s"
+    elif [[ "$proof" == sby* ]] && prove_with_sby "$id" "$dir" "${proof#sby }"; then
+      record "$dir" "$id" equivalent "sby $(basename "${proof#sby }" .sby)" $((SECONDS - start)) \
+        "$file:$line, proved by ${proof#sby }, $((SECONDS - start)) s"
+    else
+      record "$dir" "$id" SURVIVED "$test" $((SECONDS - start)) "$file:$line, $test, $((SECONDS - start)) s"
     fi
-    if [ "$proof" = "from reset" ] && prove_from_reset "$id" "$dir" "$file" "$register" "$guard"; then
-      echo "equivalent: $id ($file:$line, proved from reset by abc pdr, $((SECONDS - start)) s)" | tee "$dir/result"
-      return
-    fi
-    echo "SURVIVED: $id ($file:$line, $test, $((SECONDS - start)) s)" | tee "$dir/result"
-  elif grep -q "^FAIL: " "$dir/mutant.log"; then
-    echo "killed: $id ($file:$line by $test, $((SECONDS - start)) s)" | tee "$dir/result"
+  elif grep -q "^FAIL: " "$dir/mutant.log" && [ -n "$check" ]; then
+    record "$dir" "$id" killed "$test" "$took" "$file:$line by $test, $took s: $check"
+    printf '%s\n' "$check" > "$dir/check"
   elif grep -q "^TIMEOUT: " "$dir/mutant.log"; then
-    echo "timed out: $id ($file:$line, $test ran past $mutant_timeout s)" | tee "$dir/result"
+    record "$dir" "$id" "timed out" "$test" "$took" "$file:$line, $test ran past $mutant_timeout s"
   else
-    echo "no build: $id ($file:$line, $((SECONDS - start)) s)" | tee "$dir/result"
+    record "$dir" "$id" "no verdict" "$test" "$took" "$file:$line, $test ended without a pass or a failing check, $took s"
   fi
 }
 
@@ -206,34 +259,42 @@ list_rows() {
   awk -F'\t' -v filter="$1" '!/^#/ && NF && (filter != "ci" || $9 == "ci") {print $1}' "$table"
 }
 
-# Count the results of one run; a row without a result did not run
+# Print one line per row and count the results of one run. A row without a
+# verdict did not run, and it fails the run like a build error or a crash.
 report_rows() {
   local filter=$1 ids id
   ids=$(list_rows "$filter")
   [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
   local rows=0 killed=0 equivalent=0 survived=0 waived=0 known=0 timed=0 timed_known=0
+  local verdict by took listed
+  printf '%-4s  %-10s  %-11s  %-14s  %6s  %s\n' row unit verdict by time listed
   for id in $ids; do
     rows=$((rows + 1))
-    if [ ! -f "$work/$id/result" ]; then
-      echo "mutants: $id has no result"
-      continue
+    verdict="did not run" by=- took=- listed=-
+    if [ -f "$work/$id/verdict" ]; then
+      IFS=$'\t' read -r _ verdict by took < "$work/$id/verdict"
     fi
-    case $(cat "$work/$id/result") in
-      killed*) killed=$((killed + 1)) ;;
-      equivalent*) equivalent=$((equivalent + 1)) ;;
-      SURVIVED*)
+    grep -q "^$id"$'\t' dv/mutants/waived.tsv && listed=waived
+    grep -q "^mutant/$id " dv/known_failures.txt && listed=known
+    case $verdict in
+      killed) killed=$((killed + 1)) ;;
+      equivalent) equivalent=$((equivalent + 1)) ;;
+      SURVIVED)
         survived=$((survived + 1))
-        grep -q "^$id"$'\t' dv/mutants/waived.tsv && waived=$((waived + 1))
-        grep -q "^mutant/$id " dv/known_failures.txt && known=$((known + 1))
+        [ "$listed" = waived ] && waived=$((waived + 1))
+        [ "$listed" = known ] && known=$((known + 1))
         ;;
-      "timed out"*)
+      "timed out")
         timed=$((timed + 1))
-        grep -q "^mutant/$id " dv/known_failures.txt && timed_known=$((timed_known + 1))
+        [ "$listed" = known ] && timed_known=$((timed_known + 1))
         ;;
     esac
+    [ "$took" = - ] || took="$took s"
+    printf '%-4s  %-10s  %-11s  %-14s  %6s  %s\n' "$id" "$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$table")" \
+      "$verdict" "$by" "$took" "$listed"
   done
   local other=$((rows - killed - equivalent - survived - timed))
-  echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $timed timed out ($timed_known listed in dv/known_failures.txt), $other did not build, are gone or did not run"
+  echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $timed timed out ($timed_known listed in dv/known_failures.txt), $other did not build, crashed, are gone or did not run"
 
   # A time-out is never a kill; it passes only when listed with its reason
   [ "$((survived - waived - known))" -eq 0 ] && [ "$((timed - timed_known))" -eq 0 ] && [ "$other" -eq 0 ]
