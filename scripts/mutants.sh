@@ -266,8 +266,8 @@ report_rows() {
   ids=$(list_rows "$filter")
   [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
   local rows=0 killed=0 equivalent=0 survived=0 waived=0 known=0 timed=0 timed_known=0
-  local verdict by took listed
-  printf '%-4s  %-10s  %-11s  %-14s  %6s  %s\n' row unit verdict by time listed
+  local verdict by took listed check
+  printf '%-4s  %-10s  %-11s  %-16s  %6s  %-6s  %s\n' row unit verdict by time listed check
   for id in $ids; do
     rows=$((rows + 1))
     verdict="did not run" by=- took=- listed=-
@@ -290,8 +290,9 @@ report_rows() {
         ;;
     esac
     [ "$took" = - ] || took="$took s"
-    printf '%-4s  %-10s  %-11s  %-14s  %6s  %s\n' "$id" "$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$table")" \
-      "$verdict" "$by" "$took" "$listed"
+    check=$(cut -c1-60 "$work/$id/check" 2> /dev/null)
+    printf '%-4s  %-10s  %-11s  %-16s  %6s  %-6s  %s\n' "$id" "$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$table")" \
+      "$verdict" "$by" "$took" "$listed" "${check:--}"
   done
   local other=$((rows - killed - equivalent - survived - timed))
   echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $timed timed out ($timed_known listed in dv/known_failures.txt), $other did not build, crashed, are gone or did not run"
