@@ -644,5 +644,6 @@ module tb_sys #(
   `include "tb_sys_errors.svh"
   `include "tb_sys_atomics.svh"
   `include "tb_sys_soak.svh"
+  `include "tb_sys_coverage.svh"
 
 endmodule

@@ -1272,7 +1272,7 @@ initial begin
     "tag_error_count": fork test_tag_error_count(); join
     "tag_error_one_lookup": fork test_tag_error_one_lookup(); join
     "mixed_soak": fork test_mixed_soak(); join
-    default: run_atomics_test();
+    default: run_coverage_test();
   endcase
   drain_and_check();
   report_stats();
