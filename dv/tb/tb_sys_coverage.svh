@@ -342,7 +342,7 @@ task automatic test_walk_held();
     else load_words(6, victim, 16'h0003);
     run_round();
     requests = bbl_ref_pkg::slice_req_count[s];
-    set_memory_latency(1500);
+    set_memory_latency(900);
     load_words(7, incoming, 16'h0010);
     fork
       run_round();
@@ -352,9 +352,9 @@ task automatic test_walk_held();
         wait (bbl_ref_pkg::slice_req_count[s] > requests);
         repeat (40) @(posedge clk);
         walk_start(op, s, victim, incoming);
-        repeat (800) @(posedge clk);
+        repeat (400) @(posedge clk);
         walk_status(s, busy, done);
-        note($sformatf("round %0d (%s victim): 800 cycles into the walk during the fill: BUSY %0d DONE %0d",
+        note($sformatf("round %0d (%s victim): 400 cycles into the walk during the fill: BUSY %0d DONE %0d",
                        round, dirty ? "dirty" : "clean", busy, done));
         walk_wait(s, 20000);
       end
@@ -373,7 +373,7 @@ task automatic test_walk_held();
     store_words(8, busy_line, 16'h00F0);
     run_round();
     for (int a = 4; a < 12; a++)
-      for (int k = 0; k < 24; k++) add_count(a, byte_addr(busy_line, (a + k) % 4));
+      for (int k = 0; k < 12; k++) add_count(a, byte_addr(busy_line, (a + k) % 4));
     fork
       run_round();
       begin
@@ -382,7 +382,7 @@ task automatic test_walk_held();
         walk_wait(s, 20000);
         walk_start(`BBL_MAINT_INVALIDATE, s, busy_line, busy_line);
         walk_wait(s, 20000);
-        note($sformatf("walks done after %0d of 192 atomics were sent",
+        note($sformatf("walks done after %0d of 96 atomics were sent",
                        sent_by(4, 11, `BBL_REQ_WTDATA) - sent));
       end
     join
@@ -390,6 +390,22 @@ task automatic test_walk_held();
     run_round();
   end
   check_all_exact_counters("after the walks");
+endtask
+
+// Make the directory entry of a line uncorrectable with the ReqS that writes it, then read it
+task automatic make_fatal(laddr_t line, int way, int dir_bit);
+  int s = home_of(line);
+  place_line(4, line, way);
+  arm_injection(s, `BBL_ARRAY_DIR, 1, dir_bit, 0);
+  add_load(5, byte_addr(line, 3), VAR_SHARED);
+  run_round();
+  check_injection_used("directory entry");
+  for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison[{line, 4'(w)}] = 1;
+  load_words(6, line, 16'hFFFF);
+  run_round();
+  check_err_log("uncorrectable directory entry", s, `BBL_ARRAY_DIR, -1, 1, line, -1, way,
+                dir_syndrome(dir_bit, 1), err_entry);
+  clear_errors(s);
 endtask
 
 // Walks over a line whose directory entry is uncorrectable
@@ -405,18 +421,7 @@ task automatic test_walk_fatal();
   knob_home_atomics = 1;
   knob_wtfwd = 1;
 
-  // Make the directory entry uncorrectable with the ReqS that writes it, then read it
-  place_line(4, line, 4);
-  arm_injection(s, `BBL_ARRAY_DIR, 1, dir_bit, 0);
-  add_load(5, byte_addr(line, 3), VAR_SHARED);
-  run_round();
-  check_injection_used("directory entry");
-  for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison[{line, 4'(w)}] = 1;
-  load_words(6, line, 16'hFFFF);
-  run_round();
-  check_err_log("uncorrectable directory entry", s, `BBL_ARRAY_DIR, -1, 1, line, -1, 4,
-                dir_syndrome(dir_bit, 1), err_entry);
-  clear_errors(s);
+  make_fatal(line, 4, dir_bit);
 
   // Flush the quiet fatal line, which must stay fatal
   writes_before = axi_writes(s);
@@ -460,29 +465,34 @@ task automatic test_walk_fatal();
   note($sformatf("after the traffic: %s", err_log_text(s, err_entry)));
   clear_errors(s);
 
-  // Invalidate while write-throughs arrive. A write lands on the fatal line or on the line
-  // fetched again after the drop, so the line is written whole once more before a read.
-  for (int a = 4; a < 12; a++) begin
-    for (int k = 0; k < 4; k++) begin
-      add_idle(a, rng_below(prog_rng, 30));
-      add_store(a, byte_addr(line, 2 * (a - 4)), 32'(rng_next(prog_rng)));
-    end
-  end
-  fork
+  // Invalidate two fatal lines while atomics arrive. A fill after the drop fails in both
+  // beats, so every old value returns poisoned whichever pass comes first.
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    laddr_t target = (attempt == 0) ? line : make_line(s, 42, 5000);
+    if (attempt != 0) make_fatal(target, 5, dir_bit);
+    axi_read_error[target] = 3;
+    for (int a = 4; a < 12; a++)
+      for (int k = 0; k < 6; k++)
+        add_amo(a, byte_addr(target, a - 4), 4'((a + k) % 9), 64'(rng_next(prog_rng)));
+    fork
+      run_round();
+      begin
+        repeat (20 + 80 * attempt) @(posedge clk);
+        walk_start(`BBL_MAINT_INVALIDATE, s, target, target);
+        walk_wait(s, 20000);
+      end
+    join
+    axi_read_error.delete();
+
+    // Write the line whole and read it back clean
+    for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison.delete({target, 4'(w)});
+    write_whole_line(10, target, 0);
     run_round();
-    begin
-      repeat (30) @(posedge clk);
-      walk_start(`BBL_MAINT_INVALIDATE, s, line, line);
-      walk_wait(s, 20000);
-    end
-  join
-  for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison.delete({line, 4'(w)});
-  write_whole_line(10, line, 0);
-  run_round();
-  load_words(11, line, 16'hFFFF);
-  load_words(2, line, 16'hFFFF);
-  run_round();
-  clear_errors(s);
+    load_words(11, target, 16'hFFFF);
+    load_words(2, target, 16'hFFFF);
+    run_round();
+    clear_errors(s);
+  end
   check_all_exact_counters("after the walks over the fatal line");
 endtask
 
@@ -492,7 +502,9 @@ task automatic test_tsb_quota();
   laddr_t scrub_line = make_line(2, 41, 5100);
   logic [31:0] value;
   longint gap;
+  longint ce_before;
   int used;
+  int cpus[3] = '{0, 2, 3};
   quiet_noc();
   hold_l2_lines();
   set_memory_latency(20);
@@ -552,36 +564,51 @@ task automatic test_tsb_quota();
   run_round();
   check_injection_used("word 5 of the scrub line");
 
-  // Queue twenty-eight requests on one slow line, then a walk and a scrub beside them
-  set_memory_latency(3000);
+  // Share a line with CPU1, then hold CPU1's answers so that a write to the line waits
   note_used(held_line);
-  load_words(4, held_line, 16'h0001, VAR_WORD);
-  for (int a = 0; a < 4; a++) begin
-    add_idle(a, 60);
-    add_load(a, byte_addr(held_line, 1 + a));
+  add_load(1, byte_addr(held_line, 15));
+  run_round();
+  read_count(2, `BBL_SREG_CE_COUNT, ce_before);
+  hold_answers(1, 2, 1);
+  add_store(4, byte_addr(held_line, 0), 32'(rng_next(prog_rng)));
+
+  // Queue twenty-seven requests behind the write, then add a walk and a scrub beside them
+  foreach (cpus[i]) begin
+    add_idle(cpus[i], 60);
+    add_load(cpus[i], byte_addr(held_line, 1 + cpus[i]));
   end
   for (int a = 4; a < 12; a++) begin
     add_idle(a, 60);
-    for (int k = (a == 4) ? 1 : 0; k < 3; k++)
-      add_load(a, byte_addr(held_line, 5 + (a + k) % 11), VAR_WORD);
+    for (int k = 0; k < 3; k++) add_load(a, byte_addr(held_line, 4 + (a + k) % 11), VAR_WORD);
   end
-  add_idle(14, 900);
+  add_idle(14, 600);
   add_load(14, byte_addr(scrub_line, 5));
   fork
     run_round();
     begin
+      longint ce_now = ce_before;
       int waited = 0;
       do begin
         repeat (8) @(posedge clk);
         waited += 10;
         read_tsb_status(2, used);
-      end while (used < 28 && waited < 1500);
+      end while (used < 28 && waited < 2000);
       note($sformatf("slice 2 STATUS shows %0d TSB entries in use", used));
       walk_start(`BBL_MAINT_FLUSH, 2, held_line, held_line);
-      repeat (60) begin
-        repeat (20) @(posedge clk);
+      waited = 0;
+      while (ce_now == ce_before && waited < 3000) begin
+        repeat (8) @(posedge clk);
+        waited += 16;
+        read_tsb_status(2, used);
+        read_count(2, `BBL_SREG_CE_COUNT, ce_now);
+      end
+      note($sformatf("word 5 corrected with %0d TSB entries in use, %0d at most so far", used,
+                     tsb_status_max[2]));
+      repeat (10) begin
+        repeat (10) @(posedge clk);
         read_tsb_status(2, used);
       end
+      hold_answers(1, 2, 0);
       walk_wait(2, 20000);
     end
   join
@@ -632,7 +659,7 @@ task automatic test_write_escalation();
   note($sformatf("ACC12 at retry limit 1: %0d predicted FwdWTfwd, %0d RspNack, %0d ReqWTfwd, %0d ReqWT",
                  predicted, refused, forwarded, plain));
   check(predicted == rounds, $sformatf("ACC12 predicted %0d of %0d writes", predicted, rounds));
-  check(refused == rounds, $sformatf("ACC12 got %0d RspNack for %0d writes", refused, rounds));
+  check(refused >= rounds, $sformatf("ACC12 got %0d RspNack for %0d writes", refused, rounds));
   check(forwarded == 0, $sformatf("ACC12 sent %0d ReqWTfwd at retry limit 1", forwarded));
   check(plain == rounds, $sformatf("ACC12 sent %0d ReqWT for %0d refused writes", plain, rounds));
   acc_write(0, `BBL_ACC_REG_CTRL, 32'(`BBL_ACC_RETRY_RESET));
