@@ -332,8 +332,13 @@ mixed_soak 101, predicted_read_pending_owner, release_during_predicted_write,
 model_wb_copy_predicted_read, model_wtfwd_during_writeback and
 wtfwd_in_writeback) were run again after the group was changed to follow
 predicted forwards at the cache's ports, and the first version of the group is
-not counted. "Reachable" means that a legal stimulus can produce the bin and a
-test is missing.
+not counted. The six tests of ``dv/tb/tb_sys_coverage.svh`` (amo_poison_ops,
+owner_split, walk_held, walk_fatal, tsb_quota and write_escalation, seed 1
+each) were written later and run alone in the coverage build of the current
+tree. The bins that they hit are counted in the table below and left out of
+the lists that follow. The whole ``make coverage`` has not been run again with
+them, so the other bins are those of the earlier measurement. "Reachable"
+means that a legal stimulus can produce the bin and a test is missing.
 
 ==========================  ========  =====
 covergroup                  bins hit  total
@@ -343,18 +348,18 @@ covergroup                  bins hit  total
 ``cg_acc_predict``                11     11
 ``cg_acc_wcb``                    15     17
 ``cg_errors``                     17     19
-``cg_home_amo``                   36     49
-``cg_home_fwd``                   29     35
+``cg_home_amo``                   49     49
+``cg_home_fwd``                   33     35
 ``cg_home_lookup``                66     78
-``cg_home_mask``                  37     44
+``cg_home_mask``                  39     44
 ``cg_home_owner``                 51     53
 ``cg_home_retry``                 21     23
-``cg_home_walk``                  21     29
+``cg_home_walk``                  26     29
 ``cg_mesi_fwd``                   34     53
 ``cg_mesi_l2``                    11     39
-``cg_tsb_quota``                  32     41
+``cg_tsb_quota``                  38     41
 ``cg_tsb_wake``                    3      3
-all                              412    523
+all                              442    523
 ==========================  ========  =====
 
 cg_acc_escalation
@@ -408,33 +413,6 @@ cg_errors
        the line with the error, and in every tag error of the tests it named
        owned words.
 
-cg_home_amo
-^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 10 40
-
-   * - bins
-     - reachable
-     - case
-   * - ``cg_home_amo.x_op_width_poison.and_op_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.and_op_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.max_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.max_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.maxu_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.min_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.min_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.minu_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.minu_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.or_op_x_pair_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.or_op_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.swap_x_word_x_poisoned``,
-       ``cg_home_amo.x_op_width_poison.xor_op_x_word_x_poisoned``
-     - yes
-     - An atomic of this operation and width on a poisoned old value or
-       operand. Only ADD, XOR, SWAP and MAXU met poison in the tests.
-
 cg_home_fwd
 ^^^^^^^^^^^
 
@@ -445,21 +423,10 @@ cg_home_fwd
    * - bins
      - reachable
      - case
-   * - ``cg_home_fwd.x_type_targets.fwd_req_o_x_several``,
-       ``cg_home_fwd.x_type_targets.fwd_req_o_x_two``
-     - yes
-     - A ReqO whose mask covers words of two or more other owners. The tests
-       move ownership between two agents at a time.
    * - ``cg_home_fwd.x_type_targets.fwd_wb_ack_x_several``,
        ``cg_home_fwd.x_type_targets.fwd_wb_ack_x_two``
      - no
      - FwdWBAck is a single forward to the sender of the ReqWB.
-   * - ``cg_home_fwd.x_type_targets.fwd_wtfwd_x_several``,
-       ``cg_home_fwd.x_type_targets.fwd_wtfwd_x_two``
-     - yes
-     - A ReqWTfwd over words owned by two or more other accelerators. No test
-       splits a line's ownership between accelerators before a forwarded
-       write-through.
 
 cg_home_lookup
 ^^^^^^^^^^^^^^
@@ -506,12 +473,6 @@ cg_home_mask
      - A translation unit asks for whole lines, and a compute unit escalates
        with a ReqS for the whole line. No agent sends a ReqS for part of a
        line.
-   * - ``cg_home_mask.x_type_shape.req_wt_x_whole_line``,
-       ``cg_home_mask.x_type_shape.req_wtfwd_x_whole_line``
-     - yes
-     - A write-through of all 16 words of a line. The accelerator tests never
-       fill a whole line in the write-coalescing buffer before a release, and
-       the compute units write single words.
    * - ``cg_home_mask.x_type_shape.req_wtdata_x_both_halves``,
        ``cg_home_mask.x_type_shape.req_wtdata_x_whole_line``
      - no
@@ -568,20 +529,25 @@ cg_home_walk
    * - bins
      - reachable
      - case
-   * - ``cg_home_walk.x_op_line_held.flush_x_clean_x_held``,
-       ``cg_home_walk.x_op_line_held.flush_x_dirty_x_held``,
-       ``cg_home_walk.x_op_line_held.flush_x_shared_x_held``,
-       ``cg_home_walk.x_op_line_held.invalidate_x_clean_x_held``,
-       ``cg_home_walk.x_op_line_held.invalidate_x_dirty_x_held``
-     - yes
-     - A walk that meets a line held by a TSB entry in this state. Walks
-       under traffic meet held lines rarely, and no test holds a line on
-       purpose while a walk reaches it.
    * - ``cg_home_walk.x_op_line_held.flush_x_fatal_x_free``,
-       ``cg_home_walk.x_op_line_held.flush_x_fatal_x_held``,
-       ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held``
-     - yes
-     - A walk over a line whose directory entry is uncorrectable.
+       ``cg_home_walk.x_op_line_held.flush_x_fatal_x_held``
+     - unclear
+     - A FLUSH walk that picks a fatal line. In ``walk_fatal`` 21 FLUSH walks
+       over a fatal line, one on a quiet slice and 20 while compute units sent
+       atomics, ReqWT, ReqWTfwd and ReqS to the line, sampled no pass at all,
+       ended as fast as a walk over an empty range, wrote nothing to memory
+       and left the line fatal. A FLUSH therefore seems to pass over fatal
+       lines. The specification says how an INVALIDATE treats a fatal line
+       and nothing of a FLUSH, so this is allowed. It has not been checked in
+       the RTL.
+   * - ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held``
+     - unclear
+     - An INVALIDATE pass over a fatal line while a TSB entry holds it.
+       ``walk_fatal`` starts INVALIDATE walks over two fatal lines 20 and 100
+       cycles into a stream of 48 atomics to each line, and in the measured
+       run both passes found the line free. A request to a fatal line sends
+       no forward and waits for no answer, so it seems to hold its entry too
+       briefly for a walk's pass to meet it.
 
 cg_mesi_fwd
 ^^^^^^^^^^^
@@ -687,18 +653,6 @@ cg_tsb_quota
    * - bins
      - reachable
      - case
-   * - ``cg_tsb_quota.x_busy_*.empty_x_reached``
-     - yes
-     - A class quota reached while the TSB is empty, which needs a quota of 0
-       in QUOTAS. No test writes a zero quota.
-   * - ``cg_tsb_quota.x_busy_acc.low_x_reached``,
-       ``cg_tsb_quota.x_busy_cpu.low_x_reached``,
-       ``cg_tsb_quota.x_busy_cpu.mid_x_reached``
-     - yes
-     - The class at its quota while the TSB holds this few entries. With the
-       reset quota of 12 this needs the other classes to hold few entries
-       while this class fills its quota, or a lower quota in QUOTAS. No test
-       does either for this class.
    * - ``cg_tsb_quota.x_busy_*.reserved_x_open``
      - yes
      - More than 28 entries in use while this class is below its quota.
