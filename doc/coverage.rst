@@ -307,8 +307,10 @@ Further seeds
 Some bins are reached only by seeds of the random tests other than the first
 one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
 ``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
-``dv/tb/tests.txt``), and each row there is a row of ``dv/tb/tests.txt`` that
-``make test`` already runs.
+``dv/tb/tests.txt``). Most rows there are rows of ``dv/tb/tests.txt`` that
+``make test`` already runs. The directed tests of
+``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops run longer than 20 s
+each, so only ``make coverage`` runs them.
 
 Report
 ~~~~~~
