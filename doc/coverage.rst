@@ -345,7 +345,7 @@ means that a legal stimulus can produce the bin and a test is missing.
 ==========================  ========  =====
 covergroup                  bins hit  total
 ==========================  ========  =====
-``cg_acc_escalation``              1      2
+``cg_acc_escalation``              2      2
 ``cg_acc_op``                     27     27
 ``cg_acc_predict``                11     11
 ``cg_acc_wcb``                    15     17
@@ -361,24 +361,8 @@ covergroup                  bins hit  total
 ``cg_mesi_l2``                    11     39
 ``cg_tsb_quota``                  38     41
 ``cg_tsb_wake``                    3      3
-all                              442    523
+all                              443    523
 ==========================  ========  =====
-
-cg_acc_escalation
-^^^^^^^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 10 40
-
-   * - bins
-     - reachable
-     - case
-   * - ``cg_acc_escalation.cp_escalation.write_as_req_wt``
-     - yes
-     - A forwarded write-through whose every round is nacked up to the retry
-       limit, then sent as ReqWT. No test keeps an accelerator's
-       write-throughs refused that long.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -657,7 +641,11 @@ cg_tsb_quota
      - case
    * - ``cg_tsb_quota.x_busy_*.reserved_x_open``
      - yes
-     - More than 28 entries in use while this class is below its quota.
-       Entries above 28 come only from walks, scrubs and wakes, and no test
-       runs a walk or scrub while the TSB is that full without this class at
-       its quota.
+     - An allocation that finds more than 28 entries in use while this
+       class is below its quota. ``tsb_quota`` sets every quota to 28, holds
+       a write to a Shared line on an ack held in the NoC with 27 requests
+       behind it, and then runs a walk over the line and the scrub of a
+       corrected word. ``STATUS``, read about every 20 cycles, showed 29
+       entries in use at most, so no allocation seems to have found more than
+       28. A second walk or scrub would have to take an entry while the first
+       one still holds its own.
