@@ -309,7 +309,7 @@ one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
 ``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
 ``dv/tb/tests.txt``). Most rows there are rows of ``dv/tb/tests.txt`` that
 ``make test`` already runs. The directed tests of
-``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops run longer than 20 s
+``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops take 20 s or more
 each, so only ``make coverage`` runs them.
 
 Report
