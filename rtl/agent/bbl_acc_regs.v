@@ -29,12 +29,20 @@ module bbl_acc_regs #(
 );
 
   localparam CONFIG_W = 16;
+  localparam TYPE_W = `BBL_ACFG_R_TYPE_MSB - `BBL_ACFG_R_TYPE_LSB + 1;
+  localparam CID_W = `BBL_ACFG_R_CID_MSB - `BBL_ACFG_R_CID_LSB + 1;
   localparam [31:0] CTRL_RESET = {24'd0, `BBL_ACC_RETRY_RESET};
-  localparam [CONFIG_W-1:0] PREDICT_FIELDS = 16'hF2F2;
 
-  reg  [CONFIG_W-1:0] config_reg;
+  // Stored fields of CONFIG without the prediction fields
+  reg                 r_en_reg;
+  reg  [  TYPE_W-1:0] r_type_reg;
+  reg                 w_en_reg;
+  reg  [  TYPE_W-1:0] w_type_reg;
+  wire                r_op;
+  wire [   CID_W-1:0] r_cid;
+  wire                w_op;
+  wire [   CID_W-1:0] w_cid;
   reg  [CONFIG_W-1:0] config_next;
-  wire [CONFIG_W-1:0] predict_word;
   wire [        31:0] build_word;
   reg  [         7:0] retry_reg;
   reg  [         7:0] retry_next;
@@ -56,7 +64,14 @@ module bbl_acc_regs #(
   assign hit_ctrl = (s_apb_paddr == `BBL_ACC_REG_CTRL);
   assign hit_status = (s_apb_paddr == `BBL_ACC_REG_STATUS);
   assign hit_build = (s_apb_paddr == `BBL_ACC_REG_BUILD);
-  assign config_word = config_reg | predict_word;
+  assign config_word[`BBL_ACFG_R_EN_BIT] = r_en_reg;
+  assign config_word[`BBL_ACFG_R_OP_BIT] = r_op;
+  assign config_word[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB] = r_type_reg;
+  assign config_word[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB] = r_cid;
+  assign config_word[`BBL_ACFG_W_EN_BIT] = w_en_reg;
+  assign config_word[`BBL_ACFG_W_OP_BIT] = w_op;
+  assign config_word[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB] = w_type_reg;
+  assign config_word[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB] = w_cid;
   assign retry_limit = retry_reg;
   assign flush_start  = write && hit_ctrl && s_apb_pstrb[1] &&
                         s_apb_pwdata[`BBL_ACC_CTRL_FLUSH_BIT] && !flush_busy;
@@ -100,11 +115,17 @@ module bbl_acc_regs #(
   always @(posedge clk) begin
     if (rst) begin
       ready_reg  <= 1'b0;
-      config_reg <= {CONFIG_W{1'b0}};
+      r_en_reg   <= 1'b0;
+      r_type_reg <= {TYPE_W{1'b0}};
+      w_en_reg   <= 1'b0;
+      w_type_reg <= {TYPE_W{1'b0}};
       retry_reg  <= CTRL_RESET[7:0];
     end else begin
       ready_reg  <= 1'b1;
-      config_reg <= config_next & ~PREDICT_FIELDS;
+      r_en_reg   <= config_next[`BBL_ACFG_R_EN_BIT];
+      r_type_reg <= config_next[`BBL_ACFG_R_TYPE_MSB:`BBL_ACFG_R_TYPE_LSB];
+      w_en_reg   <= config_next[`BBL_ACFG_W_EN_BIT];
+      w_type_reg <= config_next[`BBL_ACFG_W_TYPE_MSB:`BBL_ACFG_W_TYPE_LSB];
       retry_reg  <= retry_next;
     end
   end
@@ -121,19 +142,45 @@ module bbl_acc_regs #(
   // Keep the prediction fields only where prediction is built
   generate
     if (PRED_EN != 0) begin : predict_gen
-      reg [CONFIG_W-1:0] predict_reg;
+      reg             r_op_reg;
+      reg [CID_W-1:0] r_cid_reg;
+      reg             w_op_reg;
+      reg [CID_W-1:0] w_cid_reg;
 
       always @(posedge clk) begin
         if (rst) begin
-          predict_reg <= {CONFIG_W{1'b0}};
+          r_op_reg  <= 1'b0;
+          r_cid_reg <= {CID_W{1'b0}};
+          w_op_reg  <= 1'b0;
+          w_cid_reg <= {CID_W{1'b0}};
         end else begin
-          predict_reg <= config_next & PREDICT_FIELDS;
+          r_op_reg  <= config_next[`BBL_ACFG_R_OP_BIT];
+          r_cid_reg <= config_next[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB];
+          w_op_reg  <= config_next[`BBL_ACFG_W_OP_BIT];
+          w_cid_reg <= config_next[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB];
         end
       end
 
-      assign predict_word = predict_reg;
+      assign r_op  = r_op_reg;
+      assign r_cid = r_cid_reg;
+      assign w_op  = w_op_reg;
+      assign w_cid = w_cid_reg;
     end else begin : no_predict_gen
-      assign predict_word = {CONFIG_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Writes to the prediction fields are dropped
+      wire predict_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign predict_unused = ^{
+        config_next[`BBL_ACFG_R_OP_BIT],
+        config_next[`BBL_ACFG_R_CID_MSB:`BBL_ACFG_R_CID_LSB],
+        config_next[`BBL_ACFG_W_OP_BIT],
+        config_next[`BBL_ACFG_W_CID_MSB:`BBL_ACFG_W_CID_LSB]
+      };
+      assign r_op = 1'b0;
+      assign r_cid = {CID_W{1'b0}};
+      assign w_op = 1'b0;
+      assign w_cid = {CID_W{1'b0}};
     end
   endgenerate
 
