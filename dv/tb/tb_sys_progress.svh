@@ -5,6 +5,7 @@ localparam int SHARE_WINDOW = 10000;
 localparam int THROUGHPUT_WINDOW = 10000;
 localparam int READER_READS = 150;
 localparam int READER_RSP_DELAY = 40;
+localparam int READER_WRITERS = 4;
 
 localparam int FEED_FLOOD = 0;
 localparam int FEED_SHARE = 1;
@@ -777,17 +778,21 @@ task automatic test_class_share();
        "acc%0d: %0d loads fed, %0d ReqV sent", a, fed[a], bbl_ref_pkg::sent_count[a][`BBL_REQ_V]));
 endtask
 
-// One reader against two writers at one retry limit
+// One reader against the writers at one retry limit
 task automatic reader_part(int part, int limit);
+  int writer_mask = (1 << READER_WRITERS) - 1;
+  string stores = "";
   reader_line = make_line(3, 33 + part, 2100 + part);
 
   // A write-through accelerator takes the testbench's retry limit
   if (cache_agent(12)) acc_write(0, `BBL_ACC_REG_CTRL, limit);
   else knob_retry_limit = limit;
   bbl_ref_pkg::progress_clear();
-  set_active(16'h1003);
+  set_active(16'h1000 | writer_mask);
+
+  // Read the words above the writers' own, one at a time
   for (int k = 0; k < READER_READS; k++) begin
-    add_load(12, byte_addr(reader_line, 2 + k % 14), VAR_WORD);
+    add_load(12, byte_addr(reader_line, READER_WRITERS + k % (16 - READER_WRITERS)), VAR_WORD);
     add(12, make_op(OP_ACQUIRE));
   end
   add(12, make_op(OP_RELEASE));
@@ -798,7 +803,7 @@ task automatic reader_part(int part, int limit);
   feeding = 1;
   fork
     run_programs();
-    feed_agents(16'h0003, 1);
+    feed_agents(writer_mask, 1);
     begin
       while (prog[12].size() > 4) @(posedge clk);
       feeding = 0;
@@ -812,6 +817,7 @@ task automatic reader_part(int part, int limit);
   add(4, make_op(OP_END));
   run_programs();
 
+  for (int a = 0; a < READER_WRITERS; a++) stores = {stores, $sformatf(" %0d", fed[a])};
   begin
     string spread = "";
     for (int rounds = 0; rounds <= limit; rounds++)
@@ -820,15 +826,14 @@ task automatic reader_part(int part, int limit);
         spread, $sformatf(" %0d after %0d,", bbl_ref_pkg::progress_retired_after[12][rounds], rounds)
       };
     note($sformatf(
-         "retry limit %0d: accelerator 12 read %0d times with ReqV, %0d nacked rounds, longest %0d, %0d escalations; reads done:%s writers stored %0d and %0d times",
+         "retry limit %0d: accelerator 12 read %0d times with ReqV, %0d nacked rounds, longest %0d, %0d escalations; reads done:%s writers stored%s times",
          limit,
          bbl_ref_pkg::progress_requests[12],
          bbl_ref_pkg::progress_nacked_rounds[12],
          bbl_ref_pkg::progress_longest[12],
          bbl_ref_pkg::progress_escalations[12],
          spread,
-         fed[0],
-         fed[1]
+         stores
          ));
   end
   check(bbl_ref_pkg::progress_longest[12] <= limit, "a read saw more nacked rounds than its limit");
@@ -838,12 +843,20 @@ task automatic reader_part(int part, int limit);
                 bbl_ref_pkg::progress_escalations[12]);
 endtask
 
-// A reader keeps its progress bound while two CPUs fight over other words of its line
+// A reader keeps its progress bound while the CPUs fight over other words of its line
 task automatic test_reader_progress();
   acc_config[0] = acc_cfg(0, `BBL_ACFG_RTYPE_V, 1, `BBL_ACFG_WTYPE_WT);
   configure_accs();
   set_plane(PLANE_RSP, READER_RSP_DELAY, 0, 0);
   g_acc[12].u_drv.max_inflight = 1;
+
+  // Keep the line moving from writer to writer. A write-back would leave it at
+  // home, where a ReqV is never nacked.
+  g_cpu[0].u_l2.evict_pct = 0;
+  g_cpu[1].u_l2.evict_pct = 0;
+  g_cpu[2].u_l2.evict_pct = 0;
+  g_cpu[3].u_l2.evict_pct = 0;
+
   reader_part(0, 2);
   reader_part(1, int'(`BBL_ACC_RETRY_RESET));
   knob_retry_limit = int'(`BBL_ACC_RETRY_RESET);
