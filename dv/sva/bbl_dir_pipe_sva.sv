@@ -53,7 +53,14 @@ module bbl_dir_pipe_sva #(
     input logic             rsp_src_array,
     input logic             rsp_data,
     input logic             dir_write,
-    input logic [`BBL_DIR_W-1:0] dir_new
+    input logic [`BBL_DIR_W-1:0] dir_new,
+    input logic             s4_walk,
+    input logic [WAY_W-1:0] s4_way,
+    input logic [WAY_W-1:0] s4_op_way,
+    input logic             s1_error,
+    input logic             s2_error,
+    input logic             tag_event,
+    input logic             dir_event
 );
 
   // Stages advance every cycle
@@ -138,6 +145,16 @@ module bbl_dir_pipe_sva #(
 
   amo_write_after_read :
   assert property (@(posedge clk) disable iff (rst) amo_write |-> $past(amo_read, 4));
+
+  // A walk pass works on exactly the way it names
+  walk_own_way :
+  assert property (@(posedge clk) disable iff (rst) s4_walk |-> s4_way == s4_op_way);
+
+  // Error events leave one cycle after the stage that found them
+  tag_event_late :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> tag_event == $past(s1_error));
+  dir_event_late :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> dir_event == $past(s2_error));
 
   // A narrow entry keeps one owner per line. Check at every write of a new
   // entry that the line is owned whole or not at all and that every owned
@@ -225,5 +242,12 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .rsp_src_array     (s4_rsp_src_array),
     .rsp_data          (s4_rsp_data),
     .dir_write         (s4_act && s4_dir_we_reg && !s4_dir_fatal_reg),
-    .dir_new           (p_dir_new)
+    .dir_new           (p_dir_new),
+    .s4_walk           (s4_valid_reg && s4_walk),
+    .s4_way            (s4_way_reg),
+    .s4_op_way         (s4_op_reg[O_WAY+:WAY_W]),
+    .s1_error          (s1_valid_reg && (fix_valid || tag_retire)),
+    .s2_error          (s2_dir_live && (dir_rd_single || dir_rd_double)),
+    .tag_event         (tag_ce_pulse || tag_ue_pulse),
+    .dir_event         (dir_ce_pulse || dir_ue_pulse)
 );

@@ -223,9 +223,7 @@ module bbl_dir_pipe #(
     input  wire [`BBL_LINE_ADDR_W-`BBL_SLICE_W-SET_W-1:0] maint_tag_first,
     input  wire [`BBL_LINE_ADDR_W-`BBL_SLICE_W-SET_W-1:0] maint_tag_last,
     output wire                                           maint_report_valid,
-    output wire                                           maint_report_found,
     output wire                                           maint_report_sleep,
-    output wire [                              WAY_W-1:0] maint_report_way,
     output wire                                           maint_entry_alloc,
     output wire                                           maint_entry_retire,
     output wire                                           maint_wb_alloc,
@@ -326,7 +324,6 @@ module bbl_dir_pipe #(
   reg              s4_tag_drop_reg;
   reg              s4_copy_victim_reg;
   reg              s4_poison_all_reg;
-  reg              s4_found_reg;
   reg              s4_sleep_reg;
   wire             s4_redo;
   wire             s4_maint;
@@ -363,7 +360,6 @@ module bbl_dir_pipe #(
   wire [            WAYS-1:0] way_retired;
   wire [            WAYS-1:0] way_fatal;
   wire                        fix_valid;
-  wire [           WAY_W-1:0] fix_way;
   wire                        fix_entry_valid;
   wire [           TAG_W-1:0] fix_entry_tag;
   wire                        tag_wr_en;
@@ -374,6 +370,8 @@ module bbl_dir_pipe #(
   wire [            WAYS-1:0] used_wr_data;
   wire                        tag_inject_applied;
   wire                        dir_inject_applied;
+  wire [           WAY_W-1:0] tag_log_way;
+  wire [ `BBL_SYNDROME_W-1:0] tag_log_syndrome;
 
   assign s1_addr = s1_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
   assign s1_set = s1_addr[`BBL_SLICE_W+:SET_W];
@@ -394,8 +392,8 @@ module bbl_dir_pipe #(
       .inject_bit     (inject_bit),
       .inject_way     (inject_way),
       .inject_applied (tag_inject_applied),
-      .err_way        (tag_err_way),
-      .err_syndrome   (tag_err_syndrome),
+      .err_way        (tag_log_way),
+      .err_syndrome   (tag_log_syndrome),
       .init_busy      (init_busy),
       .rd_en          (s0_valid),
       .rd_set         (s0_set),
@@ -408,7 +406,6 @@ module bbl_dir_pipe #(
       .way_retired    (way_retired),
       .way_fatal      (way_fatal),
       .fix_valid      (fix_valid),
-      .fix_way        (fix_way),
       .fix_entry_valid(fix_entry_valid),
       .fix_entry_tag  (fix_entry_tag),
       .wr_en          (tag_wr_en),
@@ -470,12 +467,13 @@ module bbl_dir_pipe #(
   );
 
   // Read the directory at the way that the operation works on
-  wire [ `BBL_DIR_W-1:0] dir_rd_entry;
-  wire [DIR_STORE_W-1:0] dir_rd_word;
-  wire                   dir_rd_single;
-  wire                   dir_rd_double;
-  wire                   dir_wr_en;
-  wire [DIR_STORE_W-1:0] dir_wr_entry;
+  wire [     `BBL_DIR_W-1:0] dir_rd_entry;
+  wire [    DIR_STORE_W-1:0] dir_rd_word;
+  wire [`BBL_SYNDROME_W-1:0] dir_log_syndrome;
+  wire                       dir_rd_single;
+  wire                       dir_rd_double;
+  wire                       dir_wr_en;
+  wire [    DIR_STORE_W-1:0] dir_wr_entry;
 
   bbl_dir_array #(
       .SETS  (SETS),
@@ -487,7 +485,7 @@ module bbl_dir_pipe #(
       .inject_double (inject_double),
       .inject_bit    (inject_bit),
       .inject_applied(dir_inject_applied),
-      .rd_syndrome   (dir_err_syndrome),
+      .rd_syndrome   (dir_log_syndrome),
 
       .rd_en    (s1_valid_reg),
       .rd_addr  ({s1_set, s1_way}),
@@ -506,10 +504,32 @@ module bbl_dir_pipe #(
   wire tag_retire;
 
   assign tag_retire = (way_double != {WAYS{1'b0}});
-  assign tag_ce_pulse = s1_valid_reg && fix_valid && !tag_retire;
-  assign tag_ue_pulse = s1_valid_reg && tag_retire;
-  assign tag_err_set = s1_set;
   assign inject_applied = tag_inject_applied || dir_inject_applied;
+
+  // Log tag errors one stage late from flops, so that no error port leaves
+  // through the tag decoders. The S2 way to fix is the logged way.
+  reg                       tag_ce_reg;
+  reg                       tag_ue_reg;
+  reg [`BBL_SYNDROME_W-1:0] tag_syndrome_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_ce_reg <= 1'b0;
+      tag_ue_reg <= 1'b0;
+    end else begin
+      tag_ce_reg <= s1_valid_reg && fix_valid && !tag_retire;
+      tag_ue_reg <= s1_valid_reg && tag_retire;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_syndrome_reg <= tag_log_syndrome;
+  end
+
+  assign tag_ce_pulse = tag_ce_reg;
+  assign tag_ue_pulse = tag_ue_reg;
+  assign tag_err_set = s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W];
+  assign tag_err_syndrome = tag_syndrome_reg;
 
   // S1 to S2
   reg                      s2_hit_reg;
@@ -536,11 +556,13 @@ module bbl_dir_pipe #(
     s2_tsb_match_owner_reg <= tsb_match_owner;
     s2_tsb_match_idx_reg   <= tsb_match_idx;
     s2_fix_reg             <= fix_valid || tag_retire;
-    s2_fix_way_reg         <= tag_retire ? tag_err_way : fix_way;
+    s2_fix_way_reg         <= tag_log_way;
     s2_fix_valid_reg       <= !tag_retire && fix_entry_valid;
     s2_fix_tag_reg         <= tag_retire ? {TAG_W{1'b1}} : fix_entry_tag;
     s2_used_reg            <= way_used;
   end
+
+  assign tag_err_way = s2_fix_way_reg;
 
   // S2: directory check, counted only for a way that holds the line or victim
   wire s2_dir_live;
@@ -555,12 +577,34 @@ module bbl_dir_pipe #(
       (s2_hit_reg || s2_pick_live ||
        (s2_victim_found_reg && s2_victim_valid_reg && !s2_walk &&
         (s2_op_reg[O_KIND+:KIND_W] != OP_DONE)));
-  assign dir_ce_pulse = s2_dir_live && dir_rd_single;
-  assign dir_ue_pulse = s2_dir_live && dir_rd_double;
-  assign dir_err_set = s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W];
-  assign dir_err_way = s2_way_reg;
-  assign dir_err_addr = s2_hit_reg ? s2_op_reg[O_ADDR+:`BBL_LINE_ADDR_W] :
-      {s2_victim_tag_reg, dir_err_set, slice_id};
+
+  // Log directory errors one stage late from flops, as for tags
+  reg                        dir_ce_reg;
+  reg                        dir_ue_reg;
+  reg [ `BBL_SYNDROME_W-1:0] dir_syndrome_reg;
+  reg [`BBL_LINE_ADDR_W-1:0] dir_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dir_ce_reg <= 1'b0;
+      dir_ue_reg <= 1'b0;
+    end else begin
+      dir_ce_reg <= s2_dir_live && dir_rd_single;
+      dir_ue_reg <= s2_dir_live && dir_rd_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    dir_syndrome_reg <= dir_log_syndrome;
+    dir_addr_reg <= s2_hit_reg ? s2_op_reg[O_ADDR+:`BBL_LINE_ADDR_W] :
+        {s2_victim_tag_reg, s2_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W], slice_id};
+  end
+
+  assign dir_ce_pulse = dir_ce_reg;
+  assign dir_ue_pulse = dir_ue_reg;
+  assign dir_err_set = s3_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W];
+  assign dir_err_addr = dir_addr_reg;
+  assign dir_err_syndrome = dir_syndrome_reg;
 
   // Decide in S2 whether the pass will read for a write pass, so that the
   // write pass's S0 slot is asked for in S3 only when it will be used. This
@@ -648,6 +692,8 @@ module bbl_dir_pipe #(
     s3_used_reg            <= s2_used_reg;
     s3_dir_reg             <= dir_rd_word;
   end
+
+  assign dir_err_way = s3_way_reg;
 
   // S3: protocol decision and payload reads
   wire                    p_wait_line;
@@ -1004,10 +1050,29 @@ module bbl_dir_pipe #(
     s4_hit_reg     <= s3_hit_reg;
   end
 
-  // Count first passes and replays
-  assign count_lookup = s4_act && (s4_kind == OP_REQ) &&
-      (s4_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
-  assign count_retry = s4_act && (s4_kind == OP_WAKE) && !s4_maint;
+  // Count first passes and replays, decided in S3 so that the S4 events
+  // leave from flops
+  wire [KIND_W-1:0] s3_kind;
+  wire              s3_act;
+  reg               count_lookup_reg;
+  reg               count_retry_reg;
+
+  assign s3_kind = s3_op_reg[O_KIND+:KIND_W];
+  assign s3_act  = s3_valid_reg && (!(s3_fix_reg || s3_dir_fatal_reg) || (s3_kind == OP_AMO));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_lookup_reg <= 1'b0;
+      count_retry_reg  <= 1'b0;
+    end else begin
+      count_lookup_reg <= s3_act && (s3_kind == OP_REQ) &&
+          (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
+      count_retry_reg <= s3_act && (s3_kind == OP_WAKE) && !s3_maint;
+    end
+  end
+
+  assign count_lookup = count_lookup_reg;
+  assign count_retry = count_retry_reg;
   assign count_src = s4_op_reg[O_SRC+:`BBL_AGENT_W];
   assign count_hit = s4_hit_reg;
 
@@ -1094,7 +1159,6 @@ module bbl_dir_pipe #(
     s4_tag_drop_reg    <= p_tag_drop;
     s4_copy_victim_reg <= p_copy_victim;
     s4_poison_all_reg  <= p_rsp_poison_all;
-    s4_found_reg       <= s3_pick_found;
     s4_sleep_reg       <= p_wait_line;
   end
 
@@ -1111,9 +1175,7 @@ module bbl_dir_pipe #(
 
   // Report each walk pass, and the entries and write-back slots it takes
   assign maint_report_valid = s4_act && s4_walk;
-  assign maint_report_found = s4_found_reg;
   assign maint_report_sleep = s4_sleep_reg;
-  assign maint_report_way = s4_way_reg;
   assign maint_entry_alloc = s4_act && (s4_kind == OP_MAINT) && s4_keep;
   assign maint_entry_retire = s4_tsb_retire && s4_maint;
   assign maint_wb_alloc = s4_wb_alloc && s4_maint;

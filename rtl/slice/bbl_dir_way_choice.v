@@ -96,10 +96,7 @@ module bbl_dir_way_choice #(
       .victim_valid(victim_valid)
   );
 
-  // Let a walk pass take the lowest wanted way from the start way in its way
-  // field, in place of a victim
-  wire [WAY_W-1:0] pick_way;
-
+  // Let a walk pass check the way in its way field in place of a victim
   bbl_maint_pick #(
       .WAYS (WAYS),
       .TAG_W(TAG_W)
@@ -107,7 +104,7 @@ module bbl_dir_way_choice #(
       .clk           (clk),
       .maint         (walk),
       .invalidate    (walk_invalidate),
-      .start_way     (op_way),
+      .way           (op_way),
       .tag_first     (walk_tag_first),
       .tag_last      (walk_tag_last),
       .way_valid     (way_valid),
@@ -116,7 +113,6 @@ module bbl_dir_way_choice #(
       .way_retired   (way_retired),
       .way_fatal     (way_fatal),
       .way_held      (way_held),
-      .pick_way      (pick_way),
       .s2_live       (s2_pick_live),
       .s3_found_reg  (s3_pick_found),
       .s3_held_reg   (s3_pick_held),
@@ -124,13 +120,13 @@ module bbl_dir_way_choice #(
   );
 
   // Work on the entry's own way, the hit way, the victim or the walked way
-  assign way = (((op_kind == OP_DONE) && !hit) || (op_kind == OP_AMO)) ? op_way :
-      hit ? hit_way : walk ? pick_way : victim_way;
+  assign way = (((op_kind == OP_DONE) && !hit) || (op_kind == OP_AMO) || walk) ? op_way :
+      hit ? hit_way : victim_way;
 
   // Read the tag of the victim or the walked way through one mux
   wire [WAY_W-1:0] tag_way;
 
-  assign tag_way = walk ? pick_way : victim_way;
+  assign tag_way = walk ? op_way : victim_way;
   assign victim_tag = way_tag[tag_way*TAG_W+:TAG_W];
 
 endmodule

@@ -1,4 +1,4 @@
-// Maintenance way choice
+// Maintenance way check
 
 `include "bbl_defs.vh"
 
@@ -9,10 +9,10 @@ module bbl_maint_pick #(
 ) (
     input wire clk,
 
-    // S1 tag read and the range of the walked set
+    // S1 tag read, the pass's own way and the range of the walked set
     input wire                  maint,
     input wire                  invalidate,
-    input wire [     WAY_W-1:0] start_way,
+    input wire [     WAY_W-1:0] way,
     input wire [     TAG_W-1:0] tag_first,
     input wire [     TAG_W-1:0] tag_last,
     input wire [      WAYS-1:0] way_valid,
@@ -22,9 +22,6 @@ module bbl_maint_pick #(
     input wire [      WAYS-1:0] way_fatal,
     input wire [      WAYS-1:0] way_held,
 
-    // S1 choice
-    output reg [WAY_W-1:0] pick_way,
-
     // Directory read in S2 is of a valid line, and the S3 outcome
     output wire s2_live,
     output reg  s3_found_reg,
@@ -32,35 +29,24 @@ module bbl_maint_pick #(
     output reg  s3_retired_reg
 );
 
-  integer index;
+  // Select the pass's way
+  wire [TAG_W-1:0] tag;
+  wire             valid;
+  wire             retired;
 
-  // Mark the ways this walk handles
-  reg [WAYS-1:0] in_range;
-  reg [WAYS-1:0] wanted;
+  assign tag = way_tag[way*TAG_W+:TAG_W];
+  assign valid = way_valid[way];
+  assign retired = way_retired[way];
 
-  always @* begin
-    for (index = 0; index < WAYS; index = index + 1) begin
-      in_range[index] = (way_tag[index*TAG_W+:TAG_W] >= tag_first) &&
-          (way_tag[index*TAG_W+:TAG_W] <= tag_last);
-      wanted[index] = (index >= start_way) && !way_double[index] &&
-          ((way_valid[index] && in_range[index] && (invalidate || !way_fatal[index])) ||
-           (invalidate && way_retired[index]));
-    end
-  end
-
-  // Take the lowest wanted way
+  // Check whether this walk handles it
+  wire in_range;
+  wire wanted;
   wire found;
 
-  assign found = maint && (wanted != {WAYS{1'b0}});
-
-  always @* begin
-    pick_way = {WAY_W{1'b0}};
-    for (index = WAYS - 1; index >= 0; index = index - 1) begin
-      if (wanted[index]) begin
-        pick_way = index[WAY_W-1:0];
-      end
-    end
-  end
+  assign in_range = (tag >= tag_first) && (tag <= tag_last);
+  assign wanted = !way_double[way] &&
+      ((valid && in_range && (invalidate || !way_fatal[way])) || (invalidate && retired));
+  assign found = maint && wanted;
 
   // Carry the outcome to S3
   reg s2_found_reg;
@@ -71,8 +57,8 @@ module bbl_maint_pick #(
 
   always @(posedge clk) begin
     s2_found_reg   <= found;
-    s2_held_reg    <= way_held[pick_way];
-    s2_retired_reg <= way_retired[pick_way];
+    s2_held_reg    <= way_held[way];
+    s2_retired_reg <= retired;
     s3_found_reg   <= s2_found_reg;
     s3_held_reg    <= s2_held_reg;
     s3_retired_reg <= s2_retired_reg;

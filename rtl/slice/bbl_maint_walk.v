@@ -38,9 +38,7 @@ module bbl_maint_walk #(
 
     // Outcome of each pass in S4, and the entries and slots it takes
     input wire                report_valid,
-    input wire                report_found,
     input wire                report_sleep,
-    input wire [   WAY_W-1:0] report_way,
     input wire                entry_alloc,
     input wire                entry_retire,
     input wire                wb_alloc,
@@ -81,6 +79,7 @@ module bbl_maint_walk #(
   reg  [        COUNT_W-1:0] entries_reg;
   reg  [       WB_SLOTS-1:0] slots_reg;
   reg                        done_reg;
+  reg                        busy_reg;
 
   // First line of the range homed at this slice
   wire [           LINE_W:0] start_line;
@@ -97,7 +96,7 @@ module bbl_maint_walk #(
   assign step_line = {1'b0, line_reg} + SLICE_STEP;
   assign walk_end  = (sets_left_reg == SET_ONE) || (step_line > {1'b0, last_reg});
 
-  // Advance over sets, and over the ways of a set from pass reports
+  // Advance over the ways of a set one pass at a time, then over sets
   always @* begin
     state_next = state_reg;
     line_next = line_reg;
@@ -122,8 +121,8 @@ module bbl_maint_walk #(
       end
       ST_WAIT: begin
         if (report_valid && !report_sleep) begin
-          if (report_found && (report_way != LAST_WAY)) begin
-            way_next   = report_way + 1'b1;
+          if (way_reg != LAST_WAY) begin
+            way_next   = way_reg + 1'b1;
             state_next = ST_ISSUE;
           end else if (walk_end) begin
             state_next = ST_DRAIN;
@@ -147,12 +146,14 @@ module bbl_maint_walk #(
     if (rst) begin
       state_reg     <= ST_IDLE;
       done_reg      <= 1'b0;
+      busy_reg      <= 1'b0;
       line_reg      <= {LINE_W{1'b0}};
       sets_left_reg <= {(SET_W + 1) {1'b0}};
       way_reg       <= {WAY_W{1'b0}};
     end else begin
       state_reg     <= state_next;
       done_reg      <= (state_reg == ST_DRAIN) && (state_next == ST_IDLE);
+      busy_reg      <= (state_next != ST_IDLE);
       line_reg      <= line_next;
       sets_left_reg <= sets_left_next;
       way_reg       <= way_next;
@@ -206,7 +207,7 @@ module bbl_maint_walk #(
   assign op_way     = way_reg;
   assign tag_first  = tag_first_reg;
   assign tag_last   = tag_last_reg;
-  assign maint_busy = (state_reg != ST_IDLE);
+  assign maint_busy = busy_reg;
   assign maint_done = done_reg;
 
 endmodule

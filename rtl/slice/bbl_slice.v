@@ -159,6 +159,14 @@ module bbl_slice #(
     end
   endgenerate
 
+  // Register the reset once, so that no unit takes the port straight to its
+  // control flops and the placer can buffer the tree from this flop
+  reg rst_reg;
+
+  always @(posedge clk) begin
+    rst_reg <= rst;
+  end
+
   // Injection results
   wire pipe_inject_applied;
   wire data_inject_applied;
@@ -172,9 +180,66 @@ module bbl_slice #(
   assign inject_applied = inject_applied_reg;
 
   always @(posedge clk) begin
-    if (rst) inject_applied_reg <= 1'b0;
+    if (rst_reg) inject_applied_reg <= 1'b0;
     else inject_applied_reg <= pipe_inject_applied || data_inject_applied;
   end
+
+  // Register the error events that the ingress and memory unit decode, so
+  // that every error port of the slice leaves from a flop
+  wire                   ingress_illegal;
+  wire                   mem_axi_err_valid;
+  wire [`BBL_ADDR_W-1:0] mem_axi_err_addr;
+  reg                    illegal_reg;
+  reg                    axi_err_valid_reg;
+  reg  [`BBL_ADDR_W-1:0] axi_err_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst_reg) begin
+      illegal_reg       <= 1'b0;
+      axi_err_valid_reg <= 1'b0;
+    end else begin
+      illegal_reg       <= ingress_illegal;
+      axi_err_valid_reg <= mem_axi_err_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    axi_err_addr_reg <= mem_axi_err_addr;
+  end
+
+  assign illegal_pulse = illegal_reg;
+  assign axi_err_valid = axi_err_valid_reg;
+  assign axi_err_addr  = axi_err_addr_reg;
+
+  // Hold every transfer output low from the first cycle of the port reset,
+  // because the units enter reset one cycle later through rst_reg
+  wire                    ingress_req_rx_ready;
+  wire [`BBL_CLASSES-1:0] ingress_req_credit;
+  wire                    rsp_rx_ready;
+  wire                    rsp_credit;
+  wire                    fwd_valid;
+  wire                    fwd_tx_ready;
+  wire [             1:0] links_rsp_valid;
+  wire [             1:0] links_rsp_tx_ready;
+  wire                    mem_awvalid;
+  wire                    mem_wvalid;
+  wire                    mem_bready;
+  wire                    mem_arvalid;
+  wire                    mem_rready;
+
+  assign s_req_rx_ready = ingress_req_rx_ready && !rst;
+  assign s_req_credit = ingress_req_credit & {`BBL_CLASSES{!rst}};
+  assign s_rsp_rx_ready = rsp_rx_ready && !rst;
+  assign s_rsp_credit = rsp_credit && !rst;
+  assign m_fwd_valid = fwd_valid && !rst;
+  assign m_fwd_tx_ready = fwd_tx_ready && !rst;
+  assign m_rsp_valid = links_rsp_valid & {2{!rst}};
+  assign m_rsp_tx_ready = links_rsp_tx_ready & {2{!rst}};
+  assign m_axi_awvalid = mem_awvalid && !rst;
+  assign m_axi_wvalid = mem_wvalid && !rst;
+  assign m_axi_bready = mem_bready && !rst;
+  assign m_axi_arvalid = mem_arvalid && !rst;
+  assign m_axi_rready = mem_rready && !rst;
 
   // Ingress to pipe
   wire                               s0_valid;
@@ -235,9 +300,7 @@ module bbl_slice #(
   wire [                  TAG_W-1:0] maint_tag_first;
   wire [                  TAG_W-1:0] maint_tag_last;
   wire                               maint_report_valid;
-  wire                               maint_report_found;
   wire                               maint_report_sleep;
-  wire [                  WAY_W-1:0] maint_report_way;
   wire                               maint_entry_alloc;
   wire                               maint_entry_retire;
   wire                               maint_wb_alloc;
@@ -441,13 +504,13 @@ module bbl_slice #(
       .ACC_EN        (ACC_EN)
   ) ingress (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_reg),
       .s_req_valid       (s_req_valid),
       .s_req_flit        (s_req_flit),
       .s_req_pool        (s_req_pool),
       .s_req_tx_ready    (s_req_tx_ready),
-      .s_req_credit      (s_req_credit),
-      .s_req_rx_ready    (s_req_rx_ready),
+      .s_req_credit      (ingress_req_credit),
+      .s_req_rx_ready    (ingress_req_rx_ready),
       .slice_id          (slice_id),
       .class_map         (class_map),
       .weights           (weights),
@@ -521,7 +584,7 @@ module bbl_slice #(
       .pay_rd_slot       (pay_rd_slot),
       .pay_rd_data       (pay_rd_data),
       .pay_rd_poison     (pay_rd_poison),
-      .illegal_pulse     (illegal_pulse)
+      .illegal_pulse     (ingress_illegal)
   );
 
   // Directory pipeline
@@ -538,7 +601,7 @@ module bbl_slice #(
       .PRED_EN   (PRED_EN)
   ) dir_pipe (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_reg),
       .inject_tag          (inject_enable && (inject_array == `BBL_ARRAY_TAG)),
       .inject_dir          (inject_enable && (inject_array == `BBL_ARRAY_DIR)),
       .inject_double       (inject_double),
@@ -692,9 +755,7 @@ module bbl_slice #(
       .maint_tag_first   (maint_tag_first),
       .maint_tag_last    (maint_tag_last),
       .maint_report_valid(maint_report_valid),
-      .maint_report_found(maint_report_found),
       .maint_report_sleep(maint_report_sleep),
-      .maint_report_way  (maint_report_way),
       .maint_entry_alloc (maint_entry_alloc),
       .maint_entry_retire(maint_entry_retire),
       .maint_wb_alloc    (maint_wb_alloc),
@@ -736,7 +797,7 @@ module bbl_slice #(
       .WAY_W (WAY_W)
   ) scrub (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_reg),
       .req_valid    (scrub_req_valid),
       .req_addr     (scrub_req_addr),
       .req_word     (scrub_req_word),
@@ -780,12 +841,12 @@ module bbl_slice #(
       .DEPTH(`BBL_RSP_CREDITS)
   ) rsp_rx (
       .clk        (clk),
-      .rst        (rst),
+      .rst        (rst_reg),
       .s_valid    (s_rsp_valid),
       .s_pool     (1'b0),
       .s_tx_ready (s_rsp_tx_ready),
-      .s_rx_ready (s_rsp_rx_ready),
-      .s_credit   (s_rsp_credit),
+      .s_rx_ready (rsp_rx_ready),
+      .s_credit   (rsp_credit),
       .entry_freed(rsp_arrive),
       .link_up    (rsp_link_up)
   );
@@ -817,7 +878,7 @@ module bbl_slice #(
       .AMO_EN   (AMO_EN)
   ) tsb (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_reg),
       .s1_lookup_addr      (s1_lookup_addr),
       .s1_lookup_set       (s1_lookup_set),
       .tsb_held_ways       (tsb_held_ways),
@@ -918,7 +979,7 @@ module bbl_slice #(
       .PRED_EN (PRED_EN)
   ) fwd_engine (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_reg),
       .slice_id       (slice_id),
       .fwd_job_valid  (fwd_job_valid),
       .fwd_job_kind   (fwd_job_kind),
@@ -934,9 +995,9 @@ module bbl_slice #(
       .fwd_job_data   (fwd_job_data),
       .fwd_job_poison (fwd_job_poison),
       .fwd_slot_free  (fwd_slot_free),
-      .m_fwd_valid    (m_fwd_valid),
+      .m_fwd_valid    (fwd_valid),
       .m_fwd_flit     (m_fwd_flit),
-      .m_fwd_tx_ready (m_fwd_tx_ready),
+      .m_fwd_tx_ready (fwd_tx_ready),
       .m_fwd_credit   (m_fwd_credit),
       .m_fwd_rx_ready (m_fwd_rx_ready)
   );
@@ -949,7 +1010,7 @@ module bbl_slice #(
       .AMO_EN        (AMO_EN)
   ) datapath (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst_reg),
       .inject_armed     (inject_enable && (inject_array == `BBL_ARRAY_DATA)),
       .inject_double    (inject_double),
       .inject_bit       (inject_bit),
@@ -979,9 +1040,9 @@ module bbl_slice #(
       .victim_poison    (victim_poison),
       .victim_mask      (victim_mask),
       .victim_slot      (victim_slot),
-      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_valid      (links_rsp_valid),
       .m_rsp_flit       (m_rsp_flit),
-      .m_rsp_tx_ready   (m_rsp_tx_ready),
+      .m_rsp_tx_ready   (links_rsp_tx_ready),
       .m_rsp_credit     (m_rsp_credit),
       .m_rsp_rx_ready   (m_rsp_rx_ready),
       .rsp_flit_sent    (rsp_flit_sent),
@@ -1020,7 +1081,7 @@ module bbl_slice #(
       .WB_SLOT_W(WB_SLOT_W)
   ) mem_unit (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_reg),
       .mem_rd_valid (mem_rd_valid),
       .mem_rd_addr  (mem_rd_addr),
       .mem_rd_tsb   (mem_rd_tsb),
@@ -1049,31 +1110,31 @@ module bbl_slice #(
       .fill_data    (fill_data),
       .fill_poison  (fill_poison),
       .fill_ready   (fill_ready),
-      .axi_err_valid(axi_err_valid),
-      .axi_err_addr (axi_err_addr),
+      .axi_err_valid(mem_axi_err_valid),
+      .axi_err_addr (mem_axi_err_addr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(mem_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wuser  (m_axi_wuser),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (mem_wvalid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (mem_bready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(mem_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
@@ -1081,7 +1142,7 @@ module bbl_slice #(
       .m_axi_ruser  (m_axi_ruser),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rready (mem_rready)
   );
 
   // Maintenance walk
@@ -1091,7 +1152,7 @@ module bbl_slice #(
       .WB_SLOTS(WB_SLOTS)
   ) maint_walk (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (rst_reg),
       .slice_id    (slice_id),
       .maint_start (maint_start),
       .maint_op    (maint_op),
@@ -1107,9 +1168,7 @@ module bbl_slice #(
       .tag_first   (maint_tag_first),
       .tag_last    (maint_tag_last),
       .report_valid(maint_report_valid),
-      .report_found(maint_report_found),
       .report_sleep(maint_report_sleep),
-      .report_way  (maint_report_way),
       .entry_alloc (maint_entry_alloc),
       .entry_retire(maint_entry_retire),
       .wb_alloc    (maint_wb_alloc),

@@ -2837,11 +2837,15 @@ module tb_slice #(
   int walk_sets_seen = 0;
   int walk_lines_seen = 0;
 
-  // Count the walk's passes: one ends each set, and one handles each line
+  // Count the walk's passes. Each pass checks one way, so the pass of the last
+  // way ends a set, and a pass that finds a line and does not sleep handles it.
+  logic walk_found_s4;
+
   always @(posedge clk) begin
-    if (!rst && dut.maint_report_valid) begin
-      if (!dut.maint_report_found) walk_sets_seen++;
-      else if (!dut.maint_report_sleep) walk_lines_seen++;
+    walk_found_s4 <= dut.dir_pipe.s3_pick_found;
+    if (!rst && dut.maint_report_valid && !dut.maint_report_sleep) begin
+      if (dut.maint_walk.way_reg == 4'd15) walk_sets_seen++;
+      if (walk_found_s4) walk_lines_seen++;
     end
   end
 
