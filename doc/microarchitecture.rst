@@ -358,8 +358,8 @@ actions to the TSB, forward engine, data path and memory unit.
 
 Two parts are modules of their own. In S1, ``bbl_dir_way_choice`` finds the
 hit way, masks the ways by class, picks the victim (``bbl_victim_select``) or
-the walked way (``bbl_maint_pick``) and registers the S1 way and the victim
-tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set matches
+checks the walked way (``bbl_maint_pick``) and registers the S1 way and the
+victim tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set matches
 an operation in S0 to S3.
 
 Toward the TSB:
@@ -768,23 +768,24 @@ so that the tag compares in S1 start at flops.
 
 A pass is an ``OP_MAINT`` operation with type ``BBL_MSG_MAINT``, class 3,
 requester 0, the set in its address, the operation (FLUSH 1, INVALIDATE 2) in
-its ``amo`` field and a start way in its ``way`` field. It enters ingress on
+its ``amo`` field and the way it checks in its ``way`` field. It enters ingress on
 the TSB candidate in any cycle that the TSB offers no DONE or WAKE, and it
 reserves a forward slot, two response flits on link 0 and a write-back slot
 like a WAKE. The walker has one pass in flight and at most two TSB entries,
 which leaves two of the four internal entries for other internal operations.
 
-In S1 the pass takes, in place of a victim, the lowest way at or above its
-start way that is valid with a tag inside ``tag_first`` to ``tag_last``. A
-FLUSH skips fatal lines. An INVALIDATE also takes every retired way of the
-set, whatever its address. Ways with an uncorrectable tag are left to the tag
-retirement, which replays the pass. The directory is read at the chosen way,
-and S3 decides with the entry:
+In S1 the pass looks at its own way only, in place of a victim, and takes it
+when it is valid with a tag inside ``tag_first`` to ``tag_last``. A FLUSH
+skips a fatal line. An INVALIDATE also takes a retired way, whatever its
+address. A way with an uncorrectable tag is left to the tag retirement, which
+replays the pass. The walk is not on a throughput path, so one way per pass
+keeps the S1 check to one tag mux and two compares, and a set takes 16 passes.
+The directory is read at the pass's way, and S3 decides with the entry:
 
 ========================================  ===================================================
 way                                       action
 ========================================  ===================================================
-none left in the set                      the walker moves to the next set
+not taken                                 the walker moves to the next way
 held by a TSB owner                       the pass waits in a TSB entry on that line and is
                                           replayed as a WAKE when the holder retires
 retired, or a fatal line (INVALIDATE)     the tag is cleared and the fatal mark dropped, with
@@ -803,10 +804,10 @@ the recalled words, because the sink writes the recalled words of a FLUSH entry
 request to the line waits behind the entry from the first pass to the DONE,
 as it would behind a victim.
 
-Every pass reports in S4 to the walker (``maint_report_*``): whether a way was
-found, whether the pass went to sleep in the TSB, and the way. The walker then
-issues the next pass at the following way, moves to the next set, or waits for
-the WAKE's report. When the last set is done it waits until its entries have
+Every pass reports in S4 to the walker (``maint_report_valid``) and says
+whether it went to sleep in the TSB (``maint_report_sleep``). The walker then
+issues the pass of the following way, moves to the next set after way 15, or
+waits for the WAKE's report. When the last set is done it waits until its entries have
 retired and until every write-back slot that was live in that cycle has been
 freed (``wb_slot_live`` from the write-back buffer). This covers the walk's
 own write-backs and victims of the range that requests evicted during the
@@ -846,6 +847,19 @@ usual response type for the request's mask, with the data taken from the line
 data and every word poisoned (``rsp_poison_all``). Writes are dropped, a ReqWB
 gets FwdWBAck, and no forward is sent. Each error is therefore logged once.
 
+Slice reset
+-----------
+
+``bbl_slice`` registers ``rst`` once (``rst_reg``) and gives that flop to every
+unit, so no unit takes the port to its control flops and the layout can buffer
+the reset tree from one flop. The units therefore enter and leave reset one
+cycle after the port. The transfer outputs of the slice (``valid``,
+``tx_ready``, ``rx_ready`` and credits on the links, ``awvalid``, ``wvalid``,
+``arvalid``, ``bready`` and ``rready``) are also gated with the port's
+``rst``, so they are low from the first cycle of reset. In the cycle after
+the port falls the units are still in reset, so every link is still down and
+nothing is accepted. Hold ``rst`` for at least two cycles.
+
 Register-side ports of the slice
 --------------------------------
 
@@ -884,6 +898,13 @@ port                     dir  meaning
 ``count_src``            out  requester of that operation
 ``count_hit``            out  the line was present at that pass
 =======================  ===  ==================================================
+
+Every output of this group leaves from a flop. The tag error events and
+their set, way and syndrome come out one cycle after S1, the directory error
+events and their fields one cycle after S2, and the counter events with S4,
+decided in S3. The illegal-request pulse and the AXI error are registered
+once in the slice. ``bbl_regs`` samples each event together with its fields,
+so the extra cycle changes nothing that software reads.
 
 The per-class counters live in ``bbl_class_counters`` beside the error log. They
 take the S4 events above and the headers of the slice's own forward and
