@@ -744,6 +744,7 @@ module bbl_dir_pipe #(
       .KIND_W (KIND_W),
       .COUNT_W(COUNT_W),
       .AMO_EN (AMO_EN),
+      .ACC_EN (ACC_EN),
       .PRED_EN(PRED_EN)
   ) protocol (
       .op_kind        (s3_op_reg[O_KIND+:KIND_W]),
