@@ -244,6 +244,23 @@ module bbl_ingress #(
   // they own whole lines, and accelerators send what compute units send
   localparam WORD_OWNERS = (ACC_EN != 0);
 
+  wire cu_allowed;
+  wire acc_allowed;
+
+  assign cu_allowed = (flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_S) ||
+      (flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
+      (flit_type == `BBL_REQ_WTFWD);
+
+  generate
+    if (ACC_EN != 0) begin : acc_types_gen
+      assign acc_allowed = (flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_WT) ||
+          (flit_type == `BBL_REQ_O) || (flit_type == `BBL_REQ_ODATA) ||
+          (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD);
+    end else begin : acc_as_cu_gen
+      assign acc_allowed = cu_allowed;
+    end
+  endgenerate
+
   always @* begin
     is_request = (flit_type >= `BBL_REQ_V) && (flit_type <= `BBL_REQ_WTFWD) &&
         ((AMO_EN != 0) || (flit_type != `BBL_REQ_WTDATA)) &&
@@ -255,18 +272,8 @@ module bbl_ingress #(
       `BBL_CLASS_CPU:
       class_allowed = (flit_type == `BBL_REQ_S) || (flit_type == `BBL_REQ_ODATA) ||
           (flit_type == `BBL_REQ_WB);
-      `BBL_CLASS_CU:
-      class_allowed = (flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_S) ||
-          (flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
-          (flit_type == `BBL_REQ_WTFWD);
-      default:
-      class_allowed = WORD_OWNERS ?
-          ((flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_WT) ||
-           (flit_type == `BBL_REQ_O) || (flit_type == `BBL_REQ_ODATA) ||
-           (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD)) :
-          ((flit_type == `BBL_REQ_V) || (flit_type == `BBL_REQ_S) ||
-           (flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
-           (flit_type == `BBL_REQ_WTFWD));
+      `BBL_CLASS_CU: class_allowed = cu_allowed;
+      default: class_allowed = acc_allowed;
     endcase
     if (!is_request) begin
       illegal_code = `BBL_ERR_TYPE;
