@@ -266,8 +266,7 @@ value or its result, never the window between them.
 Ingress (``bbl_ingress``)
 -------------------------
 
-Each class has eight slots. A slot holds the header in flops and the payload
-in a RAM. A request takes a slot on arrival. A request without data frees its
+Each class has eight slots. A request takes a slot on arrival. A request without data frees its
 slot when it leaves S0. A request with data (ReqWT, ReqWB, ReqWTfwd) keeps it
 until the pipeline frees it in S4, either because the operation completed or
 because its TSB entry retired. A ReqWTdata frees its slot in S4 of its first
@@ -280,6 +279,23 @@ the link of its parity, so the agent's order is kept. The class offers the
 head of a queue whose link has room for two flits, and when both links have
 room it takes the queues in turn. A full link therefore never holds back the
 class's requests for the other link.
+
+Selection reads only the set index and the data flag of each class head, so
+only those stay in flops. The header of a granted request is read from a
+register file in the cycle of the grant and is shown on ``s0_op_*`` in S0,
+where it replaces the fields of the S0 register. The S0 register keeps the set
+of every operation, so ``s0_set`` never waits for the register file.
+
+==================  ==============  =============  ==========================
+storage             entries x bits  kept in        register files
+==================  ==============  =============  ==========================
+set and data flag   24 x 10         flops          none (``SET_W`` + 1 bits,
+                                                   7 at 64 sets)
+request headers     24 x 72         register file  two 32x46
+payloads            24 x 528        register file  twelve 32x46
+replay queue        8 x 90          register file  two 32x46
+                                                   (``bbl_ram_fifo``)
+==================  ==============  =============  ==========================
 
 S0 selects one operation per cycle. The write pass of an atomic or a scrub
 comes first, then replays, then TSB completions and wakeups, then maintenance

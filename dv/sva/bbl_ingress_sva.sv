@@ -45,7 +45,9 @@ module bbl_ingress_sva #(
     input logic [      `BBL_CLASSES-1:0] head_link,
     input logic                          tsb_link,
     input logic [                   4:0] pipe_set_busy_mask,
-    input logic                          pipe_init
+    input logic                          pipe_init,
+    input logic                          s0_class,
+    input logic                          s0_set_agrees
 );
 
   localparam QUOTA_CAP = `BBL_TSB_ENTRIES - `BBL_TSB_RESERVED;
@@ -124,6 +126,10 @@ module bbl_ingress_sva #(
   replay_issue_clear :
   assert property (@(posedge clk) disable iff (rst) sel_replay |-> !pipe_set_busy_mask[0]);
 
+  // The header read for a class request names the set that selection compared
+  class_header_set :
+  assert property (@(posedge clk) disable iff (rst) s0_class |-> s0_set_agrees);
+
 endmodule
 
 bind bbl_ingress bbl_ingress_sva #(
@@ -166,8 +172,10 @@ bind bbl_ingress bbl_ingress_sva #(
     .sel_replay(sel_replay),
     .tsb_op_kind_wake(tsb_op_kind == 3'd1),
     .head_valid(head_valid),
-    .head_link({head_hdr[2*HDR_W+H_SRC], head_hdr[1*HDR_W+H_SRC], head_hdr[0*HDR_W+H_SRC]}),
+    .head_link(head_link),
     .tsb_link(tsb_op_src[0]),
     .pipe_set_busy_mask(pipe_set_busy_mask),
-    .pipe_init(pipe_init)
+    .pipe_init(pipe_init),
+    .s0_class(s0_class_reg),
+    .s0_set_agrees(s0_op_addr[`BBL_SLICE_W+:SET_W] == s0_set)
 );

@@ -294,17 +294,21 @@ module bbl_ingress #(
   assign illegal_pulse = arrive && (illegal_code != {`BBL_AMO_W{1'b0}});
 
   wire [HDR_W-1:0] arrive_hdr;
+  wire             arrive_has_slot;
 
   assign arrive_hdr = {illegal_code, flit_amo, flit_mask, flit_addr, flit_txn, flit_src, flit_type};
+  assign arrive_has_slot = (illegal_code == {`BBL_AMO_W{1'b0}}) &&
+      ((flit_type == `BBL_REQ_WT) || (flit_type == `BBL_REQ_WTDATA) ||
+       (flit_type == `BBL_REQ_WB) || (flit_type == `BBL_REQ_WTFWD));
 
   // Class slots
   wire [                    1:0] rsp_free;
   wire [       `BBL_CLASSES-1:0] head_valid;
   wire [`BBL_CLASSES*SLOT_W-1:0] head_slot;
-  wire [ `BBL_CLASSES*HDR_W-1:0] head_hdr;
+  wire [       `BBL_CLASSES-1:0] head_link;
+  wire [ `BBL_CLASSES*SET_W-1:0] head_set;
   wire [`BBL_CLASSES*SLOT_W-1:0] arrive_slot;
   wire [       `BBL_CLASSES-1:0] class_pop;
-  wire [       `BBL_CLASSES-1:0] class_pop_release;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
   wire [ `BBL_CLASSES*SLOTS-1:0] slot_busy;
@@ -313,36 +317,28 @@ module bbl_ingress #(
 
   generate
     for (cls = 0; cls < `BBL_CLASSES; cls = cls + 1) begin : class_gen
-      wire [`BBL_MSG_W-1:0] hdr_type;
-      wire [`BBL_AMO_W-1:0] hdr_illegal;
-
-      assign hdr_type = head_hdr[cls*HDR_W+H_TYPE+:`BBL_MSG_W];
-      assign hdr_illegal = head_hdr[cls*HDR_W+H_ILLEGAL+:`BBL_AMO_W];
-      assign head_has_slot[cls] = (hdr_illegal == {`BBL_AMO_W{1'b0}}) &&
-          ((hdr_type == `BBL_REQ_WT) || (hdr_type == `BBL_REQ_WTDATA) ||
-           (hdr_type == `BBL_REQ_WB) || (hdr_type == `BBL_REQ_WTFWD));
-      assign class_pop_release[cls] = !head_has_slot[cls];
-
       bbl_ingress_class #(
-          .HDR_W(HDR_W),
+          .SET_W(SET_W),
           .SLOTS(SLOTS)
       ) slots (
-          .clk          (clk),
-          .rst          (rst),
-          .arrive_valid (arrive && (s_req_pool == cls)),
-          .arrive_link  (flit_src[0]),
-          .arrive_hdr   (arrive_hdr),
-          .arrive_slot  (arrive_slot[cls*SLOT_W+:SLOT_W]),
-          .link_free    (rsp_free),
-          .head_valid   (head_valid[cls]),
-          .head_slot    (head_slot[cls*SLOT_W+:SLOT_W]),
-          .head_hdr     (head_hdr[cls*HDR_W+:HDR_W]),
-          .pop          (class_pop[cls]),
-          .pop_release  (class_pop_release[cls]),
-          .free_valid   (slot_free_valid && (slot_free_class == cls)),
-          .free_slot    (slot_free_index),
-          .release_pulse(release_pulse[cls]),
-          .slot_busy    (slot_busy[cls*SLOTS+:SLOTS])
+          .clk            (clk),
+          .rst            (rst),
+          .arrive_valid   (arrive && (s_req_pool == cls)),
+          .arrive_link    (flit_src[0]),
+          .arrive_set     (flit_addr[`BBL_SLICE_W+:SET_W]),
+          .arrive_has_slot(arrive_has_slot),
+          .arrive_slot    (arrive_slot[cls*SLOT_W+:SLOT_W]),
+          .link_free      (rsp_free),
+          .head_valid     (head_valid[cls]),
+          .head_slot      (head_slot[cls*SLOT_W+:SLOT_W]),
+          .head_link      (head_link[cls]),
+          .head_set       (head_set[cls*SET_W+:SET_W]),
+          .head_has_slot  (head_has_slot[cls]),
+          .pop            (class_pop[cls]),
+          .free_valid     (slot_free_valid && (slot_free_class == cls)),
+          .free_slot      (slot_free_index),
+          .release_pulse  (release_pulse[cls]),
+          .slot_busy      (slot_busy[cls*SLOTS+:SLOTS])
       );
     end
   endgenerate
@@ -415,33 +411,39 @@ module bbl_ingress #(
     tsb_op_kind
   };
 
+  // The header of a class request is read from the header store into S0, so
+  // its operation carries only the set, which S0 needs ahead of the store.
   generate
     for (cls = 0; cls < `BBL_CLASSES; cls = cls + 1) begin : op_gen
-      wire [HDR_W-1:0] hdr;
       localparam [`BBL_CLASS_W-1:0] CLASS_CODE = cls;
+      wire [`BBL_LINE_ADDR_W-1:0] set_addr;
 
-      assign hdr = head_hdr[cls*HDR_W+:HDR_W];
+      assign set_addr = {
+        {(`BBL_LINE_ADDR_W - `BBL_SLICE_W - SET_W) {1'b0}},
+        head_set[cls*SET_W+:SET_W],
+        {`BBL_SLICE_W{1'b0}}
+      };
       assign class_op[cls*OP_W+:OP_W] = {
         {WAY_W{1'b0}},
-        hdr[H_ILLEGAL+:`BBL_AMO_W],
+        {`BBL_AMO_W{1'b0}},
         head_has_slot[cls],
         head_slot[cls*SLOT_W+:SLOT_W],
         {`BBL_TSB_IDX_W{1'b0}},
-        hdr[H_AMO+:`BBL_AMO_W],
-        hdr[H_MASK+:`BBL_MASK_W],
-        hdr[H_ADDR+:`BBL_LINE_ADDR_W],
-        hdr[H_TXN+:`BBL_TXN_W],
+        {`BBL_AMO_W{1'b0}},
+        {`BBL_MASK_W{1'b0}},
+        set_addr,
+        {`BBL_TXN_W{1'b0}},
         CLASS_CODE,
-        hdr[H_SRC+:`BBL_AGENT_W],
-        hdr[H_TYPE+:`BBL_MSG_W],
+        {`BBL_AGENT_W{1'b0}},
+        {`BBL_MSG_W{1'b0}},
         OP_REQ
       };
-      assign cand_set[(C_CLASS+cls)*SET_W+:SET_W] = hdr[H_ADDR+`BBL_SLICE_W+:SET_W];
+      assign cand_set[(C_CLASS+cls)*SET_W+:SET_W] = head_set[cls*SET_W+:SET_W];
     end
   endgenerate
 
   // Queue replays, which keep the reservations they took the first time
-  bbl_fifo #(
+  bbl_ram_fifo #(
       .WIDTH(OP_W),
       .DEPTH(8)
   ) replay_fifo (
@@ -496,6 +498,8 @@ module bbl_ingress #(
   reg                     sel_reserve_tsb;
   reg                     sel_reserve_wb;
   reg  [`BBL_CLASS_W-1:0] sel_class_code;
+  reg  [      SLOT_W-1:0] sel_slot;
+  reg                     sel_link;
 
   always @* begin
     held_total = {(HELD_W + 1) {1'b0}};
@@ -515,7 +519,7 @@ module bbl_ingress #(
       class_eligible[index] = head_valid[index] && !replay_head_valid && !pipe_init &&
           !pipe_set_busy_mask[C_CLASS+index] && (held_reg[index] < quota_cap[index]) &&
           (held_total < {1'b0, HELD_CAP}) && fwd_free && wb_free &&
-          rsp_free[head_hdr[index*HDR_W+H_SRC]];
+          rsp_free[head_link[index]];
     end
   end
 
@@ -543,6 +547,7 @@ module bbl_ingress #(
     sel_any = sel_amo || sel_replay || sel_tsb || (sel_class != {`BBL_CLASSES{1'b0}});
     sel_op = {OP_W{1'b0}};
     sel_class_code = `BBL_CLASS_CPU;
+    sel_slot = {SLOT_W{1'b0}};
     if (sel_amo) begin
       sel_op[O_KIND+:KIND_W] = OP_AMO;
       sel_op[O_TYPE+:`BBL_MSG_W] = `BBL_REQ_WTDATA;
@@ -553,10 +558,13 @@ module bbl_ingress #(
     end else if (sel_tsb) begin
       sel_op = tsb_op;
     end
+    sel_link = sel_op[O_SRC];
     for (index = 0; index < `BBL_CLASSES; index = index + 1) begin
       if (sel_class[index]) begin
         sel_op = class_op[index*OP_W+:OP_W];
         sel_class_code = index[`BBL_CLASS_W-1:0];
+        sel_slot = head_slot[index*SLOT_W+:SLOT_W];
+        sel_link = head_link[index];
       end
     end
     sel_reserve_tsb = (sel_class != {`BBL_CLASSES{1'b0}});
@@ -587,7 +595,7 @@ module bbl_ingress #(
         {{(WB_W - 1) {1'b0}}, rel_wb} - {{(WB_W - 1) {1'b0}}, wb_slot_free};
     for (index = 0; index < 2; index = index + 1) begin
       rsp_used_next[index] = rsp_used_reg[index] - {{(RSP_W - 1) {1'b0}}, rsp_flit_sent[index]};
-      if (sel_any && !sel_replay && !sel_amo && (sel_op[O_SRC] == index[0])) begin
+      if (sel_any && !sel_replay && !sel_amo && (sel_link == index[0])) begin
         rsp_used_next[index] = rsp_used_next[index] + RSP_PAIR;
       end
       if (rel_rsp_valid && (rel_rsp_link == index[0])) begin
@@ -616,15 +624,37 @@ module bbl_ingress #(
     end
   end
 
+  // Read the header of the granted class request into S0
+  wire [HDR_W-1:0] s0_hdr;
+
+  bbl_ram_1r1w #(
+      .WIDTH     (HDR_W),
+      .DEPTH     (PAY_DEPTH),
+      .WMASK_W   (1),
+      .FLOP_LIMIT(0)
+  ) header_ram (
+      .clk    (clk),
+      .rd_en  (sel_reserve_tsb),
+      .rd_addr({sel_class_code, sel_slot}),
+      .rd_data(s0_hdr),
+      .wr_en  (arrive),
+      .wr_addr({s_req_pool, arrive_slot[s_req_pool*SLOT_W+:SLOT_W]}),
+      .wr_data(arrive_hdr),
+      .wr_mask(1'b1)
+  );
+
   // S0 register
   reg            s0_valid_reg;
+  reg            s0_class_reg;
   reg [OP_W-1:0] s0_op_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       s0_valid_reg <= 1'b0;
+      s0_class_reg <= 1'b0;
     end else begin
       s0_valid_reg <= sel_any;
+      s0_class_reg <= sel_reserve_tsb;
     end
   end
 
@@ -634,20 +664,22 @@ module bbl_ingress #(
     end
   end
 
-  assign s0_valid       = s0_valid_reg;
-  assign s0_op_kind     = s0_op_reg[O_KIND+:KIND_W];
-  assign s0_op_type     = s0_op_reg[O_TYPE+:`BBL_MSG_W];
-  assign s0_op_src      = s0_op_reg[O_SRC+:`BBL_AGENT_W];
-  assign s0_op_class    = s0_op_reg[O_CLASS+:`BBL_CLASS_W];
-  assign s0_op_txn      = s0_op_reg[O_TXN+:`BBL_TXN_W];
-  assign s0_op_addr     = s0_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
-  assign s0_op_mask     = s0_op_reg[O_MASK+:`BBL_MASK_W];
-  assign s0_op_amo      = s0_op_reg[O_AMO+:`BBL_AMO_W];
-  assign s0_op_tsb      = s0_op_reg[O_TSB+:`BBL_TSB_IDX_W];
-  assign s0_op_slot     = s0_op_reg[O_SLOT+:SLOT_W];
+  assign s0_valid = s0_valid_reg;
+  assign s0_op_kind = s0_op_reg[O_KIND+:KIND_W];
+  assign s0_op_type = s0_class_reg ? s0_hdr[H_TYPE+:`BBL_MSG_W] : s0_op_reg[O_TYPE+:`BBL_MSG_W];
+  assign s0_op_src = s0_class_reg ? s0_hdr[H_SRC+:`BBL_AGENT_W] : s0_op_reg[O_SRC+:`BBL_AGENT_W];
+  assign s0_op_class = s0_op_reg[O_CLASS+:`BBL_CLASS_W];
+  assign s0_op_txn = s0_class_reg ? s0_hdr[H_TXN+:`BBL_TXN_W] : s0_op_reg[O_TXN+:`BBL_TXN_W];
+  assign s0_op_addr     = s0_class_reg ? s0_hdr[H_ADDR+:`BBL_LINE_ADDR_W] :
+      s0_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
+  assign s0_op_mask = s0_class_reg ? s0_hdr[H_MASK+:`BBL_MASK_W] : s0_op_reg[O_MASK+:`BBL_MASK_W];
+  assign s0_op_amo = s0_class_reg ? s0_hdr[H_AMO+:`BBL_AMO_W] : s0_op_reg[O_AMO+:`BBL_AMO_W];
+  assign s0_op_tsb = s0_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+  assign s0_op_slot = s0_op_reg[O_SLOT+:SLOT_W];
   assign s0_op_has_slot = s0_op_reg[O_HAS_SLOT];
-  assign s0_op_illegal  = s0_op_reg[O_ILLEGAL+:`BBL_AMO_W];
-  assign s0_op_way      = s0_op_reg[O_WAY+:WAY_W];
-  assign s0_set         = s0_op_addr[`BBL_SLICE_W+:SET_W];
+  assign s0_op_illegal  = s0_class_reg ? s0_hdr[H_ILLEGAL+:`BBL_AMO_W] :
+      s0_op_reg[O_ILLEGAL+:`BBL_AMO_W];
+  assign s0_op_way = s0_op_reg[O_WAY+:WAY_W];
+  assign s0_set = s0_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W];
 
 endmodule

@@ -3,7 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_ingress_class #(
-    parameter HDR_W  = 72,
+    parameter SET_W  = 9,
     parameter SLOTS  = `BBL_REQ_POOL_CREDITS,
     parameter SLOT_W = $clog2(SLOTS)
 ) (
@@ -11,14 +11,16 @@ module bbl_ingress_class #(
     input  wire              rst,
     input  wire              arrive_valid,
     input  wire              arrive_link,
-    input  wire [ HDR_W-1:0] arrive_hdr,
+    input  wire [ SET_W-1:0] arrive_set,
+    input  wire              arrive_has_slot,
     output reg  [SLOT_W-1:0] arrive_slot,
     input  wire [       1:0] link_free,
     output wire              head_valid,
     output wire [SLOT_W-1:0] head_slot,
-    output wire [ HDR_W-1:0] head_hdr,
+    output wire              head_link,
+    output wire [ SET_W-1:0] head_set,
+    output wire              head_has_slot,
     input  wire              pop,
-    input  wire              pop_release,
     input  wire              free_valid,
     input  wire [SLOT_W-1:0] free_slot,
     output wire              release_pulse,
@@ -27,7 +29,8 @@ module bbl_ingress_class #(
 
   localparam DEBT_W = $clog2(SLOTS + 1);
 
-  reg     [ HDR_W-1:0] hdr_reg     [0:SLOTS-1];
+  reg     [ SET_W-1:0] set_reg      [0:SLOTS-1];
+  reg     [ SLOTS-1:0] has_slot_reg;
   reg     [ SLOTS-1:0] busy_reg;
   reg     [ SLOTS-1:0] busy_next;
   reg     [DEBT_W-1:0] debt_reg;
@@ -36,13 +39,14 @@ module bbl_ingress_class #(
 
   wire    [       1:0] queued;
   wire    [       1:0] ready_link;
-  wire    [SLOT_W-1:0] queued_slot [      0:1];
+  wire    [SLOT_W-1:0] queued_slot  [      0:1];
   wire                 pick;
+  wire                 pop_release;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
   wire    [       1:0] order_ready;
-  wire    [DEBT_W-1:0] order_count [      0:1];
+  wire    [DEBT_W-1:0] order_count  [      0:1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer              index;
@@ -50,7 +54,8 @@ module bbl_ingress_class #(
 
   assign slot_busy     = busy_reg;
   assign release_pulse = (debt_reg != {DEBT_W{1'b0}});
-  assign head_hdr      = hdr_reg[head_slot];
+  assign head_set      = set_reg[head_slot];
+  assign head_has_slot = has_slot_reg[head_slot];
 
   // Pick the lowest free slot
   always @* begin
@@ -91,6 +96,10 @@ module bbl_ingress_class #(
       (queued[1] && (!queued[0] || turn_reg));
   assign head_valid = (queued != 2'b00);
   assign head_slot = queued_slot[pick];
+  assign head_link = pick;
+
+  // A request with write data keeps its slot until its payload is read
+  assign pop_release = !head_has_slot;
 
   // Turn to the other link after a pop
   always @(posedge clk) begin
@@ -127,10 +136,11 @@ module bbl_ingress_class #(
     end
   end
 
-  // Store headers
+  // Store what selection reads of each request
   always @(posedge clk) begin
     if (arrive_valid) begin
-      hdr_reg[arrive_slot] <= arrive_hdr;
+      set_reg[arrive_slot]      <= arrive_set;
+      has_slot_reg[arrive_slot] <= arrive_has_slot;
     end
   end
 
