@@ -679,14 +679,38 @@ the memory unit in S5, and the two response links. It reports
 
 Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 16 flits
 ahead of a ``bbl_credit_tx``. A message takes one row of a ``bbl_ram_fifo``
-without bypass (16 rows of 697 bits on 32x46 register files), which holds both
-348-bit flits and a flit count, so both flits are written in the cycle the
-message arrives. Every message has at least one flit, so 16 rows always hold
-the 16 reserved flits. A flit leaves in S6 at the earliest, the cycle after S5
-writes it. The register file shows a row one cycle after its write, so when a
-message arrives at an empty link (or at one whose last row leaves in that
-cycle), its first flit and flit count are kept in flops for that one cycle. A
-second flit is sent from the row, one cycle later.
+without bypass, so both flits are written in the cycle the message arrives.
+Every message has at least one flit, so 16 rows always hold the 16 reserved
+flits. A row keeps the masked line once and the header fields once, and the
+links build each flit's header as it leaves. The source node, ``req`` (a copy
+of the destination) and ``htxn`` (zero) are not stored.
+
+==============================  ====  ========================================
+row field                       bits  meaning
+==============================  ====  ========================================
+data                            512   masked words of both halves
+poison                          16    masked poison of both halves
+type, dst, txn, addr, mask,     68    header fields
+amo
+first high                      1     the first flit carries half 1
+two                             1     the message has two flits
+==============================  ====  ========================================
+
+The 598-bit row fills exactly thirteen 32x46 register files per link. A flit
+leaves in S6 at the earliest, the cycle after S5 writes it. The register file
+shows a row one cycle after its write, so when a message arrives at an empty
+link (or at one whose last row leaves in that cycle), its first flit is sent
+from a copy in flops (the fields, flags and the first half, 334 bits). S5
+hands over at most one message per cycle, so both links share one copy, which
+is taken in every cycle. A second flit is sent from the row, one cycle later.
+
+The S5 registers of the response, the victim and the atomic, and the stage
+registers of the ALU, take their inputs in every cycle without an enable,
+because each is read only in the cycle after it is written, under its own
+valid bit. The write data of an atomic's or a scrub's write pass is chosen as
+one word pair before it is spread across the line. A scrub's read pass takes
+its word through the mux that picks the atomic's old pair, because the two
+are never in S5 together, and its S5 takes no words from the line.
 
 The depth covers the reservation loop of ingress. A place is taken at
 selection, two per operation, and is given back when S4 releases an unused

@@ -69,22 +69,22 @@ module bbl_amo_alu (
     end
   end
 
+  // Stage registers take no enable, because each stage is read only in the
+  // cycle after it is written and the result is met by timing
   always @(posedge clk) begin
-    if (in_valid) begin
-      s1_code_reg         <= in_code;
-      s1_signed_reg       <= signed_op;
-      s1_wide_reg         <= in_wide;
-      s1_old_bad_reg      <= old_bad;
-      s1_operand_bad_reg  <= operand_bad;
-      s1_old_poison_reg   <= in_wide ? in_old_poison : {2{old_bad}};
-      s1_old_low_reg      <= old_low;
-      s1_old_high_reg     <= in_wide ? in_old[WORD_W+:WORD_W] : old_low;
-      s1_operand_low_reg  <= operand_low;
-      s1_operand_high_reg <= operand_high;
-      s1_sum_low_reg      <= low_sum[WORD_W-1:0];
-      s1_carry_reg        <= low_sum[WORD_W];
-      s1_low_less_reg     <= (old_low < operand_low);
-    end
+    s1_code_reg         <= in_code;
+    s1_signed_reg       <= signed_op;
+    s1_wide_reg         <= in_wide;
+    s1_old_bad_reg      <= old_bad;
+    s1_operand_bad_reg  <= operand_bad;
+    s1_old_poison_reg   <= in_wide ? in_old_poison : {2{old_bad}};
+    s1_old_low_reg      <= old_low;
+    s1_old_high_reg     <= in_wide ? in_old[WORD_W+:WORD_W] : old_low;
+    s1_operand_low_reg  <= operand_low;
+    s1_operand_high_reg <= operand_high;
+    s1_sum_low_reg      <= low_sum[WORD_W-1:0];
+    s1_carry_reg        <= low_sum[WORD_W];
+    s1_low_less_reg     <= (old_low < operand_low);
   end
 
   // Stage 2: high half, order and result
@@ -142,14 +142,12 @@ module bbl_amo_alu (
   // Keep a poisoned old value as it was, otherwise store the result. A
   // 32-bit result is placed in both words and written under the mask.
   always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      if (s1_old_bad_reg) begin
-        s2_value_reg  <= {s1_old_high_reg, s1_old_low_reg};
-        s2_poison_reg <= s1_old_poison_reg;
-      end else begin
-        s2_value_reg  <= s1_wide_reg ? result : {2{result[WORD_W-1:0]}};
-        s2_poison_reg <= {2{s1_operand_bad_reg}};
-      end
+    if (s1_old_bad_reg) begin
+      s2_value_reg  <= {s1_old_high_reg, s1_old_low_reg};
+      s2_poison_reg <= s1_old_poison_reg;
+    end else begin
+      s2_value_reg  <= s1_wide_reg ? result : {2{result[WORD_W-1:0]}};
+      s2_poison_reg <= {2{s1_operand_bad_reg}};
     end
   end
 

@@ -95,8 +95,6 @@ module bbl_datapath #(
 
   localparam CHECK_W = `BBL_ECC_WORD_CHECK;
   localparam HALF = `BBL_HALF_WORDS;
-  localparam [`BBL_NODE_W-1:0] HOME_BASE = 1 << `BBL_NODE_SLICE_BIT;
-  localparam [`BBL_HDR_W-1:0] HALF_FLAG = {{(`BBL_HDR_W - 1) {1'b0}}, 1'b1} << `BBL_HDR_HALF_BIT;
 
   function [`BBL_WORD_IDX_W-1:0] lowest_index;
     input [`BBL_WORDS-1:0] vector;
@@ -123,30 +121,38 @@ module bbl_datapath #(
   endfunction
 
   // Scrub word held from the read pass's S5
-  reg scrub_fix_reg;
-  reg [`BBL_WORD_W-1:0] scrub_word_reg;
-  wire array_en;
+  reg                           s5_scrub_valid_reg;
+  wire [   `BBL_WORD_IDX_W-1:0] scrub_index;
+  reg                           scrub_fix_reg;
+  reg  [       `BBL_WORD_W-1:0] scrub_word_reg;
+  wire                          array_en;
 
   // S4 array access. The write pass of an atomic stores the ALU result pair,
   // which leaves the ALU in the same cycle.
-  wire [`BBL_LINE_W-1:0] array_data;
-  wire [`BBL_WORDS-1:0] array_single;
-  wire [`BBL_WORDS-1:0] array_double;
-  wire [`BBL_WORDS-1:0] array_poison;
+  wire [       `BBL_LINE_W-1:0] array_data;
+  wire [        `BBL_WORDS-1:0] array_single;
+  wire [        `BBL_WORDS-1:0] array_double;
+  wire [        `BBL_WORDS-1:0] array_poison;
   wire [`BBL_WORDS*CHECK_W-1:0] array_syndrome;
-  wire [`BBL_LINE_W-1:0] write_data;
-  wire [`BBL_WORDS-1:0] write_poison;
+  wire [       `BBL_LINE_W-1:0] write_data;
+  wire [        `BBL_WORDS-1:0] write_poison;
   /* verilator lint_off UNUSEDSIGNAL */
   // The write pass meets the result by timing, and the checker reads the flag
-  wire amo_result_valid;
+  wire                          amo_result_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2*`BBL_WORD_W-1:0] amo_result;
-  wire [1:0] amo_result_poison;
+  wire [     2*`BBL_WORD_W-1:0] amo_result;
+  wire [                   1:0] amo_result_poison;
 
-  assign write_data = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result}} :
-      s4_scrub_write ? {`BBL_WORDS{scrub_word_reg}} : s4_line_data;
-  assign write_poison = s4_amo_write ? {(`BBL_WORDS / 2) {amo_result_poison}} :
-      s4_scrub_write ? {`BBL_WORDS{1'b0}} : s4_line_poison;
+  // Pick the word pair of a write pass before it is spread across the line
+  wire                          pair_write;
+  wire [     2*`BBL_WORD_W-1:0] pair_data;
+  wire [                   1:0] pair_poison;
+
+  assign pair_write = s4_amo_write || s4_scrub_write;
+  assign pair_data = s4_amo_write ? amo_result : {2{scrub_word_reg}};
+  assign pair_poison = s4_amo_write ? amo_result_poison : 2'b00;
+  assign write_data = pair_write ? {(`BBL_WORDS / 2) {pair_data}} : s4_line_data;
+  assign write_poison = pair_write ? {(`BBL_WORDS / 2) {pair_poison}} : s4_line_poison;
 
   // Skip the scrub's write when its re-read found the word clean
   assign array_en = s4_data_en && !(s4_scrub_write && !scrub_fix_reg);
@@ -212,24 +218,25 @@ module bbl_datapath #(
     end
   end
 
+  // Take the response and victim fields in every cycle. They are read only in
+  // S5 under their own valid bits, and an atomic's read pass always answers,
+  // so no enable is needed and none is paid for in muxes. Words are taken
+  // from the line only for a response, so a scrub reads the array.
   always @(posedge clk) begin
-    if (s4_rsp_valid) begin
-      s5_rsp_type_reg      <= s4_rsp_type;
-      s5_rsp_dst_reg       <= s4_rsp_dst;
-      s5_rsp_txn_reg       <= s4_rsp_txn;
-      s5_rsp_addr_reg      <= s4_rsp_addr;
-      s5_rsp_mask_reg      <= s4_rsp_mask;
-      s5_rsp_code_reg      <= s4_rsp_code;
-      s5_rsp_from_line_reg <= s4_line_words;
-    end
-    if (s4_rsp_valid && (s4_line_words != {`BBL_WORDS{1'b0}})) begin
-      s5_line_data_reg   <= s4_line_data;
-      s5_line_poison_reg <= s4_line_poison;
-    end
-    if (s4_victim_valid) begin
-      s5_victim_mask_reg <= s4_victim_mask;
-      s5_victim_slot_reg <= s4_victim_wb_slot;
-    end
+    s5_rsp_type_reg      <= s4_rsp_type;
+    s5_rsp_dst_reg       <= s4_rsp_dst;
+    s5_rsp_txn_reg       <= s4_rsp_txn;
+    s5_rsp_addr_reg      <= s4_rsp_addr;
+    s5_rsp_mask_reg      <= s4_rsp_mask;
+    s5_rsp_code_reg      <= s4_rsp_code;
+    s5_rsp_from_line_reg <= s4_rsp_valid ? s4_line_words : {`BBL_WORDS{1'b0}};
+    s5_line_data_reg     <= s4_line_data;
+    s5_line_poison_reg   <= s4_line_poison;
+    s5_victim_mask_reg   <= s4_victim_mask;
+    s5_victim_slot_reg   <= s4_victim_wb_slot;
+  end
+
+  always @(posedge clk) begin
     if (s4_read_words != {`BBL_WORDS{1'b0}}) begin
       s5_index_reg     <= s4_data_addr;
       s5_line_addr_reg <= s4_data_line_addr;
@@ -270,6 +277,12 @@ module bbl_datapath #(
     endcase
   end
 
+  // Pick the word pair that an atomic or a scrub reads in S5
+  wire [              2:0] read_pair_index;
+  wire [2*`BBL_WORD_W-1:0] read_pair;
+
+  assign read_pair = word_data[read_pair_index*2*`BBL_WORD_W+:2*`BBL_WORD_W];
+
   // Payload of each half, masked words only
   wire [`BBL_LINE_W-1:0] masked_data;
   wire [ `BBL_WORDS-1:0] masked_poison;
@@ -283,53 +296,35 @@ module bbl_datapath #(
     end
   endgenerate
 
-  // Header, shared by both flits except the half bit
-  wire [ `BBL_HDR_W-1:0] header;
-  wire [`BBL_NODE_W-1:0] home_node;
-
-  assign home_node = HOME_BASE | {{(`BBL_NODE_W - `BBL_SLICE_W) {1'b0}}, slice_id};
-  assign header[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = s5_rsp_type_reg;
-  assign header[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = home_node;
-  assign header[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {1'b0, s5_rsp_dst_reg};
-  assign header[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = s5_rsp_addr_reg;
-  assign header[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = s5_rsp_mask_reg;
-  assign header[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = s5_rsp_dst_reg;
-  assign header[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = s5_rsp_txn_reg;
-  assign header[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = {`BBL_TSB_IDX_W{1'b0}};
-  assign header[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB] = s5_rsp_code_reg;
-  assign header[`BBL_HDR_HALF_BIT] = 1'b0;
-
   // Half 0 leads when the mask touches it
-  wire                        first_high;
-  wire [      `BBL_HDR_W-1:0] header_high;
-  wire [`BBL_HALF_FLIT_W-1:0] first_flit;
-  wire [`BBL_HALF_FLIT_W-1:0] second_flit;
-  wire                        flit_valid;
-  wire                        flit_two;
+  wire first_high;
+  wire flit_valid;
+  wire flit_two;
 
   assign first_high = has_data && !low_half;
-  assign header_high = header | HALF_FLAG;
-  assign first_flit = first_high ?
-      {masked_poison[`BBL_WORDS-1:HALF], masked_data[`BBL_LINE_W-1:`BBL_HALF_W], header_high} :
-      {masked_poison[HALF-1:0], masked_data[`BBL_HALF_W-1:0], header};
-  assign second_flit = {
-    masked_poison[`BBL_WORDS-1:HALF], masked_data[`BBL_LINE_W-1:`BBL_HALF_W], header_high
-  };
   assign flit_valid = s5_rsp_valid_reg && (!has_data || low_half || high_half);
-  assign flit_two = has_data && low_half && high_half;
+  assign flit_two   = has_data && low_half && high_half;
 
-  // Response links
+  // Response links, which build the headers
   bbl_rsp_links #(
       .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH),
       .RSP_CREDITS   (RSP_CREDITS)
   ) rsp_links (
       .clk           (clk),
       .rst           (rst),
+      .slice_id      (slice_id),
       .s_valid       (flit_valid),
       .s_link        (s5_rsp_dst_reg[0]),
       .s_two         (flit_two),
-      .s_first       (first_flit),
-      .s_second      (second_flit),
+      .s_first_high  (first_high),
+      .s_type        (s5_rsp_type_reg),
+      .s_dst         (s5_rsp_dst_reg),
+      .s_txn         (s5_rsp_txn_reg),
+      .s_addr        (s5_rsp_addr_reg),
+      .s_mask        (s5_rsp_mask_reg),
+      .s_code        (s5_rsp_code_reg),
+      .s_data        (masked_data),
+      .s_poison      (masked_poison),
       .m_rsp_valid   (m_rsp_valid),
       .m_rsp_flit    (m_rsp_flit),
       .m_rsp_tx_ready(m_rsp_tx_ready),
@@ -358,18 +353,22 @@ module bbl_datapath #(
         end
       end
 
+      // Delay the fields without an enable, because each copy is read only
+      // in the cycle after it is taken
       always @(posedge clk) begin
-        if (s4_amo_read) begin
-          s5_amo_code_reg           <= s4_amo_code;
-          s5_amo_wide_reg           <= s4_amo_wide;
-          s5_amo_odd_reg            <= s4_amo_odd;
-          s5_amo_pair_reg           <= s4_amo_pair;
-          s5_amo_operand_reg        <= s4_amo_operand;
-          s5_amo_operand_poison_reg <= s4_amo_operand_poison;
-        end
+        s5_amo_code_reg           <= s4_amo_code;
+        s5_amo_wide_reg           <= s4_amo_wide;
+        s5_amo_odd_reg            <= s4_amo_odd;
+        s5_amo_pair_reg           <= s4_amo_pair;
+        s5_amo_operand_reg        <= s4_amo_operand;
+        s5_amo_operand_poison_reg <= s4_amo_operand_poison;
       end
 
-      // Take the old pair from the response words and register it for the ALU
+      // Take the old pair from the response words and register it for the ALU.
+      // A scrub in S5 borrows the pair mux, and then no atomic is there.
+      assign read_pair_index = s5_scrub_valid_reg ? scrub_index[`BBL_WORD_IDX_W-1:1] :
+          s5_amo_pair_reg;
+
       reg                     alu_valid_reg;
       reg [   `BBL_AMO_W-1:0] alu_code_reg;
       reg                     alu_wide_reg;
@@ -388,15 +387,13 @@ module bbl_datapath #(
       end
 
       always @(posedge clk) begin
-        if (s5_amo_valid_reg) begin
-          alu_code_reg           <= s5_amo_code_reg;
-          alu_wide_reg           <= s5_amo_wide_reg;
-          alu_odd_reg            <= s5_amo_odd_reg;
-          alu_old_reg            <= word_data[s5_amo_pair_reg*2*`BBL_WORD_W+:2*`BBL_WORD_W];
-          alu_old_poison_reg     <= word_poison[s5_amo_pair_reg*2+:2];
-          alu_operand_reg        <= s5_amo_operand_reg;
-          alu_operand_poison_reg <= s5_amo_operand_poison_reg;
-        end
+        alu_code_reg           <= s5_amo_code_reg;
+        alu_wide_reg           <= s5_amo_wide_reg;
+        alu_odd_reg            <= s5_amo_odd_reg;
+        alu_old_reg            <= read_pair;
+        alu_old_poison_reg     <= word_poison[s5_amo_pair_reg*2+:2];
+        alu_operand_reg        <= s5_amo_operand_reg;
+        alu_operand_poison_reg <= s5_amo_operand_poison_reg;
       end
 
       bbl_amo_alu amo_alu (
@@ -432,6 +429,7 @@ module bbl_datapath #(
       assign amo_result_valid = 1'b0;
       assign amo_result = {(2 * `BBL_WORD_W) {1'b0}};
       assign amo_result_poison = 2'b00;
+      assign read_pair_index = scrub_index[`BBL_WORD_IDX_W-1:1];
     end
   endgenerate
 
@@ -495,9 +493,7 @@ module bbl_datapath #(
   assign ecc_err_double   = err_double_reg;
 
   // Hold the re-read word of a scrub for its write pass
-  reg                        s5_scrub_valid_reg;
-  reg  [     `BBL_WORDS-1:0] s5_scrub_mask_reg;
-  wire [`BBL_WORD_IDX_W-1:0] scrub_index;
+  reg [`BBL_WORDS-1:0] s5_scrub_mask_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -518,7 +514,8 @@ module bbl_datapath #(
       s5_scrub_mask_reg <= s4_data_wmask;
     end
     if (s5_scrub_valid_reg) begin
-      scrub_word_reg <= array_data[scrub_index*`BBL_WORD_W+:`BBL_WORD_W];
+      scrub_word_reg <= scrub_index[0] ? read_pair[`BBL_WORD_W+:`BBL_WORD_W] :
+          read_pair[0+:`BBL_WORD_W];
     end
   end
 

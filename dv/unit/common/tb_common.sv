@@ -535,8 +535,8 @@ module tb_common;
   );
 
   ram_fifo_check #(
-      .NAME  ("ram fifo 697x16 regfile 32x46 without bypass"),
-      .WIDTH (697),
+      .NAME  ("ram fifo 598x16 regfile 32x46 without bypass"),
+      .WIDTH (598),
       .DEPTH (16),
       .BYPASS(0)
   ) ram_fifo_rows (
@@ -553,7 +553,7 @@ module tb_common;
     report("ram fifo matches flop fifo, 16x5 on a register file", ram_fifo_errors[0]);
     report("ram fifo matches flop fifo, 348x8 on register files", ram_fifo_errors[1]);
     report("ram fifo matches flop fifo, 39x32 in flops", ram_fifo_errors[2]);
-    report("ram fifo without bypass matches flop fifo, 697x16 on register files",
+    report("ram fifo without bypass matches flop fifo, 598x16 on register files",
            ram_fifo_errors[3]);
   endtask
 
