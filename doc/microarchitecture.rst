@@ -99,7 +99,9 @@ the LEF pin lists and give undefined read data after a cycle without a read.
 ``bbl_ram_fifo`` reads next cycle's head from the RAM in every cycle, because
 a register file does not hold its output. A push that lands on that head in
 the same cycle is not seen by the read, so it is kept in a bypass register of
-``WIDTH`` flops that drives ``m_data`` for one cycle. Data pushed into an
+``WIDTH`` flops that drives ``m_data`` for one cycle. The register loads
+``s_data`` in every cycle without an enable, because it is read only in the
+cycle after the push that it keeps. Data pushed into an
 empty queue is at the head in the next cycle, and one push and one pop can
 happen in every cycle, exactly as in ``bbl_fifo``. With ``BYPASS`` 0 the
 register is left out, and ``m_data`` is not valid in the cycle after a push

@@ -108,15 +108,14 @@ module bbl_ram_fifo #(
     end
   end
 
-  // Keep the bypassed entry
+  // Keep the bypassed entry. The register takes s_data in every cycle, with
+  // no enable, because it is read only in the cycle after a bypass.
   generate
     if (BYPASS) begin : bypass_gen
       reg [WIDTH-1:0] bypass_reg;
 
       always @(posedge clk) begin
-        if (bypass) begin
-          bypass_reg <= s_data;
-        end
+        bypass_reg <= s_data;
       end
 
       assign m_data = head_late_reg ? bypass_reg : ram_data;
