@@ -268,12 +268,12 @@ value or its result, never the window between them.
 Ingress (``bbl_ingress``)
 -------------------------
 
-Each class has eight slots. A request takes a slot on arrival. A request without data frees its
-slot when it leaves S0. A request with data (ReqWT, ReqWB, ReqWTfwd) keeps it
-until the pipeline frees it in S4, either because the operation completed or
-because its TSB entry retired. A ReqWTdata frees its slot in S4 of its first
-pass, where its operand moves into its TSB entry. The pool credit is returned
-when the slot is freed.
+Each class has eight slots. A request takes a slot on arrival. A request
+without data frees its slot when it leaves S0. A request with data (ReqWT,
+ReqWB, ReqWTfwd) keeps it until the pipeline frees it in S4, either because
+the operation completed or because its TSB entry retired. A ReqWTdata frees
+its slot in S4 of its first pass, where its operand moves into its TSB entry.
+The pool credit is returned when the slot is freed.
 
 The slots of a class wait in two arrival-order queues, one per response link
 (the requester's agent number is even or odd). Every request of an agent uses
@@ -687,16 +687,16 @@ flits. A row keeps the masked line once and the header fields once, and the
 links build each flit's header as it leaves. The source node, ``req`` (a copy
 of the destination) and ``htxn`` (zero) are not stored.
 
-==============================  ====  ========================================
-row field                       bits  meaning
-==============================  ====  ========================================
-data                            512   masked words of both halves
-poison                          16    masked poison of both halves
-type, dst, txn, addr, mask,     68    header fields
-amo
-first high                      1     the first flit carries half 1
-two                             1     the message has two flits
-==============================  ====  ========================================
+==============  ====  ========================================================
+row field       bits  meaning
+==============  ====  ========================================================
+data            512   masked words of both halves
+poison          16    masked poison of both halves
+header fields   68    ``type`` (5), ``dst`` (4), ``txn`` (5), ``addr`` (34),
+                      ``mask`` (16), ``amo`` (4)
+first high      1     the first flit carries half 1
+two             1     the message has two flits
+==============  ====  ========================================================
 
 The 598-bit row fills exactly thirteen 32x46 register files per link. A flit
 leaves in S6 at the earliest, the cycle after S5 writes it. The register file
