@@ -11,8 +11,13 @@ module bbl_rsp_links_sva #(
     input logic       s_link,
     input logic       s_two,
     input logic [1:0] rsp_flit_sent,
-    input logic [1:0] row_ready
+    input logic [1:0] row_ready,
+    input logic [1:0] late
 );
+
+  // The links share one late copy, so at most one reads it in a cycle
+  one_late_copy :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(late));
 
   // Shadow each link's occupancy. Space is reserved at S0, so a message must
   // always find room for all its flits.
@@ -55,5 +60,6 @@ bind bbl_rsp_links bbl_rsp_links_sva #(
     .s_link       (s_link),
     .s_two        (s_two),
     .rsp_flit_sent(rsp_flit_sent),
-    .row_ready    ({link_gen[1].row_ready, link_gen[0].row_ready})
+    .row_ready    ({link_gen[1].row_ready, link_gen[0].row_ready}),
+    .late         ({link_gen[1].late_reg, link_gen[0].late_reg})
 );
