@@ -99,7 +99,9 @@ the LEF pin lists and give undefined read data after a cycle without a read.
 ``bbl_ram_fifo`` reads next cycle's head from the RAM in every cycle, because
 a register file does not hold its output. A push that lands on that head in
 the same cycle is not seen by the read, so it is kept in a bypass register of
-``WIDTH`` flops that drives ``m_data`` for one cycle. Data pushed into an
+``WIDTH`` flops that drives ``m_data`` for one cycle. The register loads
+``s_data`` in every cycle without an enable, because it is read only in the
+cycle after the push that it keeps. Data pushed into an
 empty queue is at the head in the next cycle, and one push and one pop can
 happen in every cycle, exactly as in ``bbl_fifo``. With ``BYPASS`` 0 the
 register is left out, and ``m_data`` is not valid in the cycle after a push
@@ -266,13 +268,12 @@ value or its result, never the window between them.
 Ingress (``bbl_ingress``)
 -------------------------
 
-Each class has eight slots. A slot holds the header in flops and the payload
-in a RAM. A request takes a slot on arrival. A request without data frees its
-slot when it leaves S0. A request with data (ReqWT, ReqWB, ReqWTfwd) keeps it
-until the pipeline frees it in S4, either because the operation completed or
-because its TSB entry retired. A ReqWTdata frees its slot in S4 of its first
-pass, where its operand moves into its TSB entry. The pool credit is returned
-when the slot is freed.
+Each class has eight slots. A request takes a slot on arrival. A request
+without data frees its slot when it leaves S0. A request with data (ReqWT,
+ReqWB, ReqWTfwd) keeps it until the pipeline frees it in S4, either because
+the operation completed or because its TSB entry retired. A ReqWTdata frees
+its slot in S4 of its first pass, where its operand moves into its TSB entry.
+The pool credit is returned when the slot is freed.
 
 The slots of a class wait in two arrival-order queues, one per response link
 (the requester's agent number is even or odd). Every request of an agent uses
@@ -280,6 +281,23 @@ the link of its parity, so the agent's order is kept. The class offers the
 head of a queue whose link has room for two flits, and when both links have
 room it takes the queues in turn. A full link therefore never holds back the
 class's requests for the other link.
+
+Selection reads only the set index and the data flag of each class head, so
+only those stay in flops. The header of a granted request is read from a
+register file in the cycle of the grant and is shown on ``s0_op_*`` in S0,
+where it replaces the fields of the S0 register. The S0 register keeps the set
+of every operation, so ``s0_set`` never waits for the register file.
+
+==================  ==============  =============  ==========================
+storage             entries x bits  kept in        register files
+==================  ==============  =============  ==========================
+set and data flag   24 x 10         flops          none (``SET_W`` + 1 bits,
+                                                   7 at 64 sets)
+request headers     24 x 72         register file  two 32x46
+payloads            24 x 528        register file  twelve 32x46
+replay queue        8 x 90          register file  two 32x46
+                                                   (``bbl_ram_fifo``)
+==================  ==============  =============  ==========================
 
 S0 selects one operation per cycle. The write pass of an atomic or a scrub
 comes first, then replays, then TSB completions and wakeups, then maintenance
@@ -682,14 +700,38 @@ the memory unit in S5, and the two response links. It reports
 
 Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 16 flits
 ahead of a ``bbl_credit_tx``. A message takes one row of a ``bbl_ram_fifo``
-without bypass (16 rows of 697 bits on 32x46 register files), which holds both
-348-bit flits and a flit count, so both flits are written in the cycle the
-message arrives. Every message has at least one flit, so 16 rows always hold
-the 16 reserved flits. A flit leaves in S6 at the earliest, the cycle after S5
-writes it. The register file shows a row one cycle after its write, so when a
-message arrives at an empty link (or at one whose last row leaves in that
-cycle), its first flit and flit count are kept in flops for that one cycle. A
-second flit is sent from the row, one cycle later.
+without bypass, so both flits are written in the cycle the message arrives.
+Every message has at least one flit, so 16 rows always hold the 16 reserved
+flits. A row keeps the masked line once and the header fields once, and the
+links build each flit's header as it leaves. The source node, ``req`` (a copy
+of the destination) and ``htxn`` (zero) are not stored.
+
+==============  ====  ========================================================
+row field       bits  meaning
+==============  ====  ========================================================
+data            512   masked words of both halves
+poison          16    masked poison of both halves
+header fields   68    ``type`` (5), ``dst`` (4), ``txn`` (5), ``addr`` (34),
+                      ``mask`` (16), ``amo`` (4)
+first high      1     the first flit carries half 1
+two             1     the message has two flits
+==============  ====  ========================================================
+
+The 598-bit row fills exactly thirteen 32x46 register files per link. A flit
+leaves in S6 at the earliest, the cycle after S5 writes it. The register file
+shows a row one cycle after its write, so when a message arrives at an empty
+link (or at one whose last row leaves in that cycle), its first flit is sent
+from a copy in flops (the fields, flags and the first half, 334 bits). S5
+hands over at most one message per cycle, so both links share one copy, which
+is taken in every cycle. A second flit is sent from the row, one cycle later.
+
+The S5 registers of the response, the victim and the atomic, and the stage
+registers of the ALU, take their inputs in every cycle without an enable,
+because each is read only in the cycle after it is written, under its own
+valid bit. The write data of an atomic's or a scrub's write pass is chosen as
+one word pair before it is spread across the line. A scrub's read pass takes
+its word through the mux that picks the atomic's old pair, because the two
+are never in S5 together, and its S5 takes no words from the line.
 
 The depth covers the reservation loop of ingress. A place is taken at
 selection, two per operation, and is given back when S4 releases an unused
