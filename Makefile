@@ -284,8 +284,10 @@ $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(word 1,$(subst :, ,$(row))): \
 mutant-%:
 	+@scripts/mutants.sh one $*
 
-mutants: $(addprefix mutant-,$(MUTANTS_ALL))
-	@scripts/mutants.sh report all
+# Print the table even when a row could not run, and fail then
+mutants:
+	+@status=0; $(MAKE) -k --no-print-directory $(addprefix mutant-,$(MUTANTS_ALL)) || status=1; \
+	  scripts/mutants.sh report all || status=1; exit $$status
 
 # Start the rows that run their whole test and then a proof ahead of the others
 MUTANTS_PROVED := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.tsv dv/mutants/waived.tsv) \
