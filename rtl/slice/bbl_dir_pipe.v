@@ -609,45 +609,17 @@ module bbl_dir_pipe #(
   // Decide in S2 whether the pass will read for a write pass, so that the
   // write pass's S0 slot is asked for in S3 only when it will be used. This
   // must agree with the protocol decision in S3.
-  wire [      KIND_W-1:0] s2_kind;
-  wire [ `BBL_MASK_W-1:0] s2_mask;
-  wire [`BBL_AGENT_W-1:0] s2_src;
-  wire [ `BBL_MASK_W-1:0] s2_owned;
-  wire [ `BBL_AGENTS-1:0] s2_sharers;
-  wire [ `BBL_AGENTS-1:0] s2_src_bit;
-  wire                    s2_dir_fatal;
-  wire                    s2_shared;
-  reg  [ `BBL_MASK_W-1:0] s2_owned_other;
-  wire                    s2_atomic;
-  wire                    s4_atomic;
-  wire                    s2_waits;
-  wire                    s2_amo_reads;
-  wire                    s2_scrub_reads;
-  reg                     s3_writes_later_reg;
+  wire [     KIND_W-1:0] s2_kind;
+  wire [`BBL_MASK_W-1:0] s2_mask;
+  wire [`BBL_MASK_W-1:0] s2_owned;
+  wire                   s4_atomic;
+  wire                   s2_amo_reads;
+  wire                   s2_scrub_reads;
+  reg                    s3_writes_later_reg;
 
   assign s2_kind = s2_op_reg[O_KIND+:KIND_W];
   assign s2_mask = s2_op_reg[O_MASK+:`BBL_MASK_W];
-  assign s2_src = s2_op_reg[O_SRC+:`BBL_AGENT_W];
   assign s2_owned = dir_rd_entry[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB];
-  assign s2_sharers = dir_rd_entry[`BBL_DIR_SHARERS_MSB:`BBL_DIR_SHARERS_LSB];
-  assign s2_src_bit = {{(`BBL_AGENTS - 1) {1'b0}}, 1'b1} << s2_src;
-  assign s2_dir_fatal = dir_rd_entry[`BBL_DIR_FATAL_BIT];
-  assign s2_shared = (dir_rd_entry[`BBL_DIR_STATE_MSB:`BBL_DIR_STATE_LSB] == `BBL_LSTATE_S);
-
-  always @* begin
-    for (index = 0; index < `BBL_WORDS; index = index + 1) begin
-      s2_owned_other[index] = s2_owned[index] &&
-          (dir_rd_entry[`BBL_DIR_OWNERS_LSB+index*`BBL_AGENT_W+:`BBL_AGENT_W] != s2_src);
-    end
-  end
-
-  assign s2_waits = (s2_kind == OP_REQ) ? s2_tsb_match_reg :
-      (s2_tsb_match_owner_reg && (s2_tsb_match_idx_reg != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
-  assign s2_amo_reads = s2_atomic && !(s2_dir_fatal && (s2_hit_reg || (s2_kind != OP_DONE))) &&
-      ((s2_kind == OP_DONE) ||
-      (((s2_kind == OP_REQ) || (s2_kind == OP_WAKE)) && s2_hit_reg && !s2_waits &&
-       !(s2_shared && ((s2_sharers & ~s2_src_bit) != {`BBL_AGENTS{1'b0}})) &&
-       ((s2_mask & s2_owned_other) == {`BBL_MASK_W{1'b0}})));
   assign s2_scrub_reads = (s2_kind == OP_SCRUB) && s2_hit_reg && !s2_tsb_match_reg &&
       ((s2_mask & ~s2_owned) != {`BBL_MASK_W{1'b0}});
 
@@ -857,9 +829,6 @@ module bbl_dir_pipe #(
   reg  [ `BBL_MASK_W-1:0] s4_fwd_mask_reg;
   reg  [ `BBL_AGENTS-1:0] s4_fwd_sharers_reg;
   reg  [`BBL_AGENT_W-1:0] s4_fwd_dst_reg;
-  reg  [ `BBL_MASK_W-1:0] s4_rsp_line_words_reg;
-  reg                     s4_amo_read_reg;
-  reg                     s4_amo_write_reg;
   reg                     s4_scrub_read_reg;
   reg                     s4_scrub_write_reg;
 
@@ -901,9 +870,6 @@ module bbl_dir_pipe #(
     s4_fwd_mask_reg       <= p_fwd_mask;
     s4_fwd_sharers_reg    <= p_fwd_sharers;
     s4_fwd_dst_reg        <= p_fwd_dst;
-    s4_rsp_line_words_reg <= p_rsp_line_words;
-    s4_amo_read_reg       <= p_amo_read;
-    s4_amo_write_reg      <= p_amo_write;
     s4_scrub_read_reg     <= p_scrub_read;
     s4_scrub_write_reg    <= p_scrub_write;
   end
@@ -923,6 +889,7 @@ module bbl_dir_pipe #(
   wire [            WAYS-1:0] s4_used_set;
   wire                        s4_internal;
   wire [  `BBL_TSB_IDX_W-1:0] s4_fwd_htxn;
+  wire                        s4_amo_read_pass;
 
   assign s4_kind = s4_op_reg[O_KIND+:KIND_W];
   assign s4_addr = s4_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
@@ -978,13 +945,13 @@ module bbl_dir_pipe #(
   assign s4_tsb_wb_slot = wb_alloc_idx;
   assign s4_tsb_write_mask = s4_write_mask_reg;
   assign s4_tsb_rvk_class_cpu = s4_rvk_cpu_reg;
-  assign s4_tsb_retire = s4_act && (((s4_kind == OP_DONE) && !s4_amo_read_reg) || s4_internal ||
+  assign s4_tsb_retire = s4_act && (((s4_kind == OP_DONE) && !s4_amo_read_pass) || s4_internal ||
                                     ((s4_kind == OP_WAKE) && !s4_keep));
   assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
 
   // An atomic or scrub reading now holds its entry until its write pass
   // retires it
-  assign s4_tsb_taken = s4_amo_read_reg || s4_scrub_read_reg;
+  assign s4_tsb_taken = s4_amo_read_pass || s4_scrub_read_reg;
 
   // A FwdWTfwd expects no answer at the home
   generate
@@ -994,8 +961,6 @@ module bbl_dir_pipe #(
       assign s4_fwd_htxn = s4_entry;
     end
   endgenerate
-
-  assign s4_rsp_line_words = s4_rsp_line_words_reg;
 
   // Scrub passes
   assign s4_scrub_read = s4_act && s4_scrub_read_reg;
@@ -1184,17 +1149,51 @@ module bbl_dir_pipe #(
   // Atomics: decode, the operand kept in the entry, and the ALU fields
   generate
     if (AMO_EN != 0) begin : amo_gen
-      wire                   s3_atomic;
-      wire [`BBL_MASK_W-1:0] s3_mask;
-      wire                   s3_amo_wide;
-      wire                   s3_amo_odd;
-      reg  [            2:0] s3_amo_pair;
-      reg                    s4_amo_wide_reg;
-      reg                    s4_amo_odd_reg;
-      reg  [            2:0] s4_amo_pair_reg;
+      wire                    s2_atomic;
+      wire [`BBL_AGENT_W-1:0] s2_src;
+      wire [ `BBL_AGENTS-1:0] s2_sharers;
+      wire [ `BBL_AGENTS-1:0] s2_src_bit;
+      wire                    s2_dir_fatal;
+      wire                    s2_shared;
+      reg  [ `BBL_MASK_W-1:0] s2_owned_other;
+      wire                    s2_waits;
+      wire                    s3_atomic;
+      wire [ `BBL_MASK_W-1:0] s3_mask;
+      wire                    s3_amo_wide;
+      wire                    s3_amo_odd;
+      reg  [             2:0] s3_amo_pair;
+      reg                     s4_amo_wide_reg;
+      reg                     s4_amo_odd_reg;
+      reg  [             2:0] s4_amo_pair_reg;
+      reg  [ `BBL_MASK_W-1:0] s4_rsp_line_words_reg;
+      reg                     s4_amo_read_reg;
+      reg                     s4_amo_write_reg;
 
       assign s2_atomic = (s2_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
           (s2_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
+
+      // Decide whether an atomic reads in S2
+      assign s2_src = s2_op_reg[O_SRC+:`BBL_AGENT_W];
+      assign s2_sharers = dir_rd_entry[`BBL_DIR_SHARERS_MSB:`BBL_DIR_SHARERS_LSB];
+      assign s2_src_bit = {{(`BBL_AGENTS - 1) {1'b0}}, 1'b1} << s2_src;
+      assign s2_dir_fatal = dir_rd_entry[`BBL_DIR_FATAL_BIT];
+      assign s2_shared = (dir_rd_entry[`BBL_DIR_STATE_MSB:`BBL_DIR_STATE_LSB] == `BBL_LSTATE_S);
+
+      always @* begin
+        for (index = 0; index < `BBL_WORDS; index = index + 1) begin
+          s2_owned_other[index] = s2_owned[index] &&
+              (dir_rd_entry[`BBL_DIR_OWNERS_LSB+index*`BBL_AGENT_W+:`BBL_AGENT_W] != s2_src);
+        end
+      end
+
+      assign s2_waits = (s2_kind == OP_REQ) ? s2_tsb_match_reg :
+          (s2_tsb_match_owner_reg && (s2_tsb_match_idx_reg != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
+      assign s2_amo_reads = s2_atomic && !(s2_dir_fatal && (s2_hit_reg || (s2_kind != OP_DONE))) &&
+          ((s2_kind == OP_DONE) ||
+          (((s2_kind == OP_REQ) || (s2_kind == OP_WAKE)) && s2_hit_reg && !s2_waits &&
+           !(s2_shared && ((s2_sharers & ~s2_src_bit) != {`BBL_AGENTS{1'b0}})) &&
+           ((s2_mask & s2_owned_other) == {`BBL_MASK_W{1'b0}})));
+
       assign s3_atomic = (s3_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA) &&
           (s3_op_reg[O_ILLEGAL+:`BBL_AMO_W] == {`BBL_AMO_W{1'b0}});
       assign s4_atomic = (s4_op_reg[O_TYPE+:`BBL_MSG_W] == `BBL_REQ_WTDATA);
@@ -1219,9 +1218,12 @@ module bbl_dir_pipe #(
       end
 
       always @(posedge clk) begin
-        s4_amo_wide_reg <= s3_amo_wide;
-        s4_amo_odd_reg  <= s3_amo_odd;
-        s4_amo_pair_reg <= s3_amo_pair;
+        s4_amo_wide_reg       <= s3_amo_wide;
+        s4_amo_odd_reg        <= s3_amo_odd;
+        s4_amo_pair_reg       <= s3_amo_pair;
+        s4_rsp_line_words_reg <= p_rsp_line_words;
+        s4_amo_read_reg       <= p_amo_read;
+        s4_amo_write_reg      <= p_amo_write;
       end
 
       // Move the operand from the ingress payload into the entry
@@ -1230,6 +1232,7 @@ module bbl_dir_pipe #(
       assign s4_tsb_operand_poison = pay_rd_poison[s4_amo_pair_reg*2+:2];
 
       // Send the old value and operand to the ALU, or its result into the array
+      assign s4_amo_read_pass = s4_amo_read_reg;
       assign s4_amo_read = s4_act && s4_amo_read_reg;
       assign s4_amo_code = s4_op_reg[O_AMO+:`BBL_AMO_W];
       assign s4_amo_wide = s4_amo_wide_reg;
@@ -1239,15 +1242,16 @@ module bbl_dir_pipe #(
       assign s4_amo_operand_poison = s4_op_reg[O_HAS_SLOT] ? s4_tsb_operand_poison :
           tsb_operand_rd_poison;
       assign s4_amo_write = s4_act && s4_amo_write_reg;
+      assign s4_rsp_line_words = s4_rsp_line_words_reg;
     end else begin : amo_none_gen
       /* verilator lint_off UNUSEDSIGNAL */
-      // The operand read port stays idle in this build
+      // The operand read port and the atomic decision inputs stay idle in this build
       wire operand_unused;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign operand_unused = ^{tsb_operand_rd_data, tsb_operand_rd_poison, s4_amo_read_reg,
-                                s4_amo_write_reg};
-      assign s2_atomic = 1'b0;
+      assign operand_unused = ^{tsb_operand_rd_data, tsb_operand_rd_poison, p_rsp_line_words,
+                                p_amo_read, p_amo_write, dir_rd_entry};
+      assign s2_amo_reads = 1'b0;
       assign s4_atomic = 1'b0;
       assign tsb_operand_rd_en = 1'b0;
       assign tsb_operand_rd_idx = {`BBL_TSB_IDX_W{1'b0}};
@@ -1262,6 +1266,8 @@ module bbl_dir_pipe #(
       assign s4_amo_operand = {(2 * `BBL_WORD_W) {1'b0}};
       assign s4_amo_operand_poison = 2'b00;
       assign s4_amo_write = 1'b0;
+      assign s4_rsp_line_words = {`BBL_MASK_W{1'b0}};
+      assign s4_amo_read_pass = 1'b0;
     end
   endgenerate
 
