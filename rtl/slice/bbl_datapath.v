@@ -140,17 +140,12 @@ module bbl_datapath #(
   // The write pass meets the result by timing, and the checker reads the flag
   wire                          amo_result_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     2*`BBL_WORD_W-1:0] amo_result;
-  wire [                   1:0] amo_result_poison;
 
-  // Pick the word pair of a write pass before it is spread across the line
+  // Spread the word pair of a write pass across the line
   wire                          pair_write;
   wire [     2*`BBL_WORD_W-1:0] pair_data;
   wire [                   1:0] pair_poison;
 
-  assign pair_write = s4_amo_write || s4_scrub_write;
-  assign pair_data = s4_amo_write ? amo_result : {2{scrub_word_reg}};
-  assign pair_poison = s4_amo_write ? amo_result_poison : 2'b00;
   assign write_data = pair_write ? {(`BBL_WORDS / 2) {pair_data}} : s4_line_data;
   assign write_poison = pair_write ? {(`BBL_WORDS / 2) {pair_poison}} : s4_line_poison;
 
@@ -336,6 +331,14 @@ module bbl_datapath #(
   // Atomic ALU and its operand registers
   generate
     if (AMO_EN != 0) begin : amo_gen
+      wire [2*`BBL_WORD_W-1:0] amo_result;
+      wire [              1:0] amo_result_poison;
+
+      // Pick the ALU result pair or the scrub word for a write pass
+      assign pair_write  = s4_amo_write || s4_scrub_write;
+      assign pair_data   = s4_amo_write ? amo_result : {2{scrub_word_reg}};
+      assign pair_poison = s4_amo_write ? amo_result_poison : 2'b00;
+
       // Hold the atomic's fields for S5
       reg                     s5_amo_valid_reg;
       reg [   `BBL_AMO_W-1:0] s5_amo_code_reg;
@@ -419,6 +422,7 @@ module bbl_datapath #(
 
       assign amo_unused = ^{
         s4_amo_read,
+        s4_amo_write,
         s4_amo_code,
         s4_amo_wide,
         s4_amo_odd,
@@ -427,8 +431,9 @@ module bbl_datapath #(
         s4_amo_operand_poison
       };
       assign amo_result_valid = 1'b0;
-      assign amo_result = {(2 * `BBL_WORD_W) {1'b0}};
-      assign amo_result_poison = 2'b00;
+      assign pair_write = s4_scrub_write;
+      assign pair_data = {2{scrub_word_reg}};
+      assign pair_poison = 2'b00;
       assign read_pair_index = scrub_index[`BBL_WORD_IDX_W-1:1];
     end
   endgenerate
