@@ -111,7 +111,6 @@ module bbl_fwd_engine #(
   wire [`BBL_LINE_ADDR_W-1:0] head_addr;
   wire [     `BBL_MASK_W-1:0] head_mask;
   wire [     `BBL_AGENTS-1:0] head_sharers;
-  wire [        OWNERS_W-1:0] head_owners;
   wire [    `BBL_AGENT_W-1:0] head_dst;
   wire [    `BBL_AGENT_W-1:0] head_req;
   wire [      `BBL_TXN_W-1:0] head_txn;
@@ -129,24 +128,6 @@ module bbl_fwd_engine #(
     head_txn,
     head_htxn
   } = job;
-
-  // Queue one owner per line when only CPU clusters own, since they own whole
-  // lines, and every word of a job then names that owner
-  generate
-    if (ACC_EN != 0) begin : word_owner_gen
-      assign queued_owners = fwd_job_owners;
-      assign head_owners   = head_queued_owners;
-    end else begin : line_owner_gen
-      /* verilator lint_off UNUSEDSIGNAL */
-      // Words 1 to 15 repeat the owner of word 0
-      wire [OWNERS_W-1:0] job_owners;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign job_owners    = fwd_job_owners;
-      assign queued_owners = job_owners[`BBL_AGENT_W-1:0];
-      assign head_owners   = {`BBL_WORDS{head_queued_owners}};
-    end
-  endgenerate
 
   // Progress through the head job
   reg  [     `BBL_WORDS-1:0] served_reg;
@@ -171,14 +152,31 @@ module bbl_fwd_engine #(
                    (head_mask & ~served_reg);
   assign pending_first = pending & (~pending + 1'b1);
   assign first_index = lowest_index(pending);
-  assign first_owner = head_owners[first_index*`BBL_AGENT_W+:`BBL_AGENT_W];
 
-  // Pick the words of the lowest pending word's owner
+  // Queue one owner per line when only CPU clusters own, since they own whole
+  // lines. Every pending word of a job then goes to that one owner.
   genvar word;
   generate
-    for (word = 0; word < `BBL_WORDS; word = word + 1) begin : owner_gen
-      assign owner_words[word] = pending[word] &&
-          (head_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] == first_owner);
+    if (ACC_EN != 0) begin : word_owner_gen
+      assign queued_owners = fwd_job_owners;
+
+      // Pick the words of the lowest pending word's owner
+      assign first_owner   = head_queued_owners[first_index*`BBL_AGENT_W+:`BBL_AGENT_W];
+
+      for (word = 0; word < `BBL_WORDS; word = word + 1) begin : owner_gen
+        assign owner_words[word] = pending[word] &&
+            (head_queued_owners[word*`BBL_AGENT_W+:`BBL_AGENT_W] == first_owner);
+      end
+    end else begin : line_owner_gen
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Words 1 to 15 repeat the owner of word 0
+      wire [OWNERS_W-1:0] job_owners;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign job_owners = fwd_job_owners;
+      assign queued_owners = job_owners[`BBL_AGENT_W-1:0];
+      assign first_owner = head_queued_owners;
+      assign owner_words = pending;
     end
   endgenerate
 
