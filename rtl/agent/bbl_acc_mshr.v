@@ -160,6 +160,7 @@ module bbl_acc_mshr #(
   reg                            schedule_escalate;
   reg                            schedule_limit;
   wire                           schedule_go;
+  wire    [      `BBL_MSG_W-1:0] write_retry_type;
 
   integer                        entry;
   integer                        word;
@@ -316,6 +317,15 @@ module bbl_acc_mshr #(
   // An escalation holds a write-back slot like any ownership request
   assign schedule_go = schedule_valid && (!schedule_escalate || (reserve_ok && !alloc_en));
 
+  // Retry a write-through as WTfwd until its last try
+  generate
+    if (PRED_EN != 0) begin : pred_gen
+      assign write_retry_type = schedule_limit ? `BBL_REQ_WT : `BBL_REQ_WTFWD;
+    end else begin : pred_none_gen
+      assign write_retry_type = `BBL_REQ_WT;
+    end
+  endgenerate
+
   // Offer pending retries and ready installs
   always @* begin
     retry_valid   = 1'b0;
@@ -401,7 +411,7 @@ module bbl_acc_mshr #(
           own_reg[schedule_idx]     <= own_reg[schedule_idx] | refused_reg[schedule_idx];
         end
         if (write_kind[schedule_idx]) begin
-          send_type_reg[schedule_idx] <= (schedule_limit || PRED_EN == 0) ? `BBL_REQ_WT : `BBL_REQ_WTFWD;
+          send_type_reg[schedule_idx] <= write_retry_type;
         end else if (schedule_escalate || own_reg[schedule_idx] != {`BBL_MASK_W{1'b0}}) begin
           send_type_reg[schedule_idx] <= `BBL_REQ_ODATA;
         end else begin
