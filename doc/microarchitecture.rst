@@ -541,9 +541,8 @@ because the pipe reads it only together with ``tsb_match_owner``.
 The entry read port shows the fields of the offered entry (``op_tsb``) in
 the cycle of the offer: ``ent_kind``, ``ent_set``, ``ent_way``,
 ``ent_has_victim``, ``ent_victim_addr``, ``ent_victim_way``, ``ent_wb_slot``,
-``ent_write_mask``, ``ent_rvk_class_cpu`` and ``ent_data_mask`` (the words
-written into the payload since allocation). The pipe takes ``ent_way`` with
-a DONE. The S4 fields are separate ``s4_tsb_<field>`` ports.
+``ent_write_mask`` and ``ent_rvk_class_cpu``. The pipe takes ``ent_way``
+with a DONE. The S4 fields are separate ``s4_tsb_<field>`` ports.
 
 Storage that is read by index is kept in 32x46 register files with one row
 per entry, so every depth is ``BBL_TSB_ENTRIES`` (32). Fields that are

@@ -158,7 +158,6 @@ module bbl_tsb_formal #(
       .ent_wb_slot          (),
       .ent_write_mask       (),
       .ent_rvk_class_cpu    (),
-      .ent_data_mask        (),
       .rsp_valid            (rsp_valid),
       .rsp_flit             (rsp_flit),
       .wbd_valid            (),

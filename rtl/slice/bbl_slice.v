@@ -864,7 +864,6 @@ module bbl_slice #(
   wire [       WB_SLOT_W-1:0] ent_wb_slot;
   wire [     `BBL_MASK_W-1:0] ent_write_mask;
   wire                        ent_rvk_class_cpu;
-  wire [     `BBL_MASK_W-1:0] ent_data_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bbl_tsb #(
@@ -926,7 +925,6 @@ module bbl_slice #(
       .ent_wb_slot         (ent_wb_slot),
       .ent_write_mask      (ent_write_mask),
       .ent_rvk_class_cpu   (ent_rvk_class_cpu),
-      .ent_data_mask       (ent_data_mask),
       .rsp_valid           (rsp_arrive),
       .rsp_flit            (s_rsp_flit),
       .wbd_valid           (wbd_valid),

@@ -87,7 +87,6 @@ module bbl_tsb #(
     output wire [  WB_SLOT_W-1:0] ent_wb_slot,
     output wire [`BBL_MASK_W-1:0] ent_write_mask,
     output wire                   ent_rvk_class_cpu,
-    output wire [`BBL_MASK_W-1:0] ent_data_mask,
 
     // Response sink
     input  wire                        rsp_valid,
@@ -173,8 +172,6 @@ module bbl_tsb #(
   reg  [        ENTRIES*2-1:0] fill_seen_next;
   reg  [          ENTRIES-1:0] wb_pend_reg;
   reg  [          ENTRIES-1:0] wb_pend_next;
-  reg  [   ENTRIES*MASK_W-1:0] data_mask_reg;
-  reg  [   ENTRIES*MASK_W-1:0] data_mask_next;
   reg  [              IDX_W:0] busy_reg;
   reg  [              IDX_W:0] busy_next;
 
@@ -238,7 +235,6 @@ module bbl_tsb #(
   wire [          ENTRIES-1:0] fill_sel;
   wire [          ENTRIES-1:0] fill_dec;
   wire [          ENTRIES-1:0] fresh_sel;
-  wire [          ENTRIES-1:0] sink_wr_sel;
   wire [          ENTRIES-1:0] wake_sel;
   wire [          ENTRIES-1:0] op_sel;
   wire [          ENTRIES-1:0] wb_sel;
@@ -312,7 +308,6 @@ module bbl_tsb #(
       assign fill_dec[entry] = (fill_tsb == entry);
       assign fill_sel[entry] = fill_valid && fill_ready && fill_dec[entry];
       assign fresh_sel[entry] = alloc_sel[entry] && is_free[entry];
-      assign sink_wr_sel[entry] = sink_wr_en && (sink_wr_idx == entry);
     end
   endgenerate
 
@@ -529,20 +524,6 @@ module bbl_tsb #(
     op_has_slot
   } = fields_out;
 
-  // Data mask of the offered entry
-  reg [MASK_W-1:0] offer_data_mask;
-  integer offer_index;
-
-  always @* begin
-    offer_data_mask = {MASK_W{1'b0}};
-    for (offer_index = 0; offer_index < ENTRIES; offer_index = offer_index + 1) begin
-      offer_data_mask = offer_data_mask |
-          ({MASK_W{op_sel_reg[offer_index]}} & data_mask_reg[offer_index*MASK_W+:MASK_W]);
-    end
-  end
-
-  assign ent_data_mask = offer_data_mask;
-
   // Response sink
   wire                   sink_wr_half;
   wire [ HALF_WORDS-1:0] sink_wr_lanes;
@@ -713,20 +694,13 @@ module bbl_tsb #(
     wait_mem_next = wait_mem_reg;
     fill_seen_next = fill_seen_reg;
     wb_pend_next = wb_pend_reg;
-    data_mask_next = data_mask_reg;
     for (index = 0; index < ENTRIES; index = index + 1) begin
       // Responses, fills and hand-offs
       if (sink_dec[index]) begin
         count_next[index*COUNT_W+:COUNT_W] = count_reg[index*COUNT_W+:COUNT_W] - 1'b1;
       end
-      if (sink_wr_sel[index]) begin
-        data_mask_next[index*MASK_W+:MASK_W] = data_mask_reg[index*MASK_W+:MASK_W] |
-            (sink_wr_half ? {sink_wr_lanes, {HALF_WORDS{1'b0}}} :
-             {{HALF_WORDS{1'b0}}, sink_wr_lanes});
-      end
       if (fill_sel[index]) begin
         fill_seen_next[index*2+fill_half] = 1'b1;
-        data_mask_next[index*MASK_W+:MASK_W] = data_mask_reg[index*MASK_W+:MASK_W] | pay_wr_mask;
         if (fill_seen_reg[index*2+!fill_half]) begin
           wait_mem_next[index] = 1'b0;
         end
@@ -762,7 +736,6 @@ module bbl_tsb #(
         wait_mem_next[index] = s4_tsb_wait_mem;
         fill_seen_next[index*2+:2] = 2'b00;
         wb_pend_next[index] = s4_tsb_has_victim && !s4_tsb_waiter && !s4_tsb_set_waiter;
-        data_mask_next[index*MASK_W+:MASK_W] = {MASK_W{1'b0}};
       end
     end
   end
@@ -798,7 +771,6 @@ module bbl_tsb #(
       wait_mem_reg <= {ENTRIES{1'b0}};
       fill_seen_reg <= {ENTRIES * 2{1'b0}};
       wb_pend_reg <= {ENTRIES{1'b0}};
-      data_mask_reg <= {ENTRIES * MASK_W{1'b0}};
       busy_reg <= {(IDX_W + 1) {1'b0}};
       wake_valid_reg <= 1'b0;
       wb_ready_reg <= 1'b0;
@@ -810,7 +782,6 @@ module bbl_tsb #(
       wait_mem_reg <= wait_mem_next;
       fill_seen_reg <= fill_seen_next;
       wb_pend_reg <= wb_pend_next;
-      data_mask_reg <= data_mask_next;
       busy_reg <= busy_next;
       wake_valid_reg <= s4_tsb_retire;
       wb_ready_reg <= |wb_cand;

@@ -96,7 +96,6 @@ module tb_tsb;
   logic [2:0] ent_wb_slot;
   logic [15:0] ent_write_mask;
   logic ent_rvk_class_cpu;
-  logic [15:0] ent_data_mask;
   logic rsp_valid;
   logic [`BBL_HALF_FLIT_W-1:0] rsp_flit;
   logic wbd_valid;
@@ -189,7 +188,6 @@ module tb_tsb;
       .ent_wb_slot          (ent_wb_slot),
       .ent_write_mask       (ent_write_mask),
       .ent_rvk_class_cpu    (ent_rvk_class_cpu),
-      .ent_data_mask        (ent_data_mask),
       .rsp_valid            (rsp_valid),
       .rsp_flit             (rsp_flit),
       .wbd_valid            (wbd_valid),
@@ -1002,8 +1000,7 @@ module tb_tsb;
     entry = int'(op_tsb);
     if (op_valid && m_state[entry] != M_FREE) begin
       if (ent_kind !== m_kind[entry][2:0] || ent_set !== m_set[entry][SET_W-1:0] ||
-          ent_write_mask !== m_write_mask[entry] || ent_rvk_class_cpu !== m_rvk_cpu[entry] ||
-          ent_data_mask !== m_data_mask[entry])
+          ent_write_mask !== m_write_mask[entry] || ent_rvk_class_cpu !== m_rvk_cpu[entry])
         fail($sformatf("entry port fields of entry %0d differ", entry));
       if (m_state[entry] == M_OWNER && (ent_way !== m_way[entry][3:0] ||
           ent_has_victim !== m_has_victim[entry] ||
