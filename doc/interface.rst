@@ -860,7 +860,7 @@ A feature that is off generates none of its logic or storage. Every port
 stays, and the outputs of a removed feature hold their idle values. The
 ``BUILD`` register of ``bbl_llc`` and of ``bbl_acc_cache`` reports the
 values, so software and the testbench can check that the modules agree. This
-release is 0.9.
+release is 1.0.
 
 =========  ===========================  ==================================================
 option     parameter of                 with the option 0

@@ -135,8 +135,8 @@
 #define BBL_LLC_BUILD_MINOR_MASK     (0xFFu << BBL_LLC_BUILD_MINOR_SHIFT)
 #define BBL_LLC_BUILD_MAJOR_SHIFT    16u
 #define BBL_LLC_BUILD_MAJOR_MASK     (0xFFu << BBL_LLC_BUILD_MAJOR_SHIFT)
-#define BBL_LLC_RELEASE_MAJOR        0u
-#define BBL_LLC_RELEASE_MINOR        9u
+#define BBL_LLC_RELEASE_MAJOR        1u
+#define BBL_LLC_RELEASE_MINOR        0u
 
 /* Directory code word for ERR_INJECT BIT and the ERR_INFO syndrome */
 #define BBL_LLC_DIR_CODE_BITS(acc_en)     ((acc_en) ? 108u : 30u)

@@ -232,8 +232,8 @@
 `define BBL_BUILD_MINOR_MSB 15
 `define BBL_BUILD_MAJOR_LSB 16
 `define BBL_BUILD_MAJOR_MSB 23
-`define BBL_RELEASE_MAJOR 8'd0
-`define BBL_RELEASE_MINOR 8'd9
+`define BBL_RELEASE_MAJOR 8'd1
+`define BBL_RELEASE_MINOR 8'd0
 
 // Register reset values
 `define BBL_WEIGHTS_RESET 32'h0004_0804
