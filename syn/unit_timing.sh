@@ -83,10 +83,19 @@ tee -o $out/stat.txt stat $lib_args
 write_verilog -noattr -nohex -nodec $out/netlist.v
 EOF
 
+# Stop with a message
+fail() {
+  echo "unit_timing: $module: $*" >&2
+  exit 1
+}
+
 # Synthesize
-if [ "${TIMING_ONLY:-0}" = 1 ] && [ -f "$out/netlist.v" ]; then
+if [ "${TIMING_ONLY:-0}" = 1 ]; then
+  [ -s "$out/netlist.v" ] || fail "TIMING_ONLY=1 but there is no $out/netlist.v"
+  [ -s "$out/stat.txt" ] || fail "TIMING_ONLY=1 but there is no $out/stat.txt"
   echo "unit_timing: reusing $out/netlist.v"
 else
+  rm -f "$out/netlist.v" "$out/stat.txt" "$out/stat_modules.txt" "$out/sta.rpt" "$out/summary.txt"
   echo "unit_timing: synthesizing $module"
   start=$(date +%s)
   yosys -q -l "$out/synth.log" -s "$out/synth.ys" >/dev/null
@@ -115,22 +124,57 @@ puts "==== reg2out"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_outputs] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
 puts "==== in2out"
 report_checks -path_delay max -from [all_inputs] -to [all_outputs] -group_path_count 3 -endpoint_path_count 1 -format end -digits 0
+puts "==== totals"
+report_worst_slack -max -digits 0
 report_tns -digits 0
 EOF
 
 # Time the netlist
 echo "unit_timing: timing $module at $period ps"
-sta -no_init -exit "$out/sta.tcl" >"$out/sta.rpt" 2>&1
+rm -f "$out/sta.rpt" "$out/summary.txt"
+sta -no_init -exit "$out/sta.tcl" >"$out/sta.rpt" 2>&1 || fail "sta failed, see $out/sta.rpt"
+
+# Check the netlist before trusting the report
+[ -s "$out/netlist.v" ] || fail "synthesis wrote no netlist"
+[ -s "$out/stat.txt" ] || fail "synthesis wrote no cell count"
+unmapped=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^\$/ {print $NF}' "$out/stat.txt" | sort -u | tr '\n' ' ')
+[ -z "$unmapped" ] || fail "cells left unmapped: $unmapped"
+black_boxes=$(grep -c 'not found. Creating black box' "$out/sta.rpt" || true)
+[ "$black_boxes" = 0 ] || fail "cells without a library model: $black_boxes, see $out/sta.rpt"
 
 # Summarize
-flops=$(awk '$NF ~ /DFF/ {n += $1} END {print n + 0}' "$out/stat.txt")
-cells_total=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/stat.txt")
-slack=$(awk '$2 == "slack" {print $1; exit}' "$out/sta.rpt")
-tns=$(awk '/^tns/ {print $NF; exit}' "$out/sta.rpt")
+flops=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /DFF/ {n += $1; found = 1} END {if (found) print n}' "$out/stat.txt")
+cells_total=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" {n++; count = $1} END {if (n == 1) print count}' "$out/stat.txt")
+worst=$(awk '$1 == "worst" && $2 == "slack" {print $NF; exit}' "$out/sta.rpt")
+tns=$(awk '$1 == "tns" {print $NF; exit}' "$out/sta.rpt")
+
+# Take the worst of the full paths, which come one path group after another
+read -r slack startpoint endpoint < <(awk '
+  /^====/ {exit}
+  $1 == "Startpoint:" {from = $2}
+  $1 == "Endpoint:" {to = $2}
+  $2 == "slack" && (best == "" || $1 + 0 < best + 0) {best = $1; best_from = from; best_to = to}
+  END {if (best != "") print best, best_from, best_to}' "$out/sta.rpt") || true
+
+# Refuse a figure that was not found or not a number
+number='^-?[0-9]+$'
+[[ $cells_total =~ $number ]] || fail "no single cell total in $out/stat.txt"
+[[ $flops =~ $number ]] || fail "no flops in $out/stat.txt"
+[[ $slack =~ $number ]] || fail "no setup slack in $out/sta.rpt"
+[[ $worst =~ $number ]] || fail "no worst slack in $out/sta.rpt"
+[[ $tns =~ $number ]] || fail "no total negative slack in $out/sta.rpt"
+[ "$slack" = "$worst" ] || fail "worst path slack $slack differs from worst slack $worst"
+[ -n "$startpoint" ] && [ -n "$endpoint" ] || fail "no worst path in $out/sta.rpt"
+
 {
   echo "module $module"
   echo "cells  $cells_total"
   echo "flops  $flops"
   echo "slack  $slack"
   echo "tns    $tns"
+  echo "from   $startpoint"
+  echo "to     $endpoint"
 } | tee "$out/summary.txt"
+
+# Fail a unit that misses the clock
+[ "$slack" -ge 0 ] || fail "setup slack $slack ps is negative"
