@@ -30,7 +30,9 @@ BBL_MACROS = fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_12
 export ADDITIONAL_LEFS  = $(foreach macro,$(BBL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BBL_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A 2 um halo left a channel about 1 um high between macros that the power
+# grid could not repair (PDN-0179), so the halo is 4 um
+export MACRO_PLACE_HALO = 4 4
 
 # Floorplan
 export CORE_UTILIZATION   = 35
