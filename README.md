@@ -6,7 +6,8 @@ coherence styles: MESI CPU clusters behind a translation unit, write-through
 compute units, and word-owning accelerators with their own cache. The
 protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
-encodings.
+encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
+of `bbl_acc_cache` reports.
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -179,14 +180,14 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Line and branch coverage of the RTL before the area work and the build options, nine unit tests and the first seed of each system test with `mixed_soak` 103 (71 of 72 runs; the listed `tag_error_one_lookup` writes no data) | 98.7% (1,964 of 1,989 points, 12 excluded with their reason); toggle 97.1% (126,919 of 130,750); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
 | Covergroup bins of the same runs (16 covergroups on home decisions, the TSB, errors, walks, atomics, the translation unit and the accelerator cache) | 412 of 523 hit; every bin not hit is listed with its reason in `doc/coverage.rst` | every bin hit or listed | `make coverage` |
 | Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average about 21 on eight cores) | 95 min with a cold compiler cache, of which the system testbench build took 44 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
-| Cells of one 64 KiB slice of the default build after synthesis | 108,562 (12,327 flops, 137 register files and SRAMs), 141,186 before the area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
-| One 64 KiB slice of the default and the `off` build, measured before the area work | default 140,603 cells, 15,451 flops, directory 110,592 bits (1,024 x 108); `off` 126,852 cells, 14,629 flops, directory 30,720 bits (1,024 x 30) | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
+| Cells of one 64 KiB slice of the default build after synthesis | 84,135 (9,614 flops, 139 register files and SRAMs); 108,562 before the area work on the TSB, ingress, data path and directory pipeline, and 141,186 before any area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
+| One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +168 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 63,238 (7,126 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
 | Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); not repeated on this tree | every run passes | `make xinit` |
 | System tests of `make xinit`, default and `off` builds, random-reset seeds 11 and 23, run with the commands of its recipes while the unit builds were left out | 86 of the 130 system runs were judged in 2,129 s with four runs at a time on a loaded machine: 83 pass, and the three that fail (`tag_error_one_lookup` at seed 23 and the `off` build's `reader_progress` at both seeds) fail the same check as in `make test` and are listed in `dv/known_failures.txt`. Every `off` run finished. Of the default runs, 33 at each seed, every listed test except `reader_progress` ran at least once, and 44 runs were not reached | every run passes | `make xinit` |
-| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL | 16 of 16 pass; each system testbench built in 1,636 to 1,678 s, four at a time on four cores | every test passes | `make test-options` |
+| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), release 1.0 RTL before the release number | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min, clock tree synthesis 83 min at 2.6 GB. After the clock tree 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files; 10,283 hold buffers left -1,011 ps, and detailed placement then failed to place one of them (DPL-0036) | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
 The unit timing figures below come from synthesis with ideal clocks and no wires. The one layout run is the last row above, and the full-size `bbl_llc` has not been timed.
@@ -238,27 +239,29 @@ at the way mask of the compute units.
 The default 64 KiB slice of the final RTL, synthesized with its hierarchy kept
 by `make -C syn profile`, splits as below. Cells are counted per instance with
 everything below it, so a module's figure includes its children. Without the
-hierarchy the same RTL is 108,562 cells.
+hierarchy the same RTL is 84,135 cells. The profile places four register files
+for the TSB's entry fields where the flat netlist keeps two, because part of
+their read data is never used at the slice ports.
 
 | instance | cells | flops | macros |
 | --- | --- | --- | --- |
-| `bbl_slice` | 121,561 | 13,511 | 139 |
-| `tsb` | 41,279 | 5,351 | 18 |
-| `tsb.u_age` | 5,396 | 496 | 0 |
-| `tsb.u_sink` | 3,977 | 293 | 0 |
-| `datapath` | 23,946 | 2,041 | 48 |
-| `datapath.data_array` | 6,811 | 0 | 16 |
-| `datapath.rsp_links` | 5,673 | 736 | 32 |
-| `datapath.amo_gen.amo_alu` | 2,804 | 240 | 0 |
-| `dir_pipe` | 23,127 | 1,122 | 25 |
-| `dir_pipe.tag_array` | 5,370 | 7 | 9 |
-| `dir_pipe.protocol` | 5,077 | 0 | 0 |
-| `dir_pipe.way_choice` (with `maint_pick`, 3,086) | 4,278 | 6 | 0 |
-| `dir_pipe.dir_array` | 2,556 | 3 | 16 |
-| `ingress` (three class queues of 3,464 each, replay FIFO 3,606) | 16,352 | 2,903 | 12 |
-| `mem_unit` (write-back buffer 7,122, read tracker 2,936) | 11,286 | 1,583 | 20 |
-| `fwd_engine` | 2,736 | 194 | 16 |
-| `maint_walk` | 1,593 | 147 | 0 |
+| `bbl_slice` | 91,105 | 9,945 | 141 |
+| `tsb` | 30,539 | 4,243 | 22 |
+| `tsb.u_age` | 5,398 | 496 | 0 |
+| `tsb.u_sink` | 1,617 | 317 | 2 |
+| `dir_pipe` | 20,174 | 1,171 | 25 |
+| `dir_pipe.protocol` | 5,421 | 0 | 0 |
+| `dir_pipe.tag_array` | 4,005 | 7 | 9 |
+| `dir_pipe.dir_array` | 2,494 | 3 | 16 |
+| `dir_pipe.way_choice` (with `maint_pick`, 1,194) | 2,371 | 6 | 0 |
+| `datapath` | 18,869 | 1,677 | 42 |
+| `datapath.data_array` | 6,805 | 0 | 16 |
+| `datapath.rsp_links` | 3,989 | 372 | 26 |
+| `datapath.amo_gen.amo_alu` | 2,345 | 240 | 0 |
+| `mem_unit` (write-back buffer 7,026, read tracker 2,936) | 11,107 | 1,583 | 20 |
+| `ingress` (three class queues of 849 each, replay FIFO 375, arbiter 788) | 5,290 | 712 | 16 |
+| `fwd_engine` | 2,149 | 194 | 16 |
+| `maint_walk` | 1,671 | 152 | 0 |
 | `scrub` | 1,023 | 162 | 0 |
 
 The agent units, synthesized alone with their hierarchy kept by
