@@ -283,8 +283,11 @@ module bbl_acc_cache #(
   wire                        sink_valid;
   wire [           IDX_W-1:0] sink_idx;
   wire [     `BBL_MASK_W-1:0] sink_words;
-  wire [     `BBL_MASK_W-1:0] sink_data_words;
-  wire [     `BBL_MASK_W-1:0] sink_err_words;
+  wire                        sink_txn_valid;
+  wire                        sink_data_type;
+  wire                        sink_err_type;
+  wire [     `BBL_MASK_W-1:0] sink_flit_words;
+  wire [MSHR_N*`BBL_MASK_W-1:0] pending_words;
   wire [     `BBL_HALF_W-1:0] sink_half_data;
   wire [ `BBL_HALF_WORDS-1:0] sink_half_poison;
   wire                        retry_valid;
@@ -462,7 +465,8 @@ module bbl_acc_cache #(
 
   bbl_acc_dpq #(
       .IDX_W (IDX_W),
-      .MSHR_W(IDX_W)
+      .MSHR_W(IDX_W),
+      .MSHRS (MSHR_N)
   ) dpq (
       .clk             (clk),
       .rst             (rst),
@@ -497,10 +501,12 @@ module bbl_acc_cache #(
       .complete_idx    (complete_idx),
       .complete_data   (complete_data),
       .complete_error  (complete_error),
-      .sink_valid      (sink_valid),
+      .sink_txn_valid  (sink_txn_valid),
       .sink_idx        (sink_idx),
-      .sink_data_words (sink_data_words),
-      .sink_err_words  (sink_err_words),
+      .sink_data_type  (sink_data_type),
+      .sink_err_type   (sink_err_type),
+      .sink_flit_words (sink_flit_words),
+      .pending_words   (pending_words),
       .sink_half_data  (sink_half_data),
       .sink_half_poison(sink_half_poison),
       .wcb_empty       (wcb_empty),
@@ -858,8 +864,11 @@ module bbl_acc_cache #(
       .sink_valid        (sink_valid),
       .sink_idx          (sink_idx),
       .sink_words        (sink_words),
-      .sink_data_words   (sink_data_words),
-      .sink_err_words    (sink_err_words),
+      .sink_txn_valid    (sink_txn_valid),
+      .sink_data_type    (sink_data_type),
+      .sink_err_type     (sink_err_type),
+      .sink_flit_words   (sink_flit_words),
+      .pending_words     (pending_words),
       .sink_half_data    (sink_half_data),
       .sink_half_poison  (sink_half_poison),
       .retry_valid       (retry_valid),

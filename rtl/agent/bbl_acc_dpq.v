@@ -6,6 +6,7 @@ module bbl_acc_dpq #(
     parameter ENTRIES = 8,
     parameter IDX_W   = 3,
     parameter MSHR_W  = 3,
+    parameter MSHRS   = 8,
     parameter BACKOFF = 4
 ) (
     input  wire                        clk,
@@ -49,10 +50,12 @@ module bbl_acc_dpq #(
     input  wire [     `BBL_WORD_W-1:0] complete_data,
     input  wire                        complete_error,
     // Response words for waiting loads
-    input  wire                        sink_valid,
+    input  wire                        sink_txn_valid,
     input  wire [          MSHR_W-1:0] sink_idx,
-    input  wire [     `BBL_MASK_W-1:0] sink_data_words,
-    input  wire [     `BBL_MASK_W-1:0] sink_err_words,
+    input  wire                        sink_data_type,
+    input  wire                        sink_err_type,
+    input  wire [     `BBL_MASK_W-1:0] sink_flit_words,
+    input  wire [MSHRS*`BBL_MASK_W-1:0] pending_words,
     input  wire [     `BBL_HALF_W-1:0] sink_half_data,
     input  wire [ `BBL_HALF_WORDS-1:0] sink_half_poison,
     // Ordering
@@ -114,6 +117,9 @@ module bbl_acc_dpq #(
   reg                           fence_done;
   reg                           fence_error;
   reg                           acquire_done;
+  reg     [        ENTRIES-1:0] sink_match;
+  reg     [        ENTRIES-1:0] sink_fill;
+  reg     [        ENTRIES-1:0] sink_fail;
 
   integer                       entry;
 
@@ -276,6 +282,19 @@ module bbl_acc_dpq #(
 
   assign {issue_line, issue_wdata, issue_amo} = payload_bypass_reg ? payload_hold_reg : payload_read;
 
+  // Match response words to waiting loads. The outstanding bit is selected
+  // by the entry's registered MSHR and word, not by the response index, to
+  // keep the response decode and its fanout off the path to the status.
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      sink_match[entry] = sink_txn_valid && wait_mshr_reg[entry] == sink_idx &&
+                          pending_words[{wait_mshr_reg[entry], word_reg[entry]}] &&
+                          status_reg[entry] == ST_WAIT && op_reg[entry] == OP_LOAD;
+      sink_fill[entry] = sink_match[entry] && sink_data_type && sink_flit_words[word_reg[entry]];
+      sink_fail[entry] = sink_match[entry] && sink_err_type;
+    end
+  end
+
   // Update entries
   always @(posedge clk) begin
     if (rst) begin
@@ -302,9 +321,7 @@ module bbl_acc_dpq #(
         status_reg[complete_idx] <= ST_DONE;
       end
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (sink_valid && status_reg[entry] == ST_WAIT && op_reg[entry] == OP_LOAD &&
-            wait_mshr_reg[entry] == sink_idx &&
-            (sink_data_words[word_reg[entry]] || sink_err_words[word_reg[entry]])) begin
+        if (sink_fill[entry] || sink_fail[entry]) begin
           status_reg[entry] <= ST_DONE;
         end
       end
@@ -332,14 +349,11 @@ module bbl_acc_dpq #(
       error_reg[complete_idx]  <= complete_error;
     end
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (sink_valid && status_reg[entry] == ST_WAIT && op_reg[entry] == OP_LOAD &&
-          wait_mshr_reg[entry] == sink_idx) begin
-        if (sink_data_words[word_reg[entry]]) begin
-          result_reg[entry] <= sink_half_data[word_reg[entry][2:0]*`BBL_WORD_W+:`BBL_WORD_W];
-          error_reg[entry]  <= sink_half_poison[word_reg[entry][2:0]];
-        end else if (sink_err_words[word_reg[entry]]) begin
-          error_reg[entry] <= 1'b1;
-        end
+      if (sink_fill[entry]) begin
+        result_reg[entry] <= sink_half_data[word_reg[entry][2:0]*`BBL_WORD_W+:`BBL_WORD_W];
+        error_reg[entry]  <= sink_half_poison[word_reg[entry][2:0]];
+      end else if (sink_fail[entry]) begin
+        error_reg[entry] <= 1'b1;
       end
     end
   end

@@ -57,8 +57,11 @@ module bbl_acc_mshr #(
     output reg                         sink_valid,
     output wire [           IDX_W-1:0] sink_idx,
     output reg  [     `BBL_MASK_W-1:0] sink_words,
-    output reg  [     `BBL_MASK_W-1:0] sink_data_words,
-    output reg  [     `BBL_MASK_W-1:0] sink_err_words,
+    output wire                        sink_txn_valid,
+    output wire                        sink_data_type,
+    output wire                        sink_err_type,
+    output wire [     `BBL_MASK_W-1:0] sink_flit_words,
+    output reg  [ENTRIES*`BBL_MASK_W-1:0] pending_words,
     output wire [     `BBL_HALF_W-1:0] sink_half_data,
     output wire [ `BBL_HALF_WORDS-1:0] sink_half_poison,
     // Retry requests
@@ -150,6 +153,9 @@ module bbl_acc_mshr #(
   wire                           rsp_nack_type;
   wire                           rsp_err_type;
   wire    [           IDX_W-1:0] rsp_idx;
+  wire                           rsp_txn_valid;
+  reg     [     `BBL_MASK_W-1:0] sink_data_words;
+  reg     [     `BBL_MASK_W-1:0] sink_err_words;
   reg     [     `BBL_MASK_W-1:0] sink_ack_words;
   reg     [     `BBL_MASK_W-1:0] sink_nack_words;
   reg     [           ROW_W-1:0] sink_row;
@@ -171,7 +177,8 @@ module bbl_acc_mshr #(
   assign rsp_half = rsp_flit[`BBL_HDR_HALF_BIT];
   assign rsp_half_words = rsp_half ? ~LOW_HALF : LOW_HALF;
   assign rsp_idx = rsp_txn[IDX_W-1:0];
-  assign rsp_known        = rsp_valid && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}}) && valid_reg[rsp_idx];
+  assign rsp_txn_valid = rsp_valid && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}});
+  assign rsp_known = rsp_txn_valid && valid_reg[rsp_idx];
   assign rsp_data_type    = (rsp_type == `BBL_RSP_V) || (rsp_type == `BBL_RSP_S) ||
                             (rsp_type == `BBL_RSP_ODATA);
   assign rsp_ack_type = (rsp_type == `BBL_RSP_O) || (rsp_type == `BBL_RSP_WT);
@@ -181,6 +188,19 @@ module bbl_acc_mshr #(
   assign sink_idx = rsp_idx;
   assign sink_half_data = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
   assign sink_half_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
+
+  // Pass the flit fields and outstanding words to the datapath queue
+  assign sink_txn_valid = rsp_txn_valid;
+  assign sink_data_type = rsp_data_type;
+  assign sink_err_type = rsp_err_type;
+  assign sink_flit_words = rsp_mask & rsp_half_words;
+
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      pending_words[entry*`BBL_MASK_W+:`BBL_MASK_W] =
+          valid_reg[entry] ? out_reg[entry] : {`BBL_MASK_W{1'b0}};
+    end
+  end
 
   // Sort the words of the flit
   always @* begin
