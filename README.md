@@ -182,8 +182,8 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average about 21 on eight cores) | 95 min with a cold compiler cache, of which the system testbench build took 44 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice of the default build after synthesis | 84,135 (9,614 flops, 139 register files and SRAMs); 108,562 before the area work on the TSB, ingress, data path and directory pipeline, and 141,186 before any area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +168 ps | 0 | `make timing-units` |
-| Cells of the agent units | `bbl_acc_cache` 63,238 (7,126 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
+| Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
 | Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); not repeated on this tree | every run passes | `make xinit` |
 | System tests of `make xinit`, default and `off` builds, random-reset seeds 11 and 23, run with the commands of its recipes while the unit builds were left out | 86 of the 130 system runs were judged in 2,129 s with four runs at a time on a loaded machine: 83 pass, and the three that fail (`tag_error_one_lookup` at seed 23 and the `off` build's `reader_progress` at both seeds) fail the same check as in `make test` and are listed in `dv/known_failures.txt`. Every `off` run finished. Of the default runs, 33 at each seed, every listed test except `reader_progress` ran at least once, and 44 runs were not reached | every run passes | `make xinit` |
@@ -215,26 +215,37 @@ Each unit is synthesized and timed alone at the layout sizes by `make timing-uni
 
 | unit | cells | flops | worst setup slack | worst path |
 | --- | --- | --- | --- | --- |
-| `bbl_ingress` (timed again with the least-debt choice of the arbiter) | 15,232 | 2,879 | +928 ps | `s_req_flit[59]` to `illegal_pulse` |
-| `bbl_dir_pipe` (timed again with the NRU bits and fatal marks in the tag RAM rows, before the build options) | 21,877 | 1,116 | +311 ps | `ways_cu[15]` to `s2_way_reg[1]` |
-| `bbl_tsb` (timed again with fields written per entry and four age queries) | 42,017 | 5,351 | +614 ps | not recorded |
-| `bbl_fwd_engine` | 2,661 | 194 | +863 ps | job queue register file to `m_fwd_flit[246]` |
-| `bbl_datapath` (timed again with the response links as FIFOs of message rows, before the build options) | 24,413 | 2,013 | +568 ps | `s4_scrub_write` to `inject_applied` |
-| `bbl_mem_unit` | 11,214 | 1,583 | +681 ps | `s4_wb_addr[18]` to `u_wb_buffer.rd_slot_reg[2]` |
-| `bbl_mesi_tu` (timed again with the line buffer and deferred forwards in register files) | 19,578 | 3,375 | +1,177 ps | not recorded |
-| `bbl_acc_cache` (timed again with its line-wide storage in register files) | 63,238 | 7,126 | +168 ps | `rsp_flit_reg` to `dpq.status_reg` |
+| `bbl_ingress` | 4,964 | 712 | +977 ps | `s_req_flit[55]` to `illegal_pulse` |
+| `bbl_dir_pipe` | 18,432 | 1,164 | +353 ps | `ways_cu[0]` to `s2_way_reg[3]` |
+| `bbl_tsb` | 31,672 | 4,243 | +792 ps | `s4_tsb_idx[4]` to `fields_bypass_reg[106]` |
+| `bbl_fwd_engine` | 2,169 | 194 | +849 ps | job queue register file to `m_fwd_flit[100]` |
+| `bbl_datapath` | 19,034 | 1,672 | +760 ps | `s4_scrub_write` to `inject_applied` |
+| `bbl_mem_unit` | 11,133 | 1,583 | +687 ps | `s4_wb_addr[31]` to `u_wb_buffer.rd_slot_reg[2]` |
+| `bbl_mesi_tu` | 19,578 | 3,375 | +1,177 ps | `u_mshr.entry_gen[1].state_reg[0]` to `u_mshr.entry_gen[3].def_valid_reg` |
+| `bbl_acc_cache` (timed alone after its response match moved off the MSHR index) | 59,461 | 7,120 | +289 ps | `array.plru_set[4]` to `array.merge_mask_reg[10]` |
 
-The whole 64 KiB slice of the RTL before the area work and the build options,
-floorplanned in the layout run (`make pnr`) and timed before placement with the
-reset port left out, has these ten worst endpoints. Every one of them starts
-at the way mask of the compute units.
+The whole run took 1,162 s with two units at a time on the shared machine.
+Cells count each macro as one cell, and flops leave out the register files.
+The margin of one path class moves by about 100 ps between runs of the same
+RTL: `bbl_acc_cache` gave -3 ps and +127 ps on its response match (from the
+response index through the MSHR's outstanding words to the load queue's
+status) before that match was changed to select the outstanding word by each
+load's own MSHR and word, which left the path +1,434 ps.
+
+The whole 64 KiB slice, floorplanned in the layout run (`make pnr`) and timed
+before placement with ideal clocks and wires, has these ten worst endpoints.
+That RTL is the final one without the generate blocks of the atomic logic and
+the load queue's response match, which the unit timing above covers.
 
 | startpoint | endpoint | setup slack |
 | --- | --- | --- |
-| `ways_cu[7]` | `dir_pipe.dir_err_way[0]` | +340 ps |
-| `ways_cu[7]` | `dir_pipe.dir_err_way[1]` | +358 ps |
-| `ways_cu[7]` | `dir_pipe.dir_err_way[3]` | +370 ps |
-| `ways_cu[7]` | `raddr_in[0]` of seven of the directory register files | +417 ps |
+| `ways_cu[2]` | `dir_pipe.s2_way_reg[0]` | +459 ps |
+| `ways_cu[2]` | `dir_pipe.s2_way_reg[2]` | +484 ps |
+| `tsb.state_reg[13]` | `tsb.fields_bypass_reg` bits 29, 39 and 75 | +489 ps |
+| `tsb.state_reg[13]` | `tsb.fields_bypass_reg` bits 30, 38, 46, 47 and 74 | +490 ps |
+
+The worst path to an output port is +499 ps, from the forward engine's job
+queue register file to `m_fwd_flit[106]`.
 
 The default 64 KiB slice of the final RTL, synthesized with its hierarchy kept
 by `make -C syn profile`, splits as below. Cells are counted per instance with
