@@ -314,8 +314,7 @@ instance alone, and each register file counts as one cell.
 
 | issue | reason |
 | --- | --- |
-| The default 64 KiB slice is 108,562 cells (12,327 flops, 137 macros) in `make -C syn synth-flow`, over its budget of 70,000. The TSB went from 58,421 to 42,017 cells (fields written per entry, the offered entry's fields read from a register file, four age queries instead of six), the tag array's NRU bits and fatal marks moved into spare columns of its RAM rows, and each response link became one FIFO of message rows. The per-line waiter lists of the TSB and a maintenance pick of one way per cycle are not built | the largest parts left are the TSB's per-entry address compares and wake selects (41,279 cells in `make -C syn profile`), the data path (23,946), the directory pipeline (23,127) and ingress (16,352) |
-| In the build with every option off, `reader_progress` fails and is listed in `dv/known_failures.txt`. The write-through ACC12 keeps its bound at retry limits 2 and 8, but at limit 8 its longest chain is 4 nacked rounds, so the check that the limit led to an escalation fails | the two CPUs do not keep the line moving long enough for a write-through reader to be nacked eight times in a row, so the stimulus is too weak for that check |
+| The default 64 KiB slice is 84,135 cells (9,614 flops, 139 macros) in `make -C syn synth-flow`, over its budget of 70,000. This is the best figure of the two rounds of area work, which took it from 141,186 cells to 108,562 and then to 84,135: fields written per entry and read from register files, four age queries instead of six, the offered and per-entry fields of the TSB in register files, the ingress headers and replay queue in register files, each response link one FIFO of message rows, the tag array's NRU bits and fatal marks in spare RAM columns, and a maintenance pick of one way per pass. The per-line waiter lists of the TSB are not built | the largest parts left are the TSB (30,539 cells in `make -C syn profile`, of which 5,398 are the age matrix), the directory pipeline (20,174), the data path (18,869) and the memory unit (11,107, of which 7,026 are the write-back buffer) |
 | 111 of the 523 covergroup bins are not hit. Each is listed in `doc/coverage.rst` with its reason; some cannot happen, and the reachable ones (atomics on poisoned words for most operations, ReqO and ReqWTfwd with two or more former owners, whole-line write-throughs, walks that meet a line held in the TSB or a fatal line, several TSB quota and occupancy crosses, write escalation to ReqWT, and 28 bins of the translation unit's L2 requests) have no test yet | no directed test was written for them; the translation unit bins need an L2 model that sends a new request for a line before its previous one is answered |
 | The coverage figures were measured on the RTL before the area work and the build options were merged, and the covergroup monitors read internal signals of the TSB, the translation unit and the accelerator cache that this work changed. The coverage build of the final tree was linted with its monitors but not run | a whole coverage run takes longer than the time that was left |
 | `make xinit` has not been run whole on this tree. Its unit tests were last run on an earlier tree, and 44 of its 130 system runs (`reader_progress` at both reset seeds among them) were not reached | a whole run takes longer than the time that was left on the shared machine |
@@ -330,10 +329,12 @@ instance alone, and each register file counts as one cell.
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
 | `make pnr` does not pass. Its only run, on the RTL before the area work (141,186 cells), stopped in clock tree synthesis when detailed placement could not place one of 10,283 hold buffers. Setup failed by 579 ps after repair, mostly at output ports once the clock tree's insertion delay counts against the port budget, and hold by up to 1,069 ps at the register files' write data. Routing, the corner report and the gate-level check of the synthesized netlist have not been run | the port delays in `syn/constraint.sdc` are set against an ideal clock, several slice outputs leave from logic rather than flops, and the hold figure of the register-file macros needs its own look; the final RTL at 108,562 cells has not been laid out |
-| The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the area work and the build options, and they have not been repeated on the final RTL | a layout run takes hours; the unit timing of the changed units was repeated instead |
+| The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the generate blocks of the atomic logic and the load queue's response match | those changes were timed per unit instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
-| `bbl_dir_pipe.v` is 1,264 lines after the build options added the directory expansion, the compression and the atomic decode under generate blocks | the S2 to S4 stages share the operation and stage registers, so a further part would take most of them as ports, and mutant rows M13, M40 and M45 to M47 name lines there |
+| `bbl_dir_pipe.v` is 1,333 lines, about 580 of them logic once declarations and port connections are left out, and `bbl_acc_lookup.v` has about 730 lines of logic, past the 600 at which a module is split | the S2 to S4 stages of the directory pipeline share the operation and stage registers, so a further part would take most of them as ports; the accelerator cache's lookup decides hit, miss, coalescing and escalation for one access in one block, and many mutant rows name its lines |
 | `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| Four slice outputs depend on an input in the same cycle: `m_fwd_valid` and `m_rsp_valid` are gated by the receiver's `rx_ready`, and `s_req_credit` and `s_rsp_credit` by the sender's `tx_ready`, and `m_fwd_flit` leaves from the forward engine's job queue register file through about 30 levels of logic | the ready levels come from the partner's reset flops and change only around a reset, and the floorplanned slice has +499 ps on the worst output path, but the paths are there for an integrator's timing budget |
+| A maintenance walk takes one pipeline pass per way, sixteen per set, so a walk of a whole 512 KiB slice takes at least 8,192 passes | a walk is not a throughput path, and one way per pass removed a 16-way scan from the directory pipeline |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
