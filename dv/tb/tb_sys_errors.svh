@@ -1277,6 +1277,8 @@ task automatic test_poison_mesi();
 endtask
 
 // Slice flush and invalidate under random traffic on all sixteen agents
+bit walk_programs_done;
+
 task automatic walk_and_check(logic [1:0] op, int s, laddr_t first, laddr_t last, int phase);
   logic [31:0] snapshot[waddr_t];
   logic [31:0] released[waddr_t];
@@ -1284,7 +1286,8 @@ task automatic walk_and_check(logic [1:0] op, int s, laddr_t first, laddr_t last
   int checked = 0;
   int exact = 0;
   int wrong = 0;
-  wait (barrier_phase >= phase);
+  // Start at the phase, or at once when the programs have ended
+  wait (barrier_phase >= phase || walk_programs_done);
   start_phase = bbl_ref_pkg::phase;
   foreach (used_lines[i])
   if (home_of(used_lines[i]) == s)
@@ -1345,16 +1348,24 @@ task automatic test_flush_under_traffic();
   laddr_t first = make_line(s, 0, 0);
   laddr_t last = make_line(s, SETS - 1, pool_tags);
   counters = 0;
-  phases = 6;
+
+  // Keep traffic running through both walks, which take about 7,000 cycles
+  // each at one pass per way, against about 600 cycles per phase
+  phases = 28;
   for (int i = 0; i < 4; i++) acc_config[i] = random_acc_config();
   configure_accs();
   gen_drf();
   bbl_ref_pkg::store_log_on = 1;
   bbl_ref_pkg::released.delete();
+  walk_programs_done = 0;
   fork
-    run_programs();
+    begin
+      run_programs();
+      walk_programs_done = 1;
+    end
     begin
       walk_and_check(`BBL_MAINT_FLUSH, s, first, last, 2);
+
       walk_and_check(`BBL_MAINT_INVALIDATE, s, first, last, barrier_phase + 1);
     end
   join
