@@ -32,6 +32,17 @@ module tb_sys #(
   logic [3:0] acc_rst;
   logic [7:0] cu_rst;
 
+  // Resets as the blocks sampled them at the last edge. A synchronous reset takes hold at the
+  // first edge that samples it, so the reset checks start one edge after the reset rises.
+  logic llc_rst_seen = 1'b0;
+  logic [3:0] tu_rst_seen = '0;
+  logic [3:0] acc_rst_seen = '0;
+  always @(posedge clk) begin
+    llc_rst_seen <= llc_rst;
+    tu_rst_seen  <= tu_rst;
+    acc_rst_seen <= acc_rst;
+  end
+
   // Agent side of the NoC
   logic [AGENTS-1:0] agent_req_valid;
   logic [AGENTS*REQ_W-1:0] agent_req_flit;
@@ -645,5 +656,6 @@ module tb_sys #(
   `include "tb_sys_atomics.svh"
   `include "tb_sys_soak.svh"
   `include "tb_sys_coverage.svh"
+  `include "tb_sys_probe.svh"
 
 endmodule

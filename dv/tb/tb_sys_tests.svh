@@ -1272,6 +1272,10 @@ initial begin
     "tag_error_count": fork test_tag_error_count(); join
     "tag_error_one_lookup": fork test_tag_error_one_lookup(); join
     "mixed_soak": fork test_mixed_soak(); join
+    "reset_llc_traffic": fork test_reset_llc_traffic(); join
+    "reset_acc_alone": fork test_reset_acc_alone(); join
+    "walk_owned_words": fork test_walk_owned_words(); join
+    "walk_busy_ignored": fork test_walk_busy_ignored(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
@@ -1281,23 +1285,26 @@ end
 
 // Nothing starts a transfer and no port accepts one while its block is in reset
 always @(posedge clk) begin
-  if (llc_rst && !noc_rst) begin
+  if (llc_rst && llc_rst_seen && !noc_rst) begin
     if (slice_fwd_valid != 0 || slice_rspi_valid != 0 || axi_arvalid != 0 || axi_awvalid != 0 ||
         axi_wvalid != 0 || apb_pready || slice_req_rx_ready != 0 || slice_rsp_rx_ready != 0)
       fail("bbl_llc drives a transfer or a ready level during reset");
   end
   for (int a = 0; a < 4; a++) begin
-    if (tu_rst[a] && (agent_req_valid[a] || agent_rspi_valid[a] || agent_fwd_rx_ready[a] ||
-                      agent_rsp_rx_ready[a] || agent_req_tx_ready[a] || agent_rspi_tx_ready[a]))
+    if (tu_rst[a] && tu_rst_seen[a] &&
+        (agent_req_valid[a] || agent_rspi_valid[a] || agent_fwd_rx_ready[a] ||
+         agent_rsp_rx_ready[a] || agent_req_tx_ready[a] || agent_rspi_tx_ready[a]))
       fail($sformatf("bbl_mesi_tu %0d drives a link during reset", a));
-    if (acc_rst[a] && (agent_req_valid[12+a] || agent_rspi_valid[12+a] ||
-                       agent_fwdi_valid[12+a] || agent_fwd_rx_ready[12+a] ||
-                       agent_rsp_rx_ready[12+a]))
+    if (acc_rst[a] && acc_rst_seen[a] &&
+        (agent_req_valid[12+a] || agent_rspi_valid[12+a] || agent_fwdi_valid[12+a] ||
+         agent_fwd_rx_ready[12+a] || agent_rsp_rx_ready[12+a]))
       fail($sformatf("bbl_acc_cache %0d drives a link during reset", 12 + a));
   end
-  if (tu_rst[0] && (g_cpu[0].l2req_ready || g_cpu[0].l2rsp_valid || g_cpu[0].l2fwd_valid ||
-                    g_cpu[0].l2ans_ready))
+  if (tu_rst[0] && tu_rst_seen[0] &&
+      (g_cpu[0].l2req_ready || g_cpu[0].l2rsp_valid || g_cpu[0].l2fwd_valid ||
+       g_cpu[0].l2ans_ready))
     fail("bbl_mesi_tu 0 drives its L2 side during reset");
-  if (acc_rst[0] && (g_acc[12].dp_ready || g_acc[12].done_valid || g_acc[12].pready))
+  if (acc_rst[0] && acc_rst_seen[0] &&
+      (g_acc[12].dp_ready || g_acc[12].done_valid || g_acc[12].pready))
     fail("bbl_acc_cache 12 drives its datapath or APB side during reset");
 end
