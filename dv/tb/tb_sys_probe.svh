@@ -528,7 +528,7 @@ task automatic test_walk_owned_words();
   run_programs();
 endtask
 
-// Commands that meet a busy walk: a busy slice ignores them, an idle one starts
+// Walk commands: range edges inside a line and above 4 GiB, and commands that meet a busy walk
 task automatic maint_command(logic [1:0] op, logic [3:0] slices);
   u_llc_apb.write(`BBL_REG_MAINT_CMD, {24'b0, slices, 2'b0, op});
   note($sformatf("MAINT_CMD OP %0d SLICES %b", op, slices));
@@ -541,7 +541,76 @@ task automatic read_maint_status(output logic [3:0] busy, output logic [3:0] don
   done = value[7:4];
 endtask
 
-task automatic test_walk_busy_ignored();
+task automatic maint_range(logic [39:0] base, logic [39:0] final_byte);
+  u_llc_apb.write(`BBL_REG_MAINT_BASE_L, base[31:0]);
+  u_llc_apb.write(`BBL_REG_MAINT_BASE_H, {24'b0, base[39:32]});
+  u_llc_apb.write(`BBL_REG_MAINT_LAST_L, final_byte[31:0]);
+  u_llc_apb.write(`BBL_REG_MAINT_LAST_H, {24'b0, final_byte[39:32]});
+  note($sformatf("MAINT range %h to %h", base, final_byte));
+endtask
+
+task automatic wait_walks(logic [3:0] slices);
+  logic [3:0] busy;
+  logic [3:0] done;
+  int waited = 0;
+  do begin
+    repeat (16) @(posedge clk);
+    read_maint_status(busy, done);
+    waited += 20;
+  end while ((done & slices) != slices && waited < 20000);
+  check((done & slices) == slices && (busy & slices) == 0, $sformatf(
+        "walks of slices %b: BUSY %b DONE %b after %0d cycles", slices, busy, done, waited));
+  for (int s = 0; s < SLICES; s++)
+    if (slices[s]) u_llc_apb.write(slice_reg(s, `BBL_SREG_IRQ_CAUSE), 32'(1 << `BBL_IRQ_MAINT_DONE));
+  wait_quiet();
+endtask
+
+// Four neighbouring lines of one slice; the walk range takes the middle two by one byte each
+task automatic walk_range_edges(int s, laddr_t lines[4], logic [39:0] base, logic [39:0] final_byte);
+  line_t memory[4];
+  longint writes_before;
+  longint reads_before;
+  longint hits;
+  longint misses;
+  longint hits_after;
+  longint misses_after;
+  foreach (lines[k]) store_words(4 + k, lines[k], 16'h0001);
+  run_round();
+  foreach (lines[k]) memory[k] = ddr_read(lines[k]);
+  writes_before = axi_writes(s);
+  maint_range(base, final_byte);
+  maint_command(`BBL_MAINT_FLUSH, 4'(1 << s));
+  wait_walks(4'(1 << s));
+  check(axi_writes(s) - writes_before == 2, $sformatf(
+        "FLUSH of two dirty lines wrote %0d lines to memory", axi_writes(s) - writes_before));
+  check_memory(lines[1], "first line in the range after the FLUSH");
+  check_memory(lines[2], "last line in the range after the FLUSH");
+  for (int k = 0; k < 4; k += 3)
+    check(ddr_read(lines[k]) == memory[k], $sformatf(
+          "FLUSH wrote line %h, which lies outside its range", lines[k]));
+
+  // INVALIDATE the same range: the two lines inside miss afterwards, the two outside hit
+  writes_before = axi_writes(s);
+  maint_command(`BBL_MAINT_INVALIDATE, 4'(1 << s));
+  wait_walks(4'(1 << s));
+  check(axi_writes(s) == writes_before, $sformatf(
+        "INVALIDATE of lines that FLUSH left clean wrote %0d lines", axi_writes(s) - writes_before));
+  read_hits(s, 1, hits, misses);
+  reads_before = axi_reads(s);
+  foreach (lines[k]) load_words(8 + k, lines[k], 16'h0001);
+  run_round();
+  read_hits(s, 1, hits_after, misses_after);
+  check(hits_after - hits == 2 && misses_after - misses == 2, $sformatf(
+        "reads after the INVALIDATE: HITS moved by %0d and MISSES by %0d, expected 2 and 2",
+        hits_after - hits, misses_after - misses));
+  check(axi_reads(s) - reads_before == 2, $sformatf(
+        "reads after the INVALIDATE made %0d memory reads, expected 2", axi_reads(s) - reads_before));
+  for (int k = 0; k < 4; k += 3)
+    check(ddr_read(lines[k]) == memory[k], $sformatf(
+          "INVALIDATE wrote line %h, which lies outside its range", lines[k]));
+endtask
+
+task automatic test_walk_commands();
   laddr_t held_line = make_line(1, 20, 5200);
   laddr_t dirty_line = make_line(1, 21, 5200);
   laddr_t other_line = make_line(3, 21, 5200);
@@ -552,8 +621,18 @@ task automatic test_walk_busy_ignored();
   longint hits_after;
   longint misses_after;
   longint reads_before[4];
+  laddr_t edge_lines[4];
   quiet_noc();
   hold_l2_lines();
+
+  // Slice 1 above 4 GiB: the range starts at the last byte of one line and ends at the first of the next
+  for (int k = 0; k < 4; k++) edge_lines[k] = make_line(1, 29 + k, 300000);
+  walk_range_edges(1, edge_lines, byte_addr(edge_lines[1], 15) | 40'h3, byte_addr(edge_lines[2], 0));
+
+  // Slice 3 across 4 GiB: the last line below it and the first line above it
+  edge_lines = '{laddr_t'(34'h3FF_FFFB), laddr_t'(34'h3FF_FFFF), laddr_t'(34'h400_0003),
+                 laddr_t'(34'h400_0007)};
+  walk_range_edges(3, edge_lines, byte_addr(edge_lines[1], 0), byte_addr(edge_lines[2], 15) | 40'h3);
 
   // A shared line, and a dirty line in each of slices 1 and 3
   load_words(1, held_line, 16'h0001);
@@ -578,19 +657,21 @@ task automatic test_walk_busy_ignored();
         waited++;
       end
       check(waited < 2000, "CPU1 got no FwdInv for the write to its Shared line");
-      u_llc_apb.write(`BBL_REG_MAINT_BASE_L, base[31:0]);
-      u_llc_apb.write(`BBL_REG_MAINT_BASE_H, {24'b0, base[39:32]});
-      u_llc_apb.write(`BBL_REG_MAINT_LAST_L, final_byte[31:0]);
-      u_llc_apb.write(`BBL_REG_MAINT_LAST_H, {24'b0, final_byte[39:32]});
+      maint_range(base, final_byte);
       maint_command(`BBL_MAINT_FLUSH, 4'b0010);
       repeat (100) @(posedge clk);
       read_maint_status(busy, done);
       note($sformatf("FLUSH of slice 1 with the ack held: BUSY %b DONE %b", busy, done));
-      check(busy == 4'b0010 && done == 4'b0000, $sformatf(
-            "FLUSH of slice 1 with the ack held: BUSY %b DONE %b, expected 0010 and 0000", busy, done));
+      check(busy == 4'b0010 && done == 4'b1000, $sformatf(
+            "FLUSH of slice 1 with the ack held: BUSY %b DONE %b, expected 0010 and 1000", busy, done));
 
       // INVALIDATE to slices 1 and 3: slice 3 starts, busy slice 1 ignores it
       maint_command(`BBL_MAINT_INVALIDATE, 4'b1010);
+      read_maint_status(busy, done);
+      note($sformatf("just after the INVALIDATE to slices 1 and 3: BUSY %b DONE %b", busy, done));
+      check(busy == 4'b1010 && done == 4'b0000, $sformatf(
+            "just after the INVALIDATE to slices 1 and 3: BUSY %b DONE %b, expected 1010 and 0000",
+            busy, done));
       waited = 0;
       do begin
         repeat (16) @(posedge clk);

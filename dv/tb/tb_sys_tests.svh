@@ -1275,7 +1275,7 @@ initial begin
     "reset_llc_traffic": fork test_reset_llc_traffic(); join
     "reset_acc_alone": fork test_reset_acc_alone(); join
     "walk_owned_words": fork test_walk_owned_words(); join
-    "walk_busy_ignored": fork test_walk_busy_ignored(); join
+    "walk_commands": fork test_walk_commands(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
