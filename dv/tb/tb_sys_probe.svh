@@ -31,7 +31,7 @@ always @(posedge clk) begin
   end
 end
 
-// Cycles of one LLC register access, measured from the call as the first-cycle accesses are
+// Time one register access from the call, as the first-cycle accesses are timed
 task automatic timed_llc_access(bit write, logic [11:0] addr, logic [31:0] data,
                                 output logic [31:0] rdata, output longint cycles);
   bit slverr;
@@ -144,7 +144,8 @@ task automatic llc_reset_in_traffic(int round);
   repeat (16) @(posedge clk);
   check(round != 0 || probe_span_done < 0, "an APB read completed while the LLC was in reset");
 
-  // Release; the second round starts a write whose setup phase is the first cycle out of reset
+  // Release the resets, in the second round with a write whose setup phase is the first cycle out
+  // of reset
   probe_write_done = -1;
   if (round == 1) begin
     fork
@@ -328,7 +329,7 @@ task automatic test_reset_acc_alone();
     begin
       acc13_reset(0);
 
-      // The cache left reset with CONFIG zero; give it a word-owning one again
+      // Give the cache a word-owning CONFIG again, since it left reset with zero
       acc_write(1, `BBL_ACC_REG_CONFIG, acc_config[0]);
       acc13_reset(1);
     end
@@ -411,7 +412,7 @@ task automatic test_walk_owned_words();
   acc_config = '{default: acc_cfg(0, `BBL_ACFG_RTYPE_V, 0, `BBL_ACFG_WTYPE_WT)};
   configure_accs();
 
-  // FLUSH: three accelerators own a quarter each, a write-through made the line dirty
+  // Flush a line with a quarter owned by each of three accelerators and one word written through
   store_words(12, owned_line, 16'h000F);
   store_words(13, owned_line, 16'h00F0);
   store_words(14, owned_line, 16'h0F00);
@@ -426,7 +427,7 @@ task automatic test_walk_owned_words();
   writes_before = axi_writes(s);
   walk_to_done(`BBL_MAINT_FLUSH, s, owned_line, shared_line);
 
-  // Walk forwards carry requester 0: three FwdRvkO and two FwdInv count for the CPU class
+  // Count three FwdRvkO and two FwdInv for the CPU class, because walk forwards carry requester 0
   check_forwards("FLUSH", s, forwards, 5, 0, 0);
   check_memory(owned_line, "after the FLUSH");
   check_memory(shared_line, "after the FLUSH");
@@ -437,7 +438,7 @@ task automatic test_walk_owned_words();
         "FLUSH of one owned and one clean shared line wrote %0d lines, expected 1",
         axi_writes(s) - writes_before));
 
-  // The flushed line stays in the LLC, so a read hits
+  // Read the flushed line, which stays in the LLC and hits
   read_hits(s, 1, hits, misses);
   reads_before = axi_reads(s);
   load_words(6, owned_line, 16'h0001);
@@ -448,7 +449,7 @@ task automatic test_walk_owned_words();
         hits_after - hits, misses_after - misses));
   check(axi_reads(s) == reads_before, "a read after the FLUSH went to memory");
 
-  // INVALIDATE: two owners and one CPU sharer of the other line
+  // Invalidate with two owners and one CPU sharer of the other line
   store_words(12, owned_line, 16'h0003);
   store_words(15, owned_line, 16'hC000);
   load_words(1, shared_line, 16'h0001);
@@ -471,7 +472,7 @@ task automatic test_walk_owned_words();
         "INVALIDATE of one owned and one clean shared line wrote %0d lines, expected 1",
         axi_writes(s) - writes_before));
 
-  // Both lines are gone, so reads miss and fill from memory
+  // Read both dropped lines, which miss and fill from memory
   read_hits(s, 1, hits, misses);
   reads_before = axi_reads(s);
   load_words(7, owned_line, 16'h0001);
@@ -484,7 +485,7 @@ task automatic test_walk_owned_words();
   check(axi_reads(s) - reads_before == 2, $sformatf(
         "reads after the INVALIDATE made %0d memory reads, expected 2", axi_reads(s) - reads_before));
 
-  // FLUSH reaches the line while a write-through waits for a revoked word
+  // Flush the line while a write-through waits for a revoked word
   store_words(12, owned_line, 16'h000F);
   store_words(13, owned_line, 16'h00F0);
   run_round();
@@ -517,7 +518,7 @@ task automatic test_walk_owned_words();
     end
   join
 
-  // The walk handled the line after the write: word 0 from the write, the rest recalled
+  // Check that the walk wrote the line after the write, with the other owned words recalled
   check_memory(owned_line, "after the FLUSH that waited");
   owners = '{default: -1};
   expect_owners("after the FLUSH that waited", owned_line, owners);
@@ -528,7 +529,7 @@ task automatic test_walk_owned_words();
   run_programs();
 endtask
 
-// Walk commands: range edges inside a line and above 4 GiB, and commands that meet a busy walk
+// Walk ranges with edges inside a line and above 4 GiB, and commands that meet a busy walk
 task automatic maint_command(logic [1:0] op, logic [3:0] slices);
   u_llc_apb.write(`BBL_REG_MAINT_CMD, {24'b0, slices, 2'b0, op});
   note($sformatf("MAINT_CMD OP %0d SLICES %b", op, slices));
@@ -565,7 +566,7 @@ task automatic wait_walks(logic [3:0] slices);
   wait_quiet();
 endtask
 
-// Four neighbouring lines of one slice; the walk range takes the middle two by one byte each
+// Walk four neighbouring lines of one slice with a range that takes the middle two by one byte each
 task automatic walk_range_edges(int s, laddr_t lines[4], logic [39:0] base, logic [39:0] final_byte);
   line_t memory[4];
   longint writes_before;
@@ -589,7 +590,7 @@ task automatic walk_range_edges(int s, laddr_t lines[4], logic [39:0] base, logi
     check(ddr_read(lines[k]) == memory[k], $sformatf(
           "FLUSH wrote line %h, which lies outside its range", lines[k]));
 
-  // INVALIDATE the same range: the two lines inside miss afterwards, the two outside hit
+  // Invalidate the same range, after which the two lines inside miss and the two outside hit
   writes_before = axi_writes(s);
   maint_command(`BBL_MAINT_INVALIDATE, 4'(1 << s));
   wait_walks(4'(1 << s));
@@ -625,16 +626,16 @@ task automatic test_walk_commands();
   quiet_noc();
   hold_l2_lines();
 
-  // Slice 1 above 4 GiB: the range starts at the last byte of one line and ends at the first of the next
+  // Walk slice 1 above 4 GiB from the last byte of one line to the first byte of the next
   for (int k = 0; k < 4; k++) edge_lines[k] = make_line(1, 29 + k, 300000);
   walk_range_edges(1, edge_lines, byte_addr(edge_lines[1], 15) | 40'h3, byte_addr(edge_lines[2], 0));
 
-  // Slice 3 across 4 GiB: the last line below it and the first line above it
+  // Walk slice 3 across 4 GiB, from the last line below it to the first line above it
   edge_lines = '{laddr_t'(34'h3FF_FFFB), laddr_t'(34'h3FF_FFFF), laddr_t'(34'h400_0003),
                  laddr_t'(34'h400_0007)};
   walk_range_edges(3, edge_lines, byte_addr(edge_lines[1], 0), byte_addr(edge_lines[2], 15) | 40'h3);
 
-  // A shared line, and a dirty line in each of slices 1 and 3
+  // Share one line and dirty one line in each of slices 1 and 3
   load_words(1, held_line, 16'h0001);
   store_words(5, dirty_line, 16'h0003);
   store_words(6, other_line, 16'h0003);
@@ -665,7 +666,7 @@ task automatic test_walk_commands();
       check(busy == 4'b0010 && done == 4'b1000, $sformatf(
             "FLUSH of slice 1 with the ack held: BUSY %b DONE %b, expected 0010 and 1000", busy, done));
 
-      // INVALIDATE to slices 1 and 3: slice 3 starts, busy slice 1 ignores it
+      // Send INVALIDATE to slices 1 and 3, which busy slice 1 must ignore
       maint_command(`BBL_MAINT_INVALIDATE, 4'b1010);
       read_maint_status(busy, done);
       note($sformatf("just after the INVALIDATE to slices 1 and 3: BUSY %b DONE %b", busy, done));
@@ -683,7 +684,7 @@ task automatic test_walk_commands();
             "after the INVALIDATE to slices 1 and 3: BUSY %b DONE %b, expected 0010 and 1000", busy,
             done));
 
-      // OP 3 starts nothing anywhere
+      // Check that OP 3 starts nothing
       maint_command(2'd3, 4'b1111);
       repeat (20) @(posedge clk);
       read_maint_status(busy_again, done_again);
@@ -691,7 +692,7 @@ task automatic test_walk_commands();
             "MAINT_CMD with OP 3 moved MAINT_STATUS from BUSY %b DONE %b to BUSY %b DONE %b", busy,
             done, busy_again, done_again));
 
-      // Release the ack; slice 1 ends its FLUSH and runs nothing after it
+      // Release the ack and check that slice 1 runs nothing after its FLUSH
       hold_answers(1, 1, 0);
       waited = 0;
       do begin
@@ -713,12 +714,12 @@ task automatic test_walk_commands();
     u_llc_apb.write(slice_reg(s, `BBL_SREG_IRQ_CAUSE), 32'(1 << `BBL_IRQ_MAINT_DONE));
   end
 
-  // Both walks wrote their dirty lines, the FLUSH after the write it waited for
+  // Check that both walks wrote their dirty lines, the FLUSH after the write it waited for
   check_memory(held_line, "after the FLUSH that waited");
   check_memory(dirty_line, "after the FLUSH of slice 1");
   check_memory(other_line, "after the INVALIDATE of slice 3");
 
-  // Slice 1 kept its lines and slice 3 dropped its own
+  // Check that slice 1 kept its lines and slice 3 dropped its own
   for (int s = 1; s < 4; s += 2) begin
     read_hits(s, 1, hits[s], misses[s]);
     reads_before[s] = axi_reads(s);
