@@ -666,6 +666,270 @@ task automatic test_write_escalation();
   check_all_exact_counters("after the escalated writes");
 endtask
 
+// Walks over a line that turns fatal while a write to it waits for an ack
+task automatic test_walk_fatal_held();
+  int s = 1;
+  int single_bit = 5;
+  int double_bit = build_acc ? 1 : dir_entry_bits() + dir_check_bits() - 2;
+  quiet_noc();
+  hold_l2_lines();
+
+  for (int round = 0; round < 2; round++) begin
+    logic [1:0] op = (round == 0) ? `BBL_MAINT_FLUSH : `BBL_MAINT_INVALIDATE;
+    int way = 6 + round;
+    laddr_t line = make_line(s, 44 + round, 5300);
+    int invalidations;
+    longint ce_before;
+    longint ue_before;
+    longint writes_before;
+    longint count;
+
+    // Share a dirty line with CPU1 and leave a single flip in its directory entry
+    place_line(4, line, way);
+    arm_injection(s, `BBL_ARRAY_DIR, 0, single_bit, 0);
+    add_load(1, byte_addr(line, 15));
+    run_round();
+    check_injection_used("directory entry of the shared line");
+    read_count(s, `BBL_SREG_CE_COUNT, ce_before);
+    read_count(s, `BBL_SREG_UE_COUNT, ue_before);
+
+    // The write corrects the entry, and its write-back of the entry takes the double flip
+    arm_injection(s, `BBL_ARRAY_DIR, 1, double_bit, 0);
+    invalidations = bbl_ref_pkg::got_count[1][`BBL_FWD_INV];
+    hold_answers(1, s, 1);
+    add_store(4, byte_addr(line, 0), 32'(rng_next(prog_rng)));
+    fork
+      run_round();
+      begin
+        bit busy;
+        bit done;
+        int waited = 0;
+        while (bbl_ref_pkg::got_count[1][`BBL_FWD_INV] == invalidations && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waited < 2000, "CPU1 got no FwdInv for the write to its Shared line");
+        repeat (20) @(posedge clk);
+        check_injection_used("directory write-back of the corrected entry");
+        read_count(s, `BBL_SREG_CE_COUNT, count);
+        check(count == ce_before + 1, $sformatf(
+              "round %0d: CE_COUNT rose by %0d for one corrected directory entry", round,
+              count - ce_before));
+        check_err_log("corrected directory entry", s, `BBL_ARRAY_DIR, 0, 0, line, -1, way,
+                      dir_syndrome(single_bit, 0), err_entry);
+        clear_errors(s);
+
+        // The walk finds the entry uncorrectable while the write still holds the line
+        writes_before = axi_writes(s);
+        walk_start(op, s, line, line);
+        repeat (400) @(posedge clk);
+        walk_status(s, busy, done);
+        note($sformatf("round %0d: 400 cycles into the walk with the ack held: BUSY %0d DONE %0d",
+                       round, busy, done));
+        check_err_log("uncorrectable directory entry of a held line", s, `BBL_ARRAY_DIR, -1, 1,
+                      line, -1, way, dir_syndrome(double_bit, 1), err_entry);
+        read_count(s, `BBL_SREG_UE_COUNT, count);
+        check(count == ue_before + 1, $sformatf(
+              "round %0d: UE_COUNT rose by %0d for one uncorrectable directory entry", round,
+              count - ue_before));
+        check(open_track(4, line, 16'h0001, `BBL_REQ_WT), "the write ended while its ack was held");
+        if (op == `BBL_MAINT_INVALIDATE)
+          check(busy && !done, "the INVALIDATE walk ended while the line was held");
+        hold_answers(1, s, 0);
+        walk_wait(s, 20000);
+        note($sformatf("round %0d: %0d line writes to memory during the walk", round,
+                       axi_writes(s) - writes_before));
+        if (op == `BBL_MAINT_INVALIDATE)
+          check(axi_writes(s) == writes_before, $sformatf(
+                "INVALIDATE wrote the fatal line to memory (%0d writes)",
+                axi_writes(s) - writes_before));
+      end
+    join
+    clear_errors(s);
+
+    // A flushed fatal line stays and reads poisoned; an invalidated one is written whole again
+    if (op == `BBL_MAINT_FLUSH) begin
+      for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison[{line, 4'(w)}] = 1;
+      load_words(6, line, 16'hFFFF);
+      run_round();
+    end else begin
+      write_whole_line(10, line, 0);
+      run_round();
+      load_words(11, line, 16'hFFFF);
+      load_words(2, line, 16'hFFFF);
+      run_round();
+    end
+    clear_errors(s);
+  end
+  check_all_exact_counters("after the walks over held fatal lines");
+endtask
+
+// A FLUSH walk whose own line turns fatal while it waits for an invalidation ack
+task automatic test_walk_flush_fatal();
+  int s = 1;
+  int way = 8;
+  int single_bit = 5;
+  int double_bit = build_acc ? 1 : dir_entry_bits() + dir_check_bits() - 2;
+  laddr_t line = make_line(s, 46, 5300);
+  int invalidations;
+  int waited = 0;
+  longint ce_before;
+  longint ue_before;
+  longint count;
+  quiet_noc();
+  hold_l2_lines();
+
+  // Share a dirty line with CPU1 and leave a single flip in its directory entry
+  place_line(4, line, way);
+  arm_injection(s, `BBL_ARRAY_DIR, 0, single_bit, 0);
+  add_load(1, byte_addr(line, 15));
+  run_round();
+  check_injection_used("directory entry of the shared line");
+  read_count(s, `BBL_SREG_CE_COUNT, ce_before);
+  read_count(s, `BBL_SREG_UE_COUNT, ue_before);
+
+  // The walk corrects the entry, and its write-back of the entry takes the double flip
+  arm_injection(s, `BBL_ARRAY_DIR, 1, double_bit, 0);
+  invalidations = bbl_ref_pkg::got_count[1][`BBL_FWD_INV];
+  hold_answers(1, s, 1);
+  walk_start(`BBL_MAINT_FLUSH, s, line, line);
+  while (bbl_ref_pkg::got_count[1][`BBL_FWD_INV] == invalidations && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(waited < 2000, "CPU1 got no FwdInv from the FLUSH walk");
+  repeat (20) @(posedge clk);
+  check_injection_used("directory write-back of the corrected entry");
+  read_count(s, `BBL_SREG_CE_COUNT, count);
+  check(count == ce_before + 1, $sformatf(
+        "CE_COUNT rose by %0d for one corrected directory entry", count - ce_before));
+  check_err_log("corrected directory entry", s, `BBL_ARRAY_DIR, 0, 0, line, -1, way,
+                dir_syndrome(single_bit, 0), err_entry);
+  clear_errors(s);
+  hold_answers(1, s, 0);
+  walk_wait(s, 20000);
+
+  // Read the line, which must stay in its way as a fatal line and answer poisoned
+  for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison[{line, 4'(w)}] = 1;
+  load_words(6, line, 16'hFFFF);
+  run_round();
+  check_err_log("uncorrectable directory entry of the flushed line", s, `BBL_ARRAY_DIR, -1, 1,
+                line, -1, way, dir_syndrome(double_bit, 1), err_entry);
+  read_count(s, `BBL_SREG_UE_COUNT, count);
+  check(count == ue_before + 1, $sformatf(
+        "UE_COUNT rose by %0d for one uncorrectable directory entry", count - ue_before));
+  clear_errors(s);
+
+  // Drop the line, then write it whole and read it back clean
+  for (int w = 0; w < 16; w++) bbl_ref_pkg::expect_poison.delete({line, 4'(w)});
+  walk_start(`BBL_MAINT_INVALIDATE, s, line, line);
+  walk_wait(s, 20000);
+  write_whole_line(10, line, 0);
+  run_round();
+  load_words(11, line, 16'hFFFF);
+  run_round();
+  clear_errors(s);
+  check_all_exact_counters("after the FLUSH over a line that turned fatal");
+endtask
+
+// A walk takes two reserved TSB entries while requests hold all 28 shared ones
+task automatic test_tsb_reserved();
+  int s = 2;
+  laddr_t held_line = make_line(s, 40, 5400);
+  laddr_t walked[2];
+  logic [31:0] values[2];
+  logic [31:0] value;
+  int cpus[3] = '{0, 2, 3};
+  line_t memory;
+  int used;
+  int invalidations;
+  quiet_noc();
+  hold_l2_lines();
+  set_memory_latency(20);
+  u_llc_apb.write(`BBL_REG_QUOTAS, 32'h001C_1C1C);
+
+  // Write two lines from a compute unit, then share them and the held line with CPU1
+  for (int k = 0; k < 2; k++) begin
+    walked[k] = make_line(s, 43 + k, 5400);
+    values[k] = 32'(rng_next(prog_rng));
+    note_used(walked[k]);
+    add_store(5, byte_addr(walked[k], 0), values[k]);
+  end
+  run_round();
+  note_used(held_line);
+  add_load(1, byte_addr(held_line, 15));
+  add_load(1, byte_addr(walked[0], 15));
+  add_load(1, byte_addr(walked[1], 15));
+  run_round();
+
+  // Hold CPU1's answers, so that a write to the held line waits with 27 requests behind it
+  invalidations = bbl_ref_pkg::got_count[1][`BBL_FWD_INV];
+  hold_answers(1, s, 1);
+  add_store(4, byte_addr(held_line, 0), 32'(rng_next(prog_rng)));
+  foreach (cpus[i]) begin
+    add_idle(cpus[i], 60);
+    add_load(cpus[i], byte_addr(held_line, 1 + cpus[i]));
+  end
+  for (int a = 4; a < 12; a++) begin
+    add_idle(a, 60);
+    for (int k = 0; k < 3; k++) add_load(a, byte_addr(held_line, 4 + (a + k) % 11), VAR_WORD);
+  end
+  fork
+    run_round();
+    begin
+      bit busy;
+      bit done;
+      int waited = 0;
+      do begin
+        repeat (8) @(posedge clk);
+        waited += 10;
+        read_tsb_status(s, used);
+      end while (used < 28 && waited < 2000);
+      note($sformatf("slice %0d STATUS shows %0d TSB entries in use before the walk", s, used));
+      check(used == 28, $sformatf("requests hold %0d TSB entries, expected the 28 shared ones",
+                                  used));
+
+      // Flush both walked lines; each waits for CPU1's invalidation ack
+      walk_start(`BBL_MAINT_FLUSH, s, walked[0], walked[1]);
+      waited = 0;
+      while (bbl_ref_pkg::got_count[1][`BBL_FWD_INV] < invalidations + 3 && waited < 3000) begin
+        repeat (8) @(posedge clk);
+        waited += 10;
+        read_tsb_status(s, used);
+      end
+      repeat (10) begin
+        repeat (10) @(posedge clk);
+        read_tsb_status(s, used);
+      end
+      note($sformatf("CPU1 got %0d FwdInv; slice %0d used %0d TSB entries at most",
+                     bbl_ref_pkg::got_count[1][`BBL_FWD_INV] - invalidations, s,
+                     tsb_status_max[s]));
+      check(bbl_ref_pkg::got_count[1][`BBL_FWD_INV] == invalidations + 3, $sformatf(
+            "CPU1 got %0d FwdInv for the write and the two walked lines, expected 3",
+            bbl_ref_pkg::got_count[1][`BBL_FWD_INV] - invalidations));
+      walk_status(s, busy, done);
+      check(busy && !done, "the walk ended while its lines waited for invalidation acks");
+      hold_answers(1, s, 0);
+      walk_wait(s, 20000);
+    end
+  join
+
+  // Check that the flush left both released words in memory, then read them back
+  for (int k = 0; k < 2; k++) begin
+    memory = ddr_read(walked[k]);
+    check(memory[31:0] == values[k], $sformatf(
+          "memory word 0 of line %h holds %h after the flush, expected %h", walked[k],
+          memory[31:0], values[k]));
+    load_words(6, walked[k], 16'h0001);
+  end
+  run_round();
+  check(tsb_status_max[s] <= 32, "STATUS counts more than 32 TSB entries");
+  u_llc_apb.write(`BBL_REG_QUOTAS, `BBL_QUOTAS_RESET);
+  u_llc_apb.read(`BBL_REG_QUOTAS, value);
+  check(value == `BBL_QUOTAS_RESET, $sformatf("QUOTAS reads %h after restoring it", value));
+  check_all_exact_counters("after the reserved entries");
+endtask
+
 // Tests of this file by name, the others passed on
 task automatic run_coverage_test();
   case (test_name)
@@ -675,6 +939,9 @@ task automatic run_coverage_test();
     "walk_fatal": fork test_walk_fatal(); join
     "tsb_quota": fork test_tsb_quota(); join
     "write_escalation": fork test_write_escalation(); join
+    "walk_fatal_held": fork test_walk_fatal_held(); join
+    "tsb_reserved": fork test_tsb_reserved(); join
+    "walk_flush_fatal": fork test_walk_flush_fatal(); join
     default: run_atomics_test();
   endcase
 endtask
