@@ -12,7 +12,7 @@ toggle and user coverage, runs every unit test at seed 1 and each system test
 at the first seed listed for it in ``dv/tb/tests.txt`` and at the further
 seeds of ``dv/tests/cases/coverage_seeds.txt``, merges the data and prints one
 row per RTL file and one per unit, then one per covergroup. The figures of the current tree
-are in the coverage table of the README.
+are given under "Measured run" below.
 
 What is counted
 ---------------
@@ -54,7 +54,7 @@ file               contents
 ``logs/``          one log and verdict per run
 =================  ==========================================================
 
-The time of a whole run is given in the README results. The run is not part
+The time of a whole run is given under "Measured run". The run is not part
 of ``make ci``.
 
 Exclusions
@@ -70,12 +70,57 @@ The table leaves out the two constant functions of the SECDED encoder and
 decoder (``group_mask`` and ``data_position``), whose statements run only
 during elaboration.
 
+Measured run
+------------
+
+The figures in this document come from one whole run of ``taskset -c 0-5
+make -j2 JOBS=2 coverage`` on the current RTL and testbench, with a cold
+compiler cache. It took 5,939 s (99 min) of wall time on the shared machine
+at a load average of 18 to 32 on eight cores, of which the system testbench
+build took 2,040 s. It named 70 runs: the nine unit tests at seed 1, the
+first seed of each of the 55 system tests of ``dv/tb/tests.txt``, and
+mixed_soak 103, owner_split, walk_held, walk_fatal, tsb_quota and
+write_escalation from ``dv/tests/cases/coverage_seeds.txt``.
+
+67 runs are counted. Three are not:
+
+* ``tag_error_one_lookup`` 1 failed as listed in ``dv/known_failures.txt`` and
+  wrote no data.
+* ``reader_progress`` 1 and ``flush_under_traffic`` 1 were stopped by the
+  1,200 s limit of ``scripts/run_test.sh`` and left no data. The target
+  therefore ended with a failure after printing the report.
+
+The tests walk_fatal_held, tsb_reserved and walk_flush_fatal were added to
+``dv/tests/cases/coverage_seeds.txt`` after this run started and are not
+counted. They were run alone in a coverage build of the same tree (below).
+
+=============================  ====================  =======================
+unit                           line and branch       toggle
+=============================  ====================  =======================
+acc_cache                      97.1% (643 of 662)    98.1% (28,653 of 29,212)
+common                         100% (74 of 74)       95.9% (15,784 of 16,456)
+datapath                       100% (137 of 137)     99.9% (10,527 of 10,540)
+fwd_engine                     100% (45 of 45)       99.3% (3,018 of 3,038)
+mem_unit                       100% (152 of 152)     97.1% (10,848 of 11,168)
+mesi_tu                        99.1% (219 of 221)    98.9% (6,826 of 6,902)
+regs                           100% (155 of 155)     93.6% (11,894 of 12,706)
+slice                          98.0% (489 of 499)    97.2% (27,618 of 28,414)
+tsb                            100% (108 of 108)     99.0% (18,492 of 18,670)
+other (``bbl_llc.v``)          no line points        82.8% (3,327 of 4,020)
+all                            98.5% (2,022 of       97.1% (136,987 of
+                               2,053)                141,126)
+=============================  ====================  =======================
+
+The table leaves out 12 line and branch points through
+``dv/coverage_exclusions.tsv``. All 7 cover properties were hit (two in
+common, four in mem_unit, one in slice), and 449 of the 523 covergroup bins.
+
 Lines and branches not reached
 ------------------------------
 
-These are the 27 line and branch points that no run reached in the measured
-tree. The line numbers are those of the RTL at that point. "Reachable" means
-that a legal stimulus can produce the case and a test is missing.
+These are the 31 line and branch points that no run reached in the measured
+run below. The line numbers are those of the RTL of that run. "Reachable"
+means that a legal stimulus can produce the case and a test is missing.
 
 acc_cache
 ~~~~~~~~~
@@ -83,32 +128,34 @@ acc_cache
 =========================  ===========  ==========  ==========================================================
 file and line              point        reachable   case
 =========================  ===========  ==========  ==========================================================
-``bbl_acc_fwd.v:196``      both arms    yes         A deferred forward that is woken and then neither
+``bbl_acc_fwd.v:220``      both arms    yes         A deferred forward that is woken and then neither
                                                     taken nor deferred again. Every woken forward was
                                                     taken at once.
-``bbl_acc_lookup.v:683``   both arms    yes         An install that finds no usable victim, or an owned
+``bbl_acc_lookup.v:753``   both arms    yes         An install that finds no usable victim, or an owned
                                                     victim while the write-back buffer has no room.
-``bbl_acc_lookup.v:689``   ``if``       yes         The rejected install that follows from the case above.
+``bbl_acc_lookup.v:759``   ``if``       yes         The rejected install that follows from the case above.
                                                     The tests never fill every way of a set with pinned
                                                     or owned lines at once.
-``bbl_acc_mshr.v:365``     ``if``       yes         The back-off timer after a rejected install. Reached
-``bbl_acc_mshr.v:367``     both arms    yes         with the rejected install above.
-``bbl_acc_mshr.v:424``     ``if``       yes         Recording a rejected install, as above.
-``bbl_acc_mshr.v:384``     ``else``     yes         The nack count of one entry saturating at 255. It
+``bbl_acc_mshr.v:387``     ``if``       yes         The back-off timer after a rejected install. Reached
+``bbl_acc_mshr.v:389``     both arms    yes         with the rejected install above.
+``bbl_acc_mshr.v:446``     ``if``       yes         Recording a rejected install, as above.
+``bbl_acc_mshr.v:406``     ``else``     yes         The nack count of one entry saturating at 255. It
                                                     needs an entry that is refused 255 times without
                                                     escalating, which no test drives.
-``bbl_acc_lookup.v:787``   ``else``     yes         A re-send of refused write-through words while the
+``bbl_acc_lookup.v:857``   ``else``     yes         A re-send of refused write-through words while the
                                                     request link is full.
-``bbl_acc_lookup.v:830``   ``else``     yes         A FwdInv taken while the response queue is full.
-``bbl_acc_lookup.v:917``   ``else``     yes         A FwdWTfwd taken while the response queue is full.
-``bbl_acc_lookup.v:840``   ``else``     no          A FwdWBAck whose transaction number names no
+``bbl_acc_lookup.v:901``   ``else``     yes         A FwdInv taken while the response queue is full.
+``bbl_acc_lookup.v:987``   ``else``     yes         A FwdWTfwd taken while the response queue is full.
+``bbl_acc_lookup.v:911``   ``else``     no          A FwdWBAck whose transaction number names no
                                                     write-back slot. The home only echoes numbers that
                                                     the cache sent, so this is a defensive check.
-``bbl_acc_lookup.v:937``   ``default``  no          A forward of an unknown type. The home sends none, so
+``bbl_acc_lookup.v:1002``  ``default``  no          A forward of an unknown type. The home sends none, so
                                                     this is a defensive default.
-``bbl_acc_regs.v:64``      ``else``     yes         A ``CONFIG`` write with byte 0 or byte 1 of
-``bbl_acc_regs.v:67``      ``else``     yes         ``pstrb`` clear. No test writes ``CONFIG`` in part.
-``bbl_acc_wb.v:96``        ``if``       yes         A second write-back of a line allocated while an older
+``bbl_acc_regs.v:86``      ``else``     yes         A ``CONFIG`` write with byte 0 or byte 1 of
+``bbl_acc_regs.v:89``      ``else``     yes         ``pstrb`` clear. No test writes ``CONFIG`` in part.
+``bbl_acc_regs.v:108``     ``else``     yes         An APB read of an offset that names no register of the
+                                                    accelerator cache. No test reads one.
+``bbl_acc_wb.v:111``       ``if``       yes         A second write-back of a line allocated while an older
                                                     copy of the same line still waits for its FwdWBAck.
 =========================  ===========  ==========  ==========================================================
 
@@ -121,10 +168,10 @@ mesi_tu
 ===========================  ========  ==========  ========================================================
 file and line                point     reachable   case
 ===========================  ========  ==========  ========================================================
-``bbl_mesi_tu_mshr.v:383``   ``if``    yes         A write-back answered with RspErr. The system NoC model
+``bbl_mesi_tu_mshr.v:387``   ``if``    yes         A write-back answered with RspErr. The system NoC model
                                                    can misroute one write-back (``knob_misroute_wb``), but
                                                    ``reset_agents`` uses it on accelerator 13 only.
-``bbl_mesi_tu_fwd.v:463``    ``if``    no          An owner forward that finds no M copy in the L2. This is
+``bbl_mesi_tu_fwd.v:469``    ``if``    no          An owner forward that finds no M copy in the L2. This is
                                                    a protocol error that a correct home never causes, and
                                                    the words are answered poisoned so that the home can
                                                    still retire the request.
@@ -133,24 +180,27 @@ file and line                point     reachable   case
 slice
 ~~~~~
 
-===========================  ==============  ==========  ======================================================
-file and line                point           reachable   case
-===========================  ==============  ==========  ======================================================
-``bbl_ingress.v:211``        ``?`` then      yes         A request from an agent whose ``CLASS_MAP`` code is 3,
-                                                         which ingress treats as ACC. The registers test writes
-                                                         code 3 but sends no request under it.
-``bbl_dir_pipe.v:466``       ``?`` then      yes         A fill under a way mask of zero, which acts as all
-                                                         ones. No test fills while a mask is zero.
-``bbl_protocol.v:407``       ``case`` items  yes         ReqWT or ReqWTfwd, ReqWTdata, ReqO and ReqOdata to a
-``bbl_protocol.v:411``                                   fatal line. Only ReqV, ReqS and ReqWB reached a fatal
-``bbl_protocol.v:415``                                   line in the measured runs.
-``bbl_protocol.v:419``
-``bbl_protocol.v:315``       ``else``        unclear     The last pass of a walked line that no longer hits.
-                                                         A way held by a TSB entry is never a victim
-                                                         (``tsb_held_ways``), and the walk holds an entry on
-                                                         the line between its passes, so this arm is expected
-                                                         to be unreachable. It has not been proved.
-===========================  ==============  ==========  ======================================================
+==============================  ==============  ==========  ===================================================
+file and line                   point           reachable   case
+==============================  ==============  ==========  ===================================================
+``bbl_ingress.v:213``           ``?`` then      yes         A request from an agent whose ``CLASS_MAP`` code is
+                                                            3, which ingress treats as ACC. The registers test
+                                                            writes code 3 but sends no request under it.
+``bbl_dir_way_choice.v:84``     ``?`` then      yes         A fill under a way mask of zero, which acts as all
+                                                            ones. No test fills while a mask is zero.
+``bbl_protocol.v:342``          ``?`` else      yes         A ReqOdata to a fatal line. Every other request
+                                                            type reached a fatal line.
+``bbl_protocol.v:289``          ``else``        unclear     The last pass of a walked line that no longer hits.
+                                                            A way held by a TSB entry is never a victim, and
+                                                            the walk holds an entry on the line between its
+                                                            passes, so this arm is expected to be unreachable.
+                                                            It has not been proved.
+``bbl_tag_array.v:71`` to 80    six points      no          The constant function ``data_position``, whose
+                                                            statements run only during elaboration. It is
+                                                            the same case as the two SECDED functions in
+                                                            ``dv/coverage_exclusions.tsv`` but is not listed
+                                                            there yet.
+==============================  ==============  ==========  ===================================================
 
 Every line and branch of common, datapath, fwd_engine, mem_unit, regs and tsb
 was reached. ``bbl_llc.v`` has toggle points only.
@@ -310,10 +360,9 @@ Further seeds
 Some bins are reached only by seeds of the random tests other than the first
 one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
 ``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
-``dv/tb/tests.txt``). Most rows there are rows of ``dv/tb/tests.txt`` that
-``make test`` already runs. The directed tests of
-``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops take 20 s or more
-each, so only ``make coverage`` runs them.
+``dv/tb/tests.txt``). Apart from mixed_soak 103, the rows there are the
+directed tests of ``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops.
+They take 20 s or more each, so only ``make coverage`` runs them.
 
 Report
 ~~~~~~
@@ -329,21 +378,8 @@ or by a pattern with ``*``.
 Bins not hit
 ~~~~~~~~~~~~
 
-These are the figures of the measured tree. The runs were the whole ``make
-coverage`` (every unit test and the first seed of every system test), the
-mixed_soak seed 103, and, for ``cg_acc_predict`` only, eight system tests
-that use owner prediction. Those eight (drf_random 1, drf_atomics 1,
-mixed_soak 101, predicted_read_pending_owner, release_during_predicted_write,
-model_wb_copy_predicted_read, model_wtfwd_during_writeback and
-wtfwd_in_writeback) were run again after the group was changed to follow
-predicted forwards at the cache's ports, and the first version of the group is
-not counted. The six tests of ``dv/tb/tb_sys_coverage.svh`` (amo_poison_ops,
-owner_split, walk_held, walk_fatal, tsb_quota and write_escalation, seed 1
-each) were written later and run alone in the coverage build of the current
-tree. The bins that they hit are counted in the table below and left out of
-the lists that follow. The whole ``make coverage`` has not been run again with
-them, so the other bins are those of the earlier measurement. "Reachable"
-means that a legal stimulus can produce the bin and a test is missing.
+These are the bins of the measured run above. "Reachable" means that a legal
+stimulus can produce the bin and a test is missing.
 
 ==========================  ========  =====
 covergroup                  bins hit  total
@@ -355,22 +391,32 @@ covergroup                  bins hit  total
 ``cg_errors``                     17     19
 ``cg_home_amo``                   49     49
 ``cg_home_fwd``                   33     35
-``cg_home_lookup``                66     78
-``cg_home_mask``                  39     44
+``cg_home_lookup``                67     78
+``cg_home_mask``                  38     44
 ``cg_home_owner``                 51     53
 ``cg_home_retry``                 21     23
-``cg_home_walk``                  26     29
+``cg_home_walk``                  24     29
 ``cg_mesi_fwd``                   42     53
 ``cg_mesi_l2``                    11     39
 ``cg_tsb_quota``                  38     41
 ``cg_tsb_wake``                    3      3
-all                              451    523
+all                              449    523
 ==========================  ========  =====
 
-The rows of the translation unit and accelerator cache groups also count the
-unit tests of these two units (``make cov-unit-mesi_tu`` and ``make
-cov-unit-acc_cache``, seed 1), which were run on the current tree. Their bins
-were added to those of the system runs above, which were not run again.
+Four bins that the earlier measurements hit were not hit in this run:
+``req_wb_x_owned_x_miss`` of ``cg_home_lookup``, ``req_odata_x_one_half`` of
+``cg_home_mask``, and ``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held``
+of ``cg_home_walk``. They are listed below. The two runs that timed out may
+have reached them, which has not been checked.
+
+The tests added after the run were run alone with ``taskset -c 0-5 make -j2
+JOBS=2 COVERAGE=build/cov_extra cov-sys-walk_fatal_held-1
+cov-sys-tsb_reserved-1 cov-sys-walk_flush_fatal-1``, which took 2,484 s, most
+of it the build. walk_fatal_held (58 s) and tsb_reserved (50 s) pass, and
+their data hit ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held`` and
+the three ``cg_tsb_quota.x_busy_*.reserved_x_open`` bins. walk_flush_fatal
+fails its check and is listed in ``dv/known_failures.txt``. These four bins
+are not counted in the table above.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -454,6 +500,11 @@ cg_home_lookup
      - A miss of this type whose victim way holds a line in this state. No
        test fills the set before this request type misses in it.
 
+   * - ``cg_home_lookup.x_type_state_hit.req_wb_x_owned_x_miss``
+     - yes
+     - A ReqWB that misses while its victim way holds an Owned line. The
+       earlier measurements hit it, but no run counted here did.
+
 cg_home_mask
 ^^^^^^^^^^^^
 
@@ -476,6 +527,11 @@ cg_home_mask
      - no
      - A ReqWTdata covers one word or an aligned pair, which is one half. Any
        other mask is illegal and is not sampled.
+
+   * - ``cg_home_mask.x_type_shape.req_odata_x_one_half``
+     - yes
+     - A ReqOdata for two to eight words of one half. The earlier
+       measurements hit it, but no run counted here did.
 
 cg_home_owner
 ^^^^^^^^^^^^^
@@ -529,23 +585,30 @@ cg_home_walk
      - case
    * - ``cg_home_walk.x_op_line_held.flush_x_fatal_x_free``,
        ``cg_home_walk.x_op_line_held.flush_x_fatal_x_held``
-     - unclear
-     - A FLUSH walk that picks a fatal line. In ``walk_fatal`` 21 FLUSH walks
-       over a fatal line, one on a quiet slice and 20 while compute units sent
-       atomics, ReqWT, ReqWTfwd and ReqS to the line, sampled no pass at all,
-       ended as fast as a walk over an empty range, wrote nothing to memory
-       and left the line fatal. A FLUSH therefore seems to pass over fatal
-       lines. The specification says how an INVALIDATE treats a fatal line
-       and nothing of a FLUSH, so this is allowed. It has not been checked in
-       the RTL.
+     - no
+     - A FLUSH pass never picks a fatal line, because ``bbl_maint_pick``
+       takes a fatal way only for INVALIDATE. The pass that first reads an
+       uncorrectable entry is replayed and not sampled, and its replay no
+       longer picks the line. The specification asks nothing of a FLUSH at a
+       fatal line, whose sharers and owners are unknown and whose words are
+       lost. ``walk_fatal`` and the FLUSH round of ``walk_fatal_held`` check
+       that the line stays fatal and reads poisoned.
    * - ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held``
-     - unclear
-     - An INVALIDATE pass over a fatal line while a TSB entry holds it.
-       ``walk_fatal`` starts INVALIDATE walks over two fatal lines 20 and 100
-       cycles into a stream of 48 atomics to each line, and in the measured
-       run both passes found the line free. A request to a fatal line sends
-       no forward and waits for no answer, so it seems to hold its entry too
-       briefly for a walk's pass to meet it.
+     - yes
+     - An INVALIDATE pass over a fatal line that a TSB entry holds. A
+       request to a fatal line takes no entry, so the line must turn fatal
+       while an older request holds it. ``walk_fatal_held`` does this with a
+       write that waits for an ack held in the NoC. The write corrects a
+       single flip in the entry and writes the entry back, and that write
+       takes a double flip, so the walk reads the entry as uncorrectable
+       and its replay finds the line fatal and held. The test was added
+       after the measured run.
+
+   * - ``cg_home_walk.x_op_line_held.flush_x_owned_x_held``,
+       ``cg_home_walk.x_op_line_held.invalidate_x_owned_x_held``
+     - yes
+     - A walk pass over an Owned line that a TSB entry holds. The earlier
+       measurements hit both, but no run counted here did.
 
 cg_mesi_fwd
 ^^^^^^^^^^^
@@ -652,10 +715,11 @@ cg_tsb_quota
    * - ``cg_tsb_quota.x_busy_*.reserved_x_open``
      - yes
      - An allocation that finds more than 28 entries in use while this
-       class is below its quota. ``tsb_quota`` sets every quota to 28, holds
-       a write to a Shared line on an ack held in the NoC with 27 requests
-       behind it, and then runs a walk over the line and the scrub of a
-       corrected word. ``STATUS``, read about every 20 cycles, showed 29
-       entries in use at most, so no allocation seems to have found more than
-       28. A second walk or scrub would have to take an entry while the first
-       one still holds its own.
+       class is below its quota. Requests hold at most 28 entries, so the
+       allocation must come from the slice itself while requests hold all
+       28 and one more internal entry is in use. In ``tsb_reserved`` a walk
+       takes its second entry at that moment. Every quota is 28 and a
+       write to a Shared line waits for an ack held in the NoC with 27
+       requests behind it, and a FLUSH walk over two Shared lines, whose
+       acks are held too, takes two entries. The test was added after the
+       measured run.
