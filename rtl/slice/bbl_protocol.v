@@ -286,7 +286,8 @@ module bbl_protocol #(
           data_we    = 1'b1;
           data_wmask = dir_owned;
         end
-      end else if (hit) begin
+      end else if (hit && !(maint_flush && dir_fatal)) begin
+        // A line that turned fatal during a flush stays in its way poisoned
         tag_drop = 1'b1;
       end
     end else if (maint) begin
