@@ -1070,7 +1070,9 @@ in that way is unknown. The way is retired: it never hits and is never
 chosen as a victim, and a request for the line it held misses and takes the
 copy in memory. In both cases the words of the line are lost, and the FATAL
 cause tells software so. An INVALIDATE walk that visits the set drops a
-fatal line without writing it back and returns a retired way to use. Poison travels with
+fatal line without writing it back and returns a retired way to use. A FLUSH
+walk leaves a fatal line in its way, including a line that turns fatal while
+the walk waits for its answers. Poison travels with
 data in every flit and in ``wuser``/``ruser``, so a poisoned word written back
 to memory stays poisoned. An AXI read error poisons the beat it belongs to.
 
