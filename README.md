@@ -177,9 +177,9 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line and branch coverage of the RTL before the area work and the build options, nine unit tests and the first seed of each system test with `mixed_soak` 103 (71 of 72 runs; the listed `tag_error_one_lookup` writes no data) | 98.7% (1,964 of 1,989 points, 12 excluded with their reason); toggle 97.1% (126,919 of 130,750); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
-| Covergroup bins of the same runs (16 covergroups on home decisions, the TSB, errors, walks, atomics, the translation unit and the accelerator cache) | 412 of 523 hit; every bin not hit is listed with its reason in `doc/coverage.rst` | every bin hit or listed | `make coverage` |
-| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average about 21 on eight cores) | 95 min with a cold compiler cache, of which the system testbench build took 44 min | 30 min for the whole CI run once coverage joins it | `make coverage` |
+| Line and branch coverage of the final RTL before the release number, the flush fix and the load queue's response match, nine unit tests and the first seed of each system test with `mixed_soak` 103 (67 of 70 runs: the listed `tag_error_one_lookup` writes no data, and `reader_progress` and `flush_under_traffic` reached the 1,200 s limit of a run) | 98.5% (2,022 of 2,053 points, 12 excluded with their reason); toggle 97.1% (136,987 of 141,126); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
+| Covergroup bins of the same runs (16 covergroups on home decisions, the TSB, errors, walks, atomics, the translation unit and the accelerator cache) | 449 of 523 hit; every bin not hit is listed with its reason in `doc/coverage.rst`. Four more (`invalidate_x_fatal_x_held` and three `reserved_x_open`) were hit by `walk_fatal_held` and `tsb_reserved` in a coverage build of their own and are not counted | every bin hit or listed | `make coverage` |
+| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17 to 32 on eight cores) | 5,939 s with a cold compiler cache, of which the system testbench build took 2,040 s, at a peak of 2.85 GB | 30 min for the whole CI run once coverage joins it | `make coverage` |
 | Cells of one 64 KiB slice of the default build after synthesis | 84,135 (9,614 flops, 139 register files and SRAMs); 108,562 before the area work on the TSB, ingress, data path and directory pipeline, and 141,186 before any area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
@@ -192,24 +192,23 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 
 The unit timing figures below come from synthesis with ideal clocks and no wires. The one layout run is the last row above, and the full-size `bbl_llc` has not been timed.
 
-The coverage of each unit below comes from the run of `make coverage` before
-the one in the results table, on the RTL before the area work and the build
-options, and was not measured per unit again. The line figure counts
-Verilator's line and branch points. The lines and branches that no test
-reaches are listed with their reasons in `doc/coverage.rst`.
+The coverage of each unit below comes from the same run of `make coverage`.
+The line figure counts Verilator's line and branch points. The lines and
+branches that no test reaches are listed with their reasons in
+`doc/coverage.rst`.
 
 | unit | line and branch | toggle | cover properties |
 | --- | --- | --- | --- |
-| `acc_cache` | 97.2% (620 of 638) | 98.2% (28,624 of 29,138) | none |
-| `common` | 100.0% (76 of 76) | 95.8% (11,595 of 12,104) | 2 hit, 0 missed |
-| `datapath` | 100.0% (141 of 141) | 99.7% (8,956 of 8,986) | none |
-| `fwd_engine` | 100.0% (40 of 40) | 99.3% (2,876 of 2,896) | none |
+| `acc_cache` | 97.1% (643 of 662) | 98.1% (28,653 of 29,212) | none |
+| `common` | 100.0% (74 of 74) | 95.9% (15,784 of 16,456) | 2 hit, 0 missed |
+| `datapath` | 100.0% (137 of 137) | 99.9% (10,527 of 10,540) | none |
+| `fwd_engine` | 100.0% (45 of 45) | 99.3% (3,018 of 3,038) | none |
 | `mem_unit` | 100.0% (152 of 152) | 97.1% (10,848 of 11,168) | 4 hit, 0 missed |
-| `mesi_tu` | 99.1% (221 of 223) | 98.6% (7,313 of 7,416) | none |
-| `regs` | 100.0% (154 of 154) | 92.4% (11,742 of 12,706) | none |
-| `slice` | 98.5% (446 of 453) | 97.5% (26,170 of 26,834) | 1 hit, 0 missed |
-| `tsb` | 100.0% (108 of 108) | 99.6% (14,763 of 14,824) | none |
-| other RTL files (`bbl_llc.v`) | no line points | 78.1% (3,139 of 4,020) | none |
+| `mesi_tu` | 99.1% (219 of 221) | 98.9% (6,826 of 6,902) | none |
+| `regs` | 100.0% (155 of 155) | 93.6% (11,894 of 12,706) | none |
+| `slice` | 98.0% (489 of 499) | 97.2% (27,618 of 28,414) | 1 hit, 0 missed |
+| `tsb` | 100.0% (108 of 108) | 99.0% (18,492 of 18,670) | none |
+| other RTL files (`bbl_llc.v`) | no line points | 82.8% (3,327 of 4,020) | none |
 
 Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
 
@@ -315,8 +314,8 @@ instance alone, and each register file counts as one cell.
 | issue | reason |
 | --- | --- |
 | The default 64 KiB slice is 84,135 cells (9,614 flops, 139 macros) in `make -C syn synth-flow`, over its budget of 70,000. This is the best figure of the two rounds of area work, which took it from 141,186 cells to 108,562 and then to 84,135: fields written per entry and read from register files, four age queries instead of six, the offered and per-entry fields of the TSB in register files, the ingress headers and replay queue in register files, each response link one FIFO of message rows, the tag array's NRU bits and fatal marks in spare RAM columns, and a maintenance pick of one way per pass. The per-line waiter lists of the TSB are not built | the largest parts left are the TSB (30,539 cells in `make -C syn profile`, of which 5,398 are the age matrix), the directory pipeline (20,174), the data path (18,869) and the memory unit (11,107, of which 7,026 are the write-back buffer) |
-| 111 of the 523 covergroup bins are not hit. Each is listed in `doc/coverage.rst` with its reason; some cannot happen, and the reachable ones (atomics on poisoned words for most operations, ReqO and ReqWTfwd with two or more former owners, whole-line write-throughs, walks that meet a line held in the TSB or a fatal line, several TSB quota and occupancy crosses, write escalation to ReqWT, and 28 bins of the translation unit's L2 requests) have no test yet | no directed test was written for them; the translation unit bins need an L2 model that sends a new request for a line before its previous one is answered |
-| The coverage figures were measured on the RTL before the area work and the build options were merged, and the covergroup monitors read internal signals of the TSB, the translation unit and the accelerator cache that this work changed. The coverage build of the final tree was linted with its monitors but not run | a whole coverage run takes longer than the time that was left |
+| 74 of the 523 covergroup bins are not hit in the whole run. Each is listed in `doc/coverage.rst` with its reason; most cannot happen. Of the reachable ones, four were hit only in a coverage build of their own tests, four that earlier runs hit may have been in the two runs that reached the time limit, and 28 bins of the translation unit's L2 requests need an L2 model that sends a new request for a line before its previous one is answered | the whole run was not repeated with the new tests and a longer time limit |
+| The coverage run was measured before three later changes: the release number, the flush that keeps a line turning fatal, and the load queue's response match in the accelerator cache. `reader_progress` and `flush_under_traffic` reached the 1,200 s limit of one run under the load of the shared machine and are not counted; `flush_under_traffic` has since been lengthened to keep traffic through both of its walks | a whole coverage run takes about 100 minutes on the shared machine |
 | `make xinit` has not been run whole on this tree. Its unit tests were last run on an earlier tree, and 44 of its 130 system runs (`reader_progress` at both reset seeds among them) were not reached | a whole run takes longer than the time that was left on the shared machine |
 | Register-file models are used only in the unit tests of `common`, `mem_unit`, the translation unit and the accelerator cache. The system testbench and the other unit testbenches build every array in flops, so a read used a cycle late in the slice's register files is caught only where those unit tests reach | the macro models return random data in a cycle after no read, which is what catches a late read, and only those four testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
