@@ -315,7 +315,7 @@ instance alone, and each register file counts as one cell.
 | --- | --- |
 | The default 64 KiB slice is 84,135 cells (9,614 flops, 139 macros) in `make -C syn synth-flow`, over its budget of 70,000. This is the best figure of the two rounds of area work, which took it from 141,186 cells to 108,562 and then to 84,135: fields written per entry and read from register files, four age queries instead of six, the offered and per-entry fields of the TSB in register files, the ingress headers and replay queue in register files, each response link one FIFO of message rows, the tag array's NRU bits and fatal marks in spare RAM columns, and a maintenance pick of one way per pass. The per-line waiter lists of the TSB are not built | the largest parts left are the TSB (30,539 cells in `make -C syn profile`, of which 5,398 are the age matrix), the directory pipeline (20,174), the data path (18,869) and the memory unit (11,107, of which 7,026 are the write-back buffer) |
 | 74 of the 523 covergroup bins are not hit in the whole run. Each is listed in `doc/coverage.rst` with its reason; most cannot happen. Of the reachable ones, four were hit only in a coverage build of their own tests, four that earlier runs hit may have been in the two runs that reached the time limit, and 28 bins of the translation unit's L2 requests need an L2 model that sends a new request for a line before its previous one is answered | the whole run was not repeated with the new tests and a longer time limit |
-| The coverage run was measured before three later changes: the release number, the flush that keeps a line turning fatal, and the load queue's response match in the accelerator cache. `reader_progress` and `flush_under_traffic` reached the 1,200 s limit of one run under the load of the shared machine and are not counted; `flush_under_traffic` has since been lengthened to keep traffic through both of its walks | a whole coverage run takes about 100 minutes on the shared machine |
+| The coverage run was measured before three later changes: the release number, the flush that keeps a line turning fatal, and the load queue's response match in the accelerator cache. `reader_progress` reached the 1,200 s limit of one run under the load of the shared machine, and `flush_under_traffic` reached it because its second walk waited for a program phase that never came once a walk took one pass per way. Neither is counted. That test now keeps its traffic running through both walks | a whole coverage run takes about 100 minutes on the shared machine |
 | `make xinit` has not been run whole on this tree. Its unit tests were last run on an earlier tree, and 44 of its 130 system runs (`reader_progress` at both reset seeds among them) were not reached | a whole run takes longer than the time that was left on the shared machine |
 | Register-file models are used only in the unit tests of `common`, `mem_unit`, the translation unit and the accelerator cache. The system testbench and the other unit testbenches build every array in flops, so a read used a cycle late in the slice's register files is caught only where those unit tests reach | the macro models return random data in a cycle after no read, which is what catches a late read, and only those four testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
