@@ -277,9 +277,11 @@ formal-ci:
 model:
 	@$(MAKE) -f model/model.mk model
 
-# Each mutant waits for its own unit test, so the compiler cache is warm
+# Each mutant waits for its own unit test, so the compiler cache is warm. A
+# test of another build (off/unit/slice) is the opt-unit target of that build.
+mutant_test = $(if $(findstring /unit/,$(1)),opt-unit/$(subst /unit/,/,$(1)),test-$(subst /,-,$(1)))
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(word 1,$(subst :, ,$(row))): \
-	test-$(subst /,-,$(word 2,$(subst :, ,$(row))))))
+	$(call mutant_test,$(word 2,$(subst :, ,$(row))))))
 
 mutant-%:
 	+@scripts/mutants.sh one $*

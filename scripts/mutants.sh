@@ -3,7 +3,8 @@
 #
 # The table dv/mutants/mutants.tsv lists deliberate test bugs. Each row is
 # applied to a copy of the tree, never to the product, and run against the
-# unit test named in the row. Columns: id, unit, file, line, kind, old, new,
+# unit test named in the row, of the default build (unit/slice) or of
+# another (off/unit/slice). Columns: id, unit, file, line, kind, old, new,
 # test, sample (ci for the rows that make ci runs, - for the others).
 set -u
 proved_by=
@@ -209,12 +210,16 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, 'w').write('\n'.join(lines))
 PY
 
+  # Run a test of another build, named like off/unit/slice, through opt-unit
+  local target=test-${test//\//-}
+  [[ "$test" == */unit/* ]] && target=opt-unit/${test%%/unit/*}/${test##*/unit/}
+
   # Build and run in the copy; its compiler cache is shared, so only changed files compile
   echo "mutant: $id ($file:$line, $test)"
   local start=$SECONDS
   local status=0
   (cd "$dir" && LOG_DIR=build/logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
-    make -s BUILD=build "test-${test//\//-}" > mutant.log 2>&1) || status=1
+    make -s BUILD=build "$target" > mutant.log 2>&1) || status=1
   local log=$dir/build/logs/${test//\//_}.log
   [ -f "$log" ] && cp "$log" "$dir/test.log"
 
