@@ -47,6 +47,7 @@ module slice_axi_mem (
 
   int latency_min = 6;
   int latency_max = 20;
+  bit hold_b = 1'b0;
   int write_count = 0;
   int read_count = 0;
   int poison_writes = 0;
@@ -86,7 +87,7 @@ module slice_axi_mem (
   assign awready = !rst;
   assign wready = !rst;
   assign arready = !rst;
-  assign bvalid = !rst && (b_q.size() != 0);
+  assign bvalid = !rst && (b_q.size() != 0) && !hold_b;
   assign bid = (b_q.size() != 0) ? b_q[0] : '0;
   assign bresp = `BBL_AXI_RESP_OKAY;
   assign rvalid = !rst && r_busy;

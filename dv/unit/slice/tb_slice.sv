@@ -3042,6 +3042,22 @@ module tb_slice #(
     check_visits(1, 1, "FLUSH of one line");
     check(in_memory(outside[2]), "line in memory at DONE");
 
+    // Hold the write response, so the slot is still live when the walk ends
+    $display("test: FLUSH of one dirty line waits for a held write response");
+    key = issue(5, `BBL_REQ_WT, outside[2], 16'h00F0, random_line());
+    wait_done(key);
+    wait_quiet();
+    writes = axi_mem.write_count;
+    done_before = maint_done_seen;
+    axi_mem.hold_b = 1'b1;
+    start_walk(`BBL_MAINT_FLUSH, outside[2], outside[2]);
+    repeat (400) @(posedge clk);
+    check(axi_mem.write_count == writes + 1, "held FLUSH sent its line");
+    check(maint_busy && (maint_done_seen == done_before), "no DONE while the write response is held");
+    axi_mem.hold_b = 1'b0;
+    wait_walk(done_before, "FLUSH with a held write response");
+    check(in_memory(outside[2]), "held line in memory at DONE");
+
     $display("test: walk of a range that no line of this slice holds");
     done_before = maint_done_seen;
     start_walk(`BBL_MAINT_FLUSH, line_of(400, 0) | line_t'(1), line_of(400, 0) | line_t'(3));
