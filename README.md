@@ -184,7 +184,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
-| Mutants, 71 rows (M01 to M72, M12 retired), nine in the CI sample | M01 to M56 as in the last whole run: 50 killed, M21 and M28 proved equivalent by eqy, M20 proved equivalent from reset by abc pdr, M16 waived, M27 surviving. M57 to M72, drawn on the walk, the scrub, the atomics, the forwarded write-through and the owner forwards: 12 killed (M69 by the new accelerator cache case `test_deferred_behind`), M62 waived, M58, M59 and M67 surviving. All nine CI rows were killed in the CI run. The whole table has not been run on the final RTL | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutants-ci`, `scripts/mutants.sh one` |
+| Mutants, 82 rows (M01 to M83, M12 retired), nine in the CI sample | One run of the whole table on the final RTL before the release number, with `-j2` on the shared machine, gave verdicts for 51 of the 77 rows it had in 117 minutes: 45 killed, M20, M21, M27 and M28 proved equivalent, M16 waived, and M35 surviving, which the new slice case with a held write response now kills. Its other 26 rows (M41, M48 to M67, M71 to M74 and M77) had not run when the figures were taken; their last verdicts, on earlier RTL, are killed except M58 and M59 (surviving), M62 (waived) and M67 (proved from reset). M79 to M83, drawn on the generated atomic and line-owner logic, were run alone and killed, M83 by the `off` build's slice unit test | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutant-MXX` |
 | Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); not repeated on this tree | every run passes | `make xinit` |
 | System tests of `make xinit`, default and `off` builds, random-reset seeds 11 and 23, run with the commands of its recipes while the unit builds were left out | 86 of the 130 system runs were judged in 2,129 s with four runs at a time on a loaded machine: 83 pass, and the three that fail (`tag_error_one_lookup` at seed 23 and the `off` build's `reader_progress` at both seeds) fail the same check as in `make test` and are listed in `dv/known_failures.txt`. Every `off` run finished. Of the default runs, 33 at each seed, every listed test except `reader_progress` ran at least once, and 44 runs were not reached | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), release 1.0 RTL before the release number | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
@@ -321,7 +321,7 @@ instance alone, and each register file counts as one cell.
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
-| Mutants M27, M58, M59 and M67 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M27 (a reset value of the accelerator cache's replacement bits), M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run or finished for them. M67 (the forward engine's payload-loaded flag at reset) reached the 800 s limit of its from-reset proof undecided. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it | M27 and M67 differ at their module ports right after reset, so a proof must include the logic that reads the bits, and such proofs have not finished; M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free |
+| Mutants M58 and M59 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run for them. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it. The whole table has not finished on one tree: 26 rows had no verdict on the final RTL | M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free; a whole run takes over two hours on the shared machine |
 | The 2-core CI run of the final RTL took 55.8 of its 60 minutes, so a slower machine or a few more tests can push it over. The bounded 32-entry TSB check (253 s of one core in that run) has since left CI, and the `off` system testbench build now starts with the default one, but no whole 2-core run of this tree has been timed. One was stopped after 63 minutes, before its first system testbench was built, with the load average at 28 on the eight cores | the two system testbench builds and the slice unit builds take most of it, and only the mutant table was cut to a sample |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
