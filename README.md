@@ -120,6 +120,8 @@ ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
 package rumur.
 
 A mutant's unit test stops at its first failing check, which kills the mutant.
+A row may name the unit test of another build, such as `off/unit/slice` for
+logic that only the `off` build generates.
 A mutant whose test runs past 300 s counts as timed out and one that does not
 build counts as no build. Neither is ever counted as killed, and a time-out
 passes the mutant step only when it is listed in `dv/known_failures.txt`. A
