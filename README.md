@@ -187,8 +187,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 82 rows (M01 to M83, M12 retired), nine in the CI sample | One run of the whole table on the final RTL before the release number, with `-j2` on the shared machine, gave verdicts for 51 of the 77 rows it had in 117 minutes: 45 killed, M20, M21, M27 and M28 proved equivalent, M16 waived, and M35 surviving, which the new slice case with a held write response now kills. Its other 26 rows (M41, M48 to M67, M71 to M74 and M77) had not run when the figures were taken; their last verdicts, on earlier RTL, are killed except M58 and M59 (surviving), M62 (waived) and M67 (proved from reset). M79 to M83, drawn on the generated atomic and line-owner logic, were run alone and killed, M83 by the `off` build's slice unit test | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutant-MXX` |
-| Unit tests from random-reset seeds 11 and 23 | 18 of 18 runs pass (the accelerator cache before its last unit case was added); not repeated on this tree | every run passes | `make xinit` |
-| System tests of `make xinit`, default and `off` builds, random-reset seeds 11 and 23, run with the commands of its recipes while the unit builds were left out | 86 of the 130 system runs were judged in 2,129 s with four runs at a time on a loaded machine: 83 pass, and the three that fail (`tag_error_one_lookup` at seed 23 and the `off` build's `reader_progress` at both seeds) fail the same check as in `make test` and are listed in `dv/known_failures.txt`. Every `off` run finished. Of the default runs, 33 at each seed, every listed test except `reader_progress` ran at least once, and 44 runs were not reached | every run passes | `make xinit` |
+| Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), release 1.0 RTL before the release number | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min, clock tree synthesis 83 min at 2.6 GB. After the clock tree 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files; 10,283 hold buffers left -1,011 ps, and detailed placement then failed to place one of them (DPL-0036) | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
@@ -318,7 +317,7 @@ instance alone, and each register file counts as one cell.
 | The default 64 KiB slice is 84,135 cells (9,614 flops, 139 macros) in `make -C syn synth-flow`, over its budget of 70,000. This is the best figure of the two rounds of area work, which took it from 141,186 cells to 108,562 and then to 84,135: fields written per entry and read from register files, four age queries instead of six, the offered and per-entry fields of the TSB in register files, the ingress headers and replay queue in register files, each response link one FIFO of message rows, the tag array's NRU bits and fatal marks in spare RAM columns, and a maintenance pick of one way per pass. The per-line waiter lists of the TSB are not built | the largest parts left are the TSB (30,539 cells in `make -C syn profile`, of which 5,398 are the age matrix), the directory pipeline (20,174), the data path (18,869) and the memory unit (11,107, of which 7,026 are the write-back buffer) |
 | 74 of the 523 covergroup bins are not hit in the whole run. Each is listed in `doc/coverage.rst` with its reason; most cannot happen. Of the reachable ones, four were hit only in a coverage build of their own tests, four that earlier runs hit may have been in the two runs that reached the time limit, and 28 bins of the translation unit's L2 requests need an L2 model that sends a new request for a line before its previous one is answered | the whole run was not repeated with the new tests and a longer time limit |
 | The coverage run was measured before three later changes: the release number, the flush that keeps a line turning fatal, and the load queue's response match in the accelerator cache. `reader_progress` reached the 1,200 s limit of one run under the load of the shared machine, and `flush_under_traffic` reached it because its second walk waited for a program phase that never came once a walk took one pass per way. Neither is counted. That test now keeps its traffic running through both walks | a whole coverage run takes about 100 minutes on the shared machine |
-| `make xinit` has not been run whole on this tree. Its unit tests were last run on an earlier tree, and 44 of its 130 system runs (`reader_progress` at both reset seeds among them) were not reached | a whole run takes longer than the time that was left on the shared machine |
+| In `make xinit` the slice unit test stops at reset seed 11, in both builds, in the first clock edge: the credit checker of the response receiver fires because the slice's units take a registered copy of the port reset, which holds its power-up value until that edge, while the testbench's `s_rsp_valid` is still random. The slice outputs are gated by the port reset, so nothing leaves the slice in that cycle | the checkers bound inside the slice are disabled by the unit's own reset, which is not yet asserted before the first edge; they have not been changed to wait for the first reset |
 | Register-file models are used only in the unit tests of `common`, `mem_unit`, the translation unit and the accelerator cache. The system testbench and the other unit testbenches build every array in flops, so a read used a cycle late in the slice's register files is caught only where those unit tests reach | the macro models return random data in a cycle after no read, which is what catches a late read, and only those four testbenches build them |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
