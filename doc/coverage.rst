@@ -415,8 +415,9 @@ cov-sys-tsb_reserved-1 cov-sys-walk_flush_fatal-1``, which took 2,484 s, most
 of it the build. walk_fatal_held (58 s) and tsb_reserved (50 s) pass, and
 their data hit ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held`` and
 the three ``cg_tsb_quota.x_busy_*.reserved_x_open`` bins. walk_flush_fatal
-fails its check and is listed in ``dv/known_failures.txt``. These four bins
-are not counted in the table above.
+failed in that build, because a flush dropped a line that turned fatal while
+the walk waited. The design now keeps such a line, and the test runs in
+``make test``. These four bins are not counted in the table above.
 
 cg_acc_wcb
 ^^^^^^^^^^
