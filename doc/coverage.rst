@@ -90,9 +90,8 @@ write_escalation from ``dv/tests/cases/coverage_seeds.txt``.
   1,200 s limit of ``scripts/run_test.sh`` and left no data. The target
   therefore ended with a failure after printing the report.
 
-The tests walk_fatal_held, tsb_reserved and walk_flush_fatal were added to
-``dv/tests/cases/coverage_seeds.txt`` after this run started and are not
-counted. They were run alone in a coverage build of the same tree (below).
+The tests walk_fatal_held, tsb_reserved and walk_flush_fatal were added
+after this run started and are not counted. They were run alone in a coverage build of the same tree (below).
 
 =============================  ====================  =======================
 unit                           line and branch       toggle
