@@ -448,6 +448,7 @@ module bbl_cu_bfm
     end
     txns[retry].kind = KIND_READ;
     txns[retry].retries = txns[t].retries + 1;
+    bbl_ref_pkg::progress_retry(AGENT, t, retry);
     if (txns[retry].retries >= knob_retry_limit) begin
       escalations++;
       send_request(retry, `BBL_REQ_S, txns[t].line, '1, '0, '0);
@@ -473,6 +474,7 @@ module bbl_cu_bfm
     if (resend == 0) return;
     txns[retry].kind = KIND_WRITE;
     txns[retry].retries = txns[t].retries + 1;
+    bbl_ref_pkg::progress_retry(AGENT, t, retry);
     send_request(retry, (txns[retry].retries >= knob_retry_limit) ? `BBL_REQ_WT : txns[t].mtype,
                  txns[t].line, resend, txns[t].wdata, '0);
     for (int w = 0; w < 16; w++)

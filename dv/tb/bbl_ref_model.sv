@@ -895,6 +895,7 @@ package bbl_ref_pkg;
     int     rounds;
     bit     write;
     longint since;
+    int     source;
   } chain_t;
 
   localparam int PROGRESS_NONE = 0;
@@ -908,6 +909,7 @@ package bbl_ref_pkg;
   bit     progress_escalated[int];
   bit     progress_is_write[int];
   mask_t  progress_refused[int];
+  int     progress_link[int];
   int     retry_limit_reg[AGENTS] = '{default: int'(`BBL_ACC_RETRY_RESET)};
 
   // Counts per agent since the last clear
@@ -937,9 +939,15 @@ package bbl_ref_pkg;
     retry_limit_reg[agent] = limit;
   endfunction
 
+  // A write-through agent names the refused round that each of its retries continues
+  function automatic void progress_retry(int agent, int refused_txn, int retry_txn);
+    progress_link[track_key(agent, 5'(retry_txn))] = track_key(agent, 5'(refused_txn));
+  endfunction
+
   function automatic void progress_forget(int agent);
     for (int i = progress_chains.size() - 1; i >= 0; i--)
     if (progress_chains[i].agent == agent) progress_chains.delete(i);
+    for (int t = 0; t < 32; t++) progress_link.delete(track_key(agent, 5'(t)));
     retry_limit_reg[agent] = int'(`BBL_ACC_RETRY_RESET);
   endfunction
 
@@ -985,13 +993,18 @@ package bbl_ref_pkg;
     int match = -1;
     int rounds;
     int limit = progress_limit(agent);
+    int source = progress_link.exists(key) ? progress_link[key] : -1;
+    progress_link.delete(key);
     if (kind == PROGRESS_NONE) return;
 
-    // A retry names exactly the refused words, an escalation covers them
+    // A retry names exactly the refused words, an escalation covers them.
+    // Write-through agents can have two reads of one word outstanding, so their
+    // requests continue only the round named in progress_retry.
     foreach (progress_chains[i]) begin
       if (progress_chains[i].agent != agent || progress_chains[i].addr != hdr.addr ||
           progress_chains[i].write != write)
         continue;
+      if (!cache_agent(agent) && progress_chains[i].source != source) continue;
       if (retry ? (hdr.mask == progress_chains[i].words) :
           ((hdr.mask & progress_chains[i].words) == progress_chains[i].words)) begin
         match = i;
@@ -1095,6 +1108,7 @@ package bbl_ref_pkg;
       chain.rounds = rounds;
       chain.write = progress_is_write[key];
       chain.since = cycle;
+      chain.source = key;
       progress_chains.push_back(chain);
     end else begin
       progress_retired_after[agent][rounds] = progress_retired_after[agent].exists(
