@@ -187,8 +187,8 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
 | Mutants, 82 rows (M01 to M83, M12 retired), nine in the CI sample | One run of the whole table on the final RTL before the release number, with `-j2` on the shared machine, gave verdicts for 51 of the 77 rows it had in 117 minutes: 45 killed, M20, M21, M27 and M28 proved equivalent, M16 waived, and M35 surviving, which the new slice case with a held write response now kills. Its other 26 rows (M41, M48 to M67, M71 to M74 and M77) had not run when the figures were taken; their last verdicts, on earlier RTL, are killed except M58 and M59 (surviving), M62 (waived) and M67 (proved from reset). M79 to M83, drawn on the generated atomic and line-owner logic, were run alone and killed, M83 by the `off` build's slice unit test | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutant-MXX` |
-| Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed | every run passes | `make xinit` |
-| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), release 1.0 RTL before the release number | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
+| Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
+| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis: synthesis 20 min, floorplan with macro placement 33 min, global placement 52 min at 3.1 GB, detailed placement 11 min, clock tree synthesis 83 min at 2.6 GB. After the clock tree 561 endpoints failed setup (worst -871 ps, at output ports such as `m_fwd_flit` and `tag_err_syndrome`), and repair left -579 ps. 13,973 endpoints failed hold, worst -1,069 ps at the write data of the ingress payload register files; 10,283 hold buffers left -1,011 ps, and detailed placement then failed to place one of them (DPL-0036) | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 
 The unit timing figures below come from synthesis with ideal clocks and no wires. The one layout run is the last row above, and the full-size `bbl_llc` has not been timed.
