@@ -252,9 +252,9 @@ the row says otherwise.
      - The ACC class takes the compute units' request set and escalates a
        starving ReqV to ReqS. ReqO, and ReqOdata or ReqWB with a partial mask,
        are illegal.
-     - ``illegal_requests``; ``reader_progress`` keeps its bound, but its
-       check that the limit of 8 led to an escalation fails and is listed in
-       ``dv/known_failures.txt``
+     - ``illegal_requests``; ``reader_progress`` of the ``off`` build, in
+       which the write-through ACC12 reads under four CPU writers and every
+       read escalates to ReqS within its retry limit
    * - B2
      - ``AMO_EN`` off. A corrected data word is queued for a scrub, whose
        write pass needs the S0 slot of the atomic write pass. With that slot
