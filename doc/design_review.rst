@@ -254,7 +254,7 @@ the row says otherwise.
        are illegal.
      - ``illegal_requests``; ``reader_progress`` of the ``off`` build, in
        which the write-through ACC12 reads under four CPU writers and every
-       read escalates to ReqS within its retry limit
+       read completes within its retry limit and one ReqS escalation
    * - B2
      - ``AMO_EN`` off. A corrected data word is queued for a scrub, whose
        write pass needs the S0 slot of the atomic write pass. With that slot
