@@ -160,10 +160,10 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | --- | --- | --- | --- |
 | Shared-read hit latency, accepted to second response flit | 9 cycles | 10 | `make test-sys` (`perf_latency`) |
 | Lookups per cycle of one slice, sixteen agents, all hits, 70.0% reads and 30.0% one-word writes in the window | 0.991 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
-| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 24.98%, 50.02%, 24.99%; 1:14:1 gives 6.25%, 87.49%, 6.25%; 6:6:4 gives 37.50%, 37.50%, 25.00%; 1:12:3 gives 6.26%, 74.98%, 18.76%. The compute units were eligible in 99.94% of the 1:14:1 window (6 cycles held by a set in flight) and every other class in at least 99.99% | within 5% of each programmed share | `make test-sys` (`class_share`) |
-| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 22 at 1:14:1 (CPU and ACC), 21 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
+| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 25.01%, 50.00%, 24.99%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.51%, 37.51%, 24.99%; 1:12:3 gives 6.26%, 74.99%, 18.75%. The compute units were eligible in 99.93% of the 1:14:1 and 1:12:3 windows (7 cycles held by a set in flight) and every other class in at least 99.99% | within 5% of each programmed share | `make test-sys` (`class_share`) |
+| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 25 at 1:14:1 (CPU and ACC), 18 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
 | CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 81 (1.47x); under a miss flood 61 (1.11x) | 4x | `make test-sys` (`quota_flood`) |
-| ReqV progress, two MESI writers on one line | limit 2: at most 2 nacked rounds, 145 escalations; limit 8: at most 8 nacked rounds, 129 escalations | limit + 1 | `make test-sys` (`reader_progress`) |
+| ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 144 escalations over 144 reads; limit 8, at most 8 nacked rounds and 146 escalations over 146 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 114 escalations over 150 reads; limit 8, at most 8 nacked rounds and 49 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
