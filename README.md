@@ -154,7 +154,7 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from the logs of one `.ci/run` of a clean clone of the final RTL on four cores (`taskset -c 2-5`, empty compiler cache and HOME), in which every check passed and the two failures were the listed `tag_error_one_lookup` and the `off` build's `reader_progress`. That tree differs from the final one only in the README, the review table and one poison mask of the translation unit's unit test, whose unit test was run again on the final tree. Figures that a row marks as measured before a change were not repeated after it.
+The figures from system tests were read from the logs of one `.ci/run` of a clean clone of the final tree, apart from this README, on four cores (`taskset -c 2-5`, empty compiler cache and HOME), in which every check passed and the one failure was the listed `tag_error_one_lookup`. Figures that a row marks as measured on an earlier tree were not repeated on the final one.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -171,8 +171,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
-| CI run of a clean clone of the final RTL on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below) | passed in 1,932 s (116 checks passed, 0 failed, 2 listed known failures); proofs done at 941 s (the bounded 32-entry check took 239 s), system testbench built at 1,077 s, unit tests done at 1,196 s, `off` system testbench built at 1,549 s, system tests done at 1,810 s, lint and elab at 1,821 s, `off` tests at 1,900 s, mutant sample at 1,930 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the final tree on 6 cores (`taskset -c 0-5`, `.ci/run`, empty compiler cache and HOME) | passed in 1,065 s (116 checks passed, 0 failed, 2 listed known failures) | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below and a layout run on two other cores) | passed in 1,696 s (124 checks passed, 0 failed, 1 listed known failure); unit tests done at 955 s, proofs at 828 s, system testbench built at 1,038 s, `off` system testbench at 1,053 s, system tests at 1,418 s, lint and elab at 1,471 s, mutant sample at 1,537 s, `off` tests at 1,695 s | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
 | The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
