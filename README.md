@@ -172,7 +172,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
 | CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below and a layout run on two other cores) | passed in 1,696 s (124 checks passed, 0 failed, 1 listed known failure); unit tests done at 955 s, proofs at 828 s, system testbench built at 1,038 s, `off` system testbench at 1,053 s, system tests at 1,418 s, lint and elab at 1,471 s, mutant sample at 1,537 s, `off` tests at 1,695 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the final RTL on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run on two other cores) | passed in 3,346 s, 55.8 min (116 checks passed, 0 failed, 2 listed known failures); system testbench built at 1,060 s, proofs done at 1,620 s, system tests at 2,089 s, unit tests at 2,929 s, `off` system testbench built at 2,973 s, lint and elab at 3,255 s, mutant sample at 3,314 s, `off` tests at 3,345 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above, a layout run on two other cores and a helper build for part of the time), of the final tree before the progress model's fix for write-through retries, where the `off` build's `reader_progress` was still a listed failure | passed in 3,272 s, 54.5 min (123 checks passed, 0 failed, 2 listed known failures); system testbench built at 899 s, `off` system testbench at 911 s, proofs done at 1,716 s, system tests at 2,348 s, unit tests at 2,533 s, mutant sample at 3,133 s, lint and elab at 3,140 s, `off` tests at 3,271 s | 60 min on 2 cores | `make ci` |
 | The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
@@ -323,7 +323,7 @@ instance alone, and each register file counts as one cell.
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | Mutants M58 and M59 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run for them. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it. The whole table has not finished on one tree: 26 rows had no verdict on the final RTL | M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free; a whole run takes over two hours on the shared machine |
-| The 2-core CI run of the final RTL took 55.8 of its 60 minutes, so a slower machine or a few more tests can push it over. The bounded 32-entry TSB check (253 s of one core in that run) has since left CI, and the `off` system testbench build now starts with the default one, but no whole 2-core run of this tree has been timed. One was stopped after 63 minutes, before its first system testbench was built, with the load average at 28 on the eight cores | the two system testbench builds and the slice unit builds take most of it, and only the mutant table was cut to a sample |
+| The 2-core CI run took 54.5 of its 60 minutes, so a slower machine or a few more tests can push it over. The final tree adds only the progress model's fix to the tree of that run, and was run on four cores | the two system testbench builds, the slice unit builds and the long system tests (`reader_progress`, `mixed_soak`, `class_share`, `quota_flood`) take most of it, and only the mutant table was cut to a sample |
 | M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
