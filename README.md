@@ -172,7 +172,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
 | CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below and a layout run on two other cores) | passed in 1,696 s (124 checks passed, 0 failed, 1 listed known failure); unit tests done at 955 s, proofs at 828 s, system testbench built at 1,038 s, `off` system testbench at 1,053 s, system tests at 1,418 s, lint and elab at 1,471 s, mutant sample at 1,537 s, `off` tests at 1,695 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above, a layout run on two other cores and a helper build for part of the time), of the final tree before the progress model's fix for write-through retries, where the `off` build's `reader_progress` was still a listed failure | passed in 3,272 s, 54.5 min (123 checks passed, 0 failed, 2 listed known failures); system testbench built at 899 s, `off` system testbench at 911 s, proofs done at 1,716 s, system tests at 2,348 s, unit tests at 2,533 s, mutant sample at 3,133 s, lint and elab at 3,140 s, `off` tests at 3,271 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above, a layout run on two other cores and another testbench build for part of the time), of the final tree before the progress model's fix for write-through retries, where the `off` build's `reader_progress` was still a listed failure | passed in 3,272 s, 54.5 min (123 checks passed, 0 failed, 2 listed known failures); system testbench built at 899 s, `off` system testbench at 911 s, proofs done at 1,716 s, system tests at 2,348 s, unit tests at 2,533 s, mutant sample at 3,133 s, lint and elab at 3,140 s, `off` tests at 3,271 s | 60 min on 2 cores | `make ci` |
 | The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
