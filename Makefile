@@ -30,10 +30,9 @@ UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 SYS_TESTS := $(shell test -f dv/tb/tests.txt && grep -v '^\#' dv/tb/tests.txt | awk 'NF{print $$1"-"$$2}')
 MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1 ":" $$8}' dv/mutants/mutants.tsv)
 MUTANTS_ALL := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
-MUTANTS_CI := $(shell scripts/mutants.sh list ci)
 
 .PHONY: all lint elab test test-units test-sys model formal formal-ci synth timing-units pnr mutants \
-	mutants-ci coverage coverage-runs ci ci-checks clean sys-build cov-sys-build test-options
+	coverage coverage-runs ci ci-checks clean sys-build cov-sys-build test-options
 
 all: lint test elab
 
@@ -277,28 +276,30 @@ formal-ci:
 model:
 	@$(MAKE) -f model/model.mk model
 
-# Each mutant waits for its own unit test, so the compiler cache is warm. A
-# test of another build (off/unit/slice) is the opt-unit target of that build.
-mutant_test = $(if $(findstring /unit/,$(1)),opt-unit/$(subst /unit/,/,$(1)),test-$(subst /,-,$(1)))
+# The rows of one unit test share one copy, built once after the product's own
+# build of that test, so the compiler cache is warm. A row waits for its group.
+# A test of another build (off/unit/slice) waits for that build's opt-unit target.
+MUTANT_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(row)))))
+mutant_test = $(if $(filter unit/%,$(1)),test-$(subst /,-,$(1)),opt-unit/$(subst /unit/,/,$(1)))
+$(foreach test,$(MUTANT_TESTS),$(eval mutant-group/$(test): $(call mutant_test,$(test))))
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(word 1,$(subst :, ,$(row))): \
-	$(call mutant_test,$(word 2,$(subst :, ,$(row))))))
+	mutant-group/$(word 2,$(subst :, ,$(row)))))
+
+mutant-group/%:
+	+@scripts/mutants.sh group $* || true
 
 mutant-%:
 	+@scripts/mutants.sh one $*
 
-# Print the table even when a row could not run, and fail then
-mutants:
-	+@status=0; $(MAKE) -k --no-print-directory $(addprefix mutant-,$(MUTANTS_ALL)) || status=1; \
-	  scripts/mutants.sh report all || status=1; exit $$status
-
-# Start the rows that run their whole test and then a proof ahead of the others
+# Start the rows that run their whole test, and then a proof, ahead of the others
 MUTANTS_PROVED := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.tsv dv/mutants/waived.tsv) \
 	$(shell sed -n 's|^mutant/\(M[0-9]*\) .*|\1|p' dv/known_failures.txt)
-MUTANTS_CI_ORDERED := $(filter $(MUTANTS_PROVED),$(MUTANTS_CI)) $(filter-out $(MUTANTS_PROVED),$(MUTANTS_CI))
+MUTANTS_ORDERED := $(filter $(MUTANTS_PROVED),$(MUTANTS_ALL)) $(filter-out $(MUTANTS_PROVED),$(MUTANTS_ALL))
 
-mutants-ci: $(addprefix mutant-,$(MUTANTS_CI_ORDERED))
-	@scripts/mutants.sh report ci
-	$(call step_passed,mutants-ci)
+# Print the table even when a row could not run, and fail then
+mutants: $(addprefix mutant-,$(MUTANTS_ORDERED))
+	@scripts/mutants.sh report
+	$(call step_passed,mutants)
 
 # Run every unit test and one seed of each system test, two of drf_random,
 # in the default build and the build with every option off, from two more
@@ -421,7 +422,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs; every check runs even after a failure, then one closing count
-CI_STEPS := lint elab mutants-ci formal-ci
+CI_STEPS := lint elab mutants formal-ci
 CI_CHECKS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(SYS_TESTS)) $(addprefix step/,$(CI_STEPS)) \
 	$(addprefix off/unit/,$(OPTION_UNITS)) $(addprefix off/sys/,$(call sys_tests,off)) \
 	$(LINT_CHECKS) $(ELAB_CHECKS)
@@ -440,4 +441,4 @@ ci:
 .NOTINTERMEDIATE: opt-sys-build/off
 
 ci-checks: sys-build opt-sys-build/off test-units formal-ci test-sys opt-test-sys/off \
-	opt-test-units/off mutants-ci lint elab
+	opt-test-units/off mutants lint elab

@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Draw, apply and run one-line RTL mutants
 #
-# The table dv/mutants/mutants.tsv lists deliberate test bugs. Each row is
-# applied to a copy of the tree, never to the product, and run against the
-# unit test named in the row, of the default build (unit/slice) or of
-# another (off/unit/slice). Columns: id, unit, file, line, kind, old, new,
-# test, sample (ci for the rows that make ci runs, - for the others).
+# The table dv/mutants/mutants.tsv lists deliberate test bugs. Columns: id,
+# unit, file, line, kind, old, new, test. A row runs against the unit test it
+# names, of the default build (unit/slice) or of another (off/unit/slice).
+# Every row is applied to a copy of the tree, never to the product. The rows
+# of one test share one copy, built once, that holds each of them behind a
+# run-time select (scripts/mutants_apply.py guard); a row the select cannot
+# carry gets a copy and a build of its own.
 set -u
 proved_by=
 table=dv/mutants/mutants.tsv
@@ -70,7 +72,7 @@ draw() {
           local unit
           unit=$(awk -F'\t' -v f="$file" '$2 == f {print $1}' "$units")
           local changed=${text/"$old"/"$new"}
-          printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$unit" "$file" "$line" "$kind" \
+          printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$kind" \
             "$(echo "$text" | sed 's/^ *//')" "$(echo "$changed" | sed 's/^ *//')" "unit/$unit" >> "$table"
           echo "draw: M$(printf %02d "$next") $kind at $file:$line"
           next=$((next + 1))
@@ -168,8 +170,68 @@ prove_with_sby() {
   [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/proof.log"
 }
 
-# Judge one row, then keep only its verdict and log, because every copy holds
-# a whole testbench build and all rows together would fill the disk
+
+# Print a field of one row: id, unit, file, line, kind, old, new, test
+row_field() {
+  awk -F'\t' -v i="$1" -v n="$2" '$1 == i {print $n}' "$table"
+}
+
+# Make target and binary of a unit test named like unit/slice or off/unit/slice
+test_target() {
+  local test=$1
+  if [[ "$test" == unit/* ]]; then
+    echo "unit-build-${test#unit/}"
+  else
+    echo "opt-unit-build/$test"
+  fi
+}
+test_binary() {
+  local test=$1
+  echo "build/$test/Vtb_${test##*/}"
+}
+
+# Folder of the shared copy of one test's rows
+group_dir() {
+  echo "$work/group-${1//\//-}"
+}
+
+# Build the shared copy of one test's rows and run it once with no row
+# selected, which must pass, because every verdict of the group rests on it
+build_group() {
+  local test=$1 dir ids start
+  dir=$(group_dir "$test")
+  ids=$(awk -F'\t' -v t="$test" '!/^#/ && NF && $8 == t {print $1}' "$table")
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv scripts Makefile "$dir/"
+  echo "group: $test, $(wc -w <<< "$ids") rows"
+  python3 scripts/mutants_apply.py guard "$dir" $ids > "$dir/apply.log" || {
+    echo "group: $test, the rows could not be applied" | tee "$dir/broken"
+    return 1
+  }
+  grep -v '^guard: ' "$dir/apply.log" | sed "s|^|group: $test, |"
+  sed -n 's/^guard: //p' "$dir/apply.log" | awk '{for (i = 1; i < NF; i++) print $i}' > "$dir/guarded"
+
+  start=$SECONDS
+  if [[ "$test" != */unit/* && "$test" != unit/* ]] ||
+    ! (cd "$dir" && make -s BUILD=build "$(test_target "$test")" > build.log 2>&1); then
+    echo "group: $test, the shared copy did not build" | tee "$dir/broken"
+    tail -20 "$dir/build.log" 2> /dev/null
+    return 1
+  fi
+  echo "group: $test built in $((SECONDS - start)) s"
+  if ! (cd "$dir" && LOG_DIR=logs TEST_TIMEOUT=$mutant_timeout \
+    scripts/run_test.sh "$test" "$(test_binary "$test")" +seed=1 > run.log 2>&1); then
+    echo "group: $test, the shared copy fails with no row selected" | tee "$dir/broken"
+    tail -5 "$dir/run.log"
+    return 1
+  fi
+  echo "group: $test, $(grep '^pass: ' "$dir/run.log")"
+  touch "$dir/ready"
+}
+
+# Judge one row, then keep only its verdict and logs, because a copy of its
+# own holds a whole testbench build and all of them would fill the disk
 run_one() {
   judge_one "$1"
   find "$work/$1" -mindepth 1 -maxdepth 1 ! -name result ! -name verdict ! -name mutant.log \
@@ -183,50 +245,49 @@ record() {
   printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$by" "$took" > "$dir/verdict"
 }
 
-# Apply one row to a copy of the tree and run its test
+# Run one row: in its group's shared copy when the select carries it, else in
+# a copy of its own
 judge_one() {
-  local want=$1 id unit file line kind old new test sample
-  IFS=$'\t' read -r id unit file line kind old new test sample < <(awk -F'\t' -v i="$want" '$1 == i' "$table")
-  local dir=$work/$id
+  local id=$1 file line test
+  file=$(row_field "$id" 3)
+  line=$(row_field "$id" 4)
+  test=$(row_field "$id" 8)
+  local dir=$work/$id group
+  group=$(group_dir "$test")
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl dv scripts Makefile "$dir/"
+  dir=$(cd "$dir" && pwd)
 
-  # Find the drawn line: its text nearest to its drawn number, since edits above shift it
-  local target
-  target=$(awk -v n="$line" -v t="$old" '{s = $0; sub(/^[ \t]+/, "", s)}
-    s == t {d = NR - n; if (d < 0) d = -d; if (best == "" || d < best) {best = d; hit = NR}}
-    END {if (hit != "") print hit}' "$dir/$file")
-  if [ -z "$target" ]; then
+  # Put the row alone into a copy of the sources, for a proof or a build
+  cp -r rtl formal "$dir/"
+  if ! python3 scripts/mutants_apply.py one "$dir" "$id" > "$dir/apply.log"; then
     record "$dir" "$id" gone - - "$file:$line, its line is no longer in the file"
     return
   fi
-  line=$target
-  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split('\n')
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
-open(path, 'w').write('\n'.join(lines))
-PY
+  line=$(awk '{print $3}' "$dir/apply.log")
 
-  # Run a test of another build, named like off/unit/slice, through opt-unit
-  local target=test-${test//\//-}
-  [[ "$test" == */unit/* ]] && target=opt-unit/${test%%/unit/*}/${test##*/unit/}
-
-  # Build and run in the copy; its compiler cache is shared, so only changed files compile
-  echo "mutant: $id ($file:$line, $test)"
-  local start=$SECONDS
-  local status=0
-  (cd "$dir" && LOG_DIR=build/logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
-    make -s BUILD=build "$target" > mutant.log 2>&1) || status=1
-  local log=$dir/build/logs/${test//\//_}.log
+  local start=$SECONDS status=0 built
+  if grep -qx "$id" "$group/guarded" 2> /dev/null; then
+    if [ ! -f "$group/ready" ]; then
+      record "$dir" "$id" "no verdict" - - "$file:$line, $(cat "$group/broken" 2> /dev/null || echo "its group was not built")"
+      return
+    fi
+    echo "mutant: $id ($file:$line, $test, shared copy)"
+    built=0
+    (cd "$group" && BBL_MUTANT=$id LOG_DIR=$dir/logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
+      scripts/run_test.sh "$test" "$(test_binary "$test")" +seed=1 > "$dir/mutant.log" 2>&1) || status=1
+  else
+    echo "mutant: $id ($file:$line, $test, own copy)"
+    cp -r dv scripts Makefile "$dir/"
+    (cd "$dir" && LOG_DIR=logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
+      make -s BUILD=build "$(test_target "$test")" > mutant.log 2>&1 &&
+      LOG_DIR=logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
+      scripts/run_test.sh "$test" "$(test_binary "$test")" +seed=1 >> mutant.log 2>&1) || status=1
+    built=$(sed -n 's/^built: .* in \([0-9]*\) s$/\1/p' "$dir/mutant.log" | tail -1)
+  fi
+  local log=$dir/logs/${test//\//_}.log
   [ -f "$log" ] && cp "$log" "$dir/test.log"
-
-  # Split the time between the testbench build and the run
-  local built took
-  built=$(sed -n 's/^built: .* in \([0-9]*\) s$/\1/p' "$dir/mutant.log" | tail -1)
-  took=$((SECONDS - start))
+  local took=$((SECONDS - start))
   echo "mutant: $id built in ${built:-?} s, ran $((took - ${built:-0})) s"
 
   # Judge the run. A kill needs a failing check in the test's own log, so a
@@ -259,17 +320,20 @@ PY
   fi
 }
 
-# Print the rows of one run: every row, or the sample marked ci in the table
+# Print the ids of the table, or the tests its rows name
 list_rows() {
-  awk -F'\t' -v filter="$1" '!/^#/ && NF && (filter != "ci" || $9 == "ci") {print $1}' "$table"
+  case $1 in
+    tests) awk -F'\t' '!/^#/ && NF {print $8}' "$table" | sort -u ;;
+    *) awk -F'\t' '!/^#/ && NF {print $1}' "$table" ;;
+  esac
 }
 
-# Print one line per row and count the results of one run. A row without a
-# verdict did not run, and it fails the run like a build error or a crash.
+# Print one line per row and count the results. A row without a verdict did
+# not run, and it fails the run like a build error or a crash.
 report_rows() {
-  local filter=$1 ids id
-  ids=$(list_rows "$filter")
-  [ -n "$ids" ] || { echo "mutants: no rows for this run"; return 0; }
+  local ids id
+  ids=$(list_rows all)
+  [ -n "$ids" ] || { echo "mutants: the table has no rows"; return 1; }
   local rows=0 killed=0 equivalent=0 survived=0 waived=0 known=0 timed=0 timed_known=0
   local verdict by took listed check
   printf '%-4s  %-10s  %-11s  %-16s  %6s  %-6s  %s\n' row unit verdict by time listed check
@@ -296,20 +360,27 @@ report_rows() {
     esac
     [ "$took" = - ] || took="$took s"
     check=$(cut -c1-60 "$work/$id/check" 2> /dev/null)
-    printf '%-4s  %-10s  %-11s  %-16s  %6s  %-6s  %s\n' "$id" "$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$table")" \
+    printf '%-4s  %-10s  %-11s  %-16s  %6s  %-6s  %s\n' "$id" "$(row_field "$id" 2)" \
       "$verdict" "$by" "$took" "$listed" "${check:--}"
   done
   local other=$((rows - killed - equivalent - survived - timed))
   echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived in dv/mutants/waived.tsv, $known listed in dv/known_failures.txt), $timed timed out ($timed_known listed in dv/known_failures.txt), $other did not build, crashed, are gone or did not run"
 
-  # A time-out is never a kill; it passes only when listed with its reason
-  [ "$((survived - waived - known))" -eq 0 ] && [ "$((timed - timed_known))" -eq 0 ] && [ "$other" -eq 0 ]
+  # At most two rows may be waived, and a time-out is never a kill; it passes only when listed
+  local status=0
+  if [ "$(grep -c '^M' dv/mutants/waived.tsv)" -gt 2 ]; then
+    echo "mutants: dv/mutants/waived.tsv waives more than two rows"
+    status=1
+  fi
+  [ "$((survived - waived - known))" -eq 0 ] && [ "$((timed - timed_known))" -eq 0 ] && [ "$other" -eq 0 ] || status=1
+  return $status
 }
 
 case "${1:-}" in
   draw) shift; draw "$@" ;;
   list) list_rows "${2:-all}" ;;
+  group) build_group "$2" ;;
   one) run_one "$2" ;;
-  report) report_rows "${2:-all}" ;;
-  *) echo "usage: $0 draw COUNT FILE[:FIRST-LAST]... | list all|ci | one ID | report all|ci"; exit 2 ;;
+  report) report_rows ;;
+  *) echo "usage: $0 draw COUNT FILE[:FIRST-LAST]... | list all|tests | group TEST | one ID | report"; exit 2 ;;
 esac
