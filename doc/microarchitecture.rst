@@ -871,8 +871,10 @@ waits for the WAKE's report. When the last set is done it waits until its entrie
 retired and until every write-back slot that was live in that cycle has been
 freed (``wb_slot_live`` from the write-back buffer). This covers the walk's
 own write-backs and victims of the range that requests evicted during the
-walk. Only then does it clear ``maint_busy`` and pulse ``maint_done``, so that
-the flushed words are in memory when software sees ``DONE``.
+walk. The mask of slots it waits for holds only slots that were live, or
+being allocated to a pass of the walk, in the cycle before. Only then does it
+clear ``maint_busy`` and pulse ``maint_done``, so that the flushed words are in
+memory when software sees ``DONE``.
 
 A pass that is replayed after a tag correction or a fatal directory entry
 sends no report, and its replay reports in its place.
