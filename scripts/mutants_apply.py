@@ -1,42 +1,22 @@
 #!/usr/bin/env python3
-"""Apply rows of the mutant table to a copy of the tree.
-
-The rows of dv/mutants/mutants.tsv are deliberate test bugs. This script
-changes only the copy it is given, never the product.
-
-  mutants_apply.py one COPY ID
-      Replace the row's line by its mutated text, as drawn.
-
-  mutants_apply.py guard COPY ID...
-      Put every named row into the copy at once, each behind a run-time
-      select: the copy behaves as the product unless the environment
-      variable BBL_MUTANT names a row, and then as that row's mutant alone.
-      The whole statement that holds the drawn line is kept twice, as drawn
-      and as mutated, and the select picks one:
-        assign x = e;        ->  assign x = SEL(N) ? (e') : (e);
-        x = e;  x <= e;      ->  begin if (SEL(N)) x = e'; else x = e; end
-        if (c) ...           ->  if (SEL(N) ? (c') : (c)) ...
-        .port (e),           ->  .port (SEL(N) ? (e') : (e)),
-      SEL reads BBL_MUTANT once through Verilator's $c, so a module keeps
-      its C++ members and a copy recompiles only the modules it changes.
-      Rows that the select cannot carry (a generate condition, two rows in
-      one statement) are printed on standard output as "apart: ID reason"
-      and must be run one copy each.
-
-The drawn line is found by its text nearest its drawn number, because edits
-above it shift it. A row whose text is no longer in its file is printed as
-"gone: ID".
-"""
+"""Apply mutant rows to a copy of the tree"""
 import re
 import sys
 
 TABLE = 'dv/mutants/mutants.tsv'
 
+USAGE = """usage: mutants_apply.py one COPY ID | guard COPY ID...
+  one    change the row's drawn line in COPY as drawn
+  guard  put every row into COPY behind a run-time select: the copy behaves
+         as the product unless the environment variable BBL_MUTANT names a
+         row, and then as that row's mutant alone"""
+
+# Read BBL_MUTANT once, on first use, through Verilator's $c, because the
+# select must be a run-time value that the compiler cannot fold
 SEL_READ = ('[]{ static const int s = []{ const char *v = std::getenv(\\"BBL_MUTANT\\"); '
             'return v ? std::atoi(v + (v[0] == \\"M\\"[0])) : 0; }(); return s; }()')
 
-
-# Defined on the first line of every changed file, so line numbers stay
+# Define the select on the first line of every changed file, so line numbers stay
 SEL_DEFINE = '`define BBL_MUTANT(n) ($c32("%s") == (n))' % SEL_READ
 
 
@@ -278,7 +258,7 @@ def apply_guarded(copy, rows):
 
 def main():
     if len(sys.argv) < 4 or sys.argv[1] not in ('one', 'guard'):
-        sys.exit(__doc__)
+        sys.exit(USAGE)
     copy = sys.argv[2]
     rows = read_rows(sys.argv[3:])
     if sys.argv[1] == 'one':
