@@ -106,8 +106,10 @@ prove_equivalent() {
 # are reset, state without reset starts equal, and ABC must show that every
 # like-named signal stays equal, except the register and the other names the
 # row lists after it (wires that only rename it), and the register itself is
-# compared only while its guard holds. dprove, which merges registers that
-# stay equal by induction, is tried first, then pdr.
+# compared only while its guard holds. The register may be a vector: a guard
+# of one bit covers all of it, and a guard as wide as the register covers it
+# bit by bit. dprove, which merges registers that stay equal by induction, is
+# tried first, then pdr.
 prove_from_reset() {
   local id=$1 dir file=$3 names=$4 guard=$5 top root=$PWD register
   dir=$(cd "$2" && pwd)
@@ -122,13 +124,15 @@ prove_from_reset() {
   [ -n "$list" ] || { echo "prove: $id: $file is in no file list"; return 1; }
   others=$(grep -v '^[+-]' "$list" | grep -vx "$file" | sed "s|^|$root/|" | tr '\n' ' ')
 
-  # Observe the register through its guard in both copies
-  local script="" side source
+  # Observe the register through its guard in both copies. The replication
+  # widens a one-bit guard and, once truncated, leaves a full-width one as it is.
+  local script="" side source observe
+  observe="  (* keep *) wire [\$bits($register)-1:0] mutant_guard = {\$bits($register){($guard)}};"
+  observe+="\n  (* keep *) wire [\$bits($register)-1:0] mutant_observed = mutant_guard \\& $register;"
   for side in gold gate; do
     source=$root/$file
     [ $side = gate ] && source=$dir/$file
-    sed "s/^endmodule/  (* keep *) wire mutant_observed = ($guard) ? $register : 1'b0;\nendmodule/" \
-      "$source" > "$proof/$side.v"
+    sed "s/^endmodule/$observe\nendmodule/" "$source" > "$proof/$side.v"
     script+="read_verilog -sv -I$root/rtl/include $others $proof/$side.v"$'\n'
     script+="hierarchy -top $top; proc; flatten; memory_map; opt_clean; rename $top $side"$'\n'
     script+="design -stash $side"$'\n'
