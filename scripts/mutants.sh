@@ -216,9 +216,13 @@ build_group() {
   grep -v '^guard: ' "$dir/apply.log" | sed "s|^|group: $test, |"
   sed -n 's/^guard: //p' "$dir/apply.log" | awk '{for (i = 1; i < NF; i++) print $i}' > "$dir/guarded"
 
+  # Compile the evaluation code of a large group at -O1, because the slice unit
+  # test then runs ten times faster, which repays the longer build
+  local opt=()
+  [ "$(wc -w <<< "$ids")" -gt 20 ] && opt=(OPT_TEST="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
   start=$SECONDS
   if [[ "$test" != */unit/* && "$test" != unit/* ]] ||
-    ! (cd "$dir" && make -s BUILD=build "$(test_target "$test")" > build.log 2>&1); then
+    ! (cd "$dir" && make -s BUILD=build "${opt[@]}" "$(test_target "$test")" > build.log 2>&1); then
     echo "group: $test, the shared copy did not build" | tee "$dir/broken"
     tail -20 "$dir/build.log" 2> /dev/null
     return 1

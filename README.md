@@ -75,13 +75,12 @@ It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration, failing on latches, combinational loops,
 undriven and multiply driven nets), `make formal-ci` (the unbounded TSB proof
 at four entries), `make test` (unit and system tests of the default build), the
-unit and system tests of the build with every option off, and the CI sample of the mutant table, all in one pool of make jobs
+unit and system tests of the build with every option off, and every row of the mutant table, all in one pool of make jobs
 that shares a ccache of the Verilator C++ objects, and closes with a line `N
 passed, N failed`. Lint and elab cover `bbl_llc` in its six legal builds,
 `bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
 illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
-message. The CI sample is the rows marked `ci` in `dv/mutants/mutants.tsv`, at
-least one per unit test, chosen for a short build.
+message.
 
 The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
 out of CI to keep a 2-core run within its hour, because it takes about four
@@ -92,7 +91,6 @@ Outside CI:
 
 | command | what it runs |
 | --- | --- |
-| `make mutants` | every row of the mutant table |
 | `make test OPTIONS=NAME` | the unit and system tests of one build |
 | `make test-options` | the release set (`dv/tb/tests_release.txt`) of the four builds that CI does not test |
 | `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) of the default and `off` builds from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
@@ -119,18 +117,38 @@ You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys,
 ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
 package rumur.
 
-A mutant's unit test stops at its first failing check, which kills the mutant.
-A row may name the unit test of another build, such as `off/unit/slice` for
-logic that only the `off` build generates.
-A mutant whose test runs past 300 s counts as timed out and one that does not
-build counts as no build. Neither is ever counted as killed, and a time-out
-passes the mutant step only when it is listed in `dv/known_failures.txt`. A
-survivor named in `dv/mutants/equivalent.tsv` is then proved equivalent,
-either by eqy at the module ports or, for a changed reset value, from reset:
-both copies are reset, state without a reset starts equal in both, and abc pdr
-must show that every like-named signal stays equal, with the mutated register
-compared only while the guard given in the table holds. Each result line gives
-the mutant's time in seconds.
+### Mutants
+
+The mutant table `dv/mutants/mutants.tsv` lists one-line faults planted on
+purpose to show that the tests find them. `make mutants` runs every row, and
+`make ci` runs it too. The rows of one unit test share one copy of the tree
+under `build/mutants`. `scripts/mutants_apply.py` writes the statement that
+holds each row's line into that copy twice, as drawn and as mutated, and
+selects one at run time by the environment variable `BBL_MUTANT` (read through
+Verilator's `$c`). The copy is built once and must pass its unit test with no
+row selected before any of its rows runs. A row whose change the select cannot
+carry gets a copy and a build of its own; today that is M79, which changes a
+generate condition. The product's files are never changed.
+
+A row runs its unit test, which stops at its first failing check, and that
+check kills the row. A row may name the unit test of another build, such as
+`off/unit/slice` for logic that only the `off` build generates. A row whose
+test runs past 300 s counts as timed out, and one whose copy does not build
+counts as no build. Neither is ever counted as killed. A survivor named in
+`dv/mutants/equivalent.tsv` is then proved equivalent by one of these:
+
+- eqy at the module ports, for a combinational change.
+- A proof from reset, for a changed reset value. Both copies are reset, state
+  without a reset starts at zero in both, and abc (`dprove`, then `pdr`) must
+  show that every like-named signal stays equal, with the mutated register
+  compared only while the guard given in the table holds, bit by bit when the
+  guard is as wide as the register.
+- A SymbiYosys proof in `formal/mutants/`, which runs on the mutant's copy.
+
+`dv/mutants/waived.tsv` may waive at most two survivors, each with its reason,
+and a survivor or a time-out passes only when it is waived or listed in
+`dv/known_failures.txt`. The step closes with one line per row and a count of
+rows killed, proved, waived, listed and not run.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
 the builds take minutes. Unit testbenches are verilated without module inlining
@@ -142,7 +160,7 @@ includes every header. Note that the randomized cases of the `common`,
 `mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
 with the same checks passing. The prerequisites of `ci-checks` list the two
 system testbench builds, the unit builds and the proof first, then the system
-tests, the unit tests of the `off` build, the mutant sample, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
+tests, the unit tests of the `off` build, the mutant table, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
 for their prerequisites. Every target is secondary (`.SECONDARY`), and GNU
 make 4.4 starts a missing secondary target made by a pattern rule only after
 the explicit ones, so the `off` system testbench build is listed in
