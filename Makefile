@@ -10,9 +10,11 @@ export TMPDIR := /tmp
 export LOG_DIR ?= $(BUILD)/logs
 export MUTANT_WORK := $(BUILD)/mutants
 
-# Share one compiler cache between every testbench build and mutant copy
+# Share one compiler cache between every testbench build and mutant copy, with
+# paths taken relative to the tree, so that a copy hits the objects it shares
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
 VFLAGS_TEST := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
@@ -165,9 +167,9 @@ UNITS_ORDERED := $(filter $(UNITS),$(UNITS_BY_MUTANTS)) $(filter-out $(UNITS_BY_
 
 test-units: $(addprefix test-unit-,$(UNITS_ORDERED))
 
-# Keep one C++ class per module in unit testbenches. A mutant copy then
-# recompiles only the classes its change touches and takes the rest from the
-# compiler cache, where an inlined build would renumber most of its files.
+# Keep one C++ class per module in unit testbenches. A mutant copy then takes
+# the classes its rows leave alone from the compiler cache, where an inlined
+# build would renumber most of its files.
 VFLAGS_UNIT := -fno-inline
 
 unit-build-%:
@@ -433,9 +435,9 @@ ci:
 	scripts/summary.sh $(CI_CHECKS) || status=1; exit $$status
 
 # Start the long serial chains first: the two system testbench builds, the unit
-# builds that the mutants wait for and the proof. The system tests follow their
-# builds, and the off build's units, the mutants, lint and elab fill the job
-# slots around them.
+# builds that the mutant copies wait for and the proof. The system tests follow
+# their builds, and the off build's units, the mutant copies and their rows,
+# lint and elab fill the job slots around them.
 # Every target is secondary, and make 4.4 starts a missing secondary target
 # only after the explicit ones, so the off build is named here to keep it first
 .NOTINTERMEDIATE: opt-sys-build/off

@@ -145,13 +145,35 @@ counts as no build. Neither is ever counted as killed. A survivor named in
   guard is as wide as the register.
 - A SymbiYosys proof in `formal/mutants/`, which runs on the mutant's copy.
 
+Rows M84 to M86 put back three faults that earlier versions of the table held
+and then replaced. The first M12 turned `s4_data_en && !s4_data_we` into `||`
+in the data path's S5 read capture and was waived as equivalent; when that
+line was rewritten for the atomics, the row was redrawn as a different fault on
+the new line, which is M31. M84 is the first M12's mutated condition on the
+line that now does the capture, and it is proved equivalent. The first M38
+(the walk's way pick takes retired ways when the command is not an
+invalidate) and the first M40 (the victim choice no longer treats fatal ways
+as broken) were replaced by hand with the faults that are M38 and M40 today.
+M85 and M86 are those first faults on the lines that now do those jobs, and
+both are killed. A second M38, on an `index >= start_way` term of the pick,
+was killed while it was in the table, and that term left the design when the
+pick was changed to one way per pass, so it has no line to return to. Other
+rows kept their fault when their line was rewritten (M35, M71 and M72) or
+reformatted (M39 and M69), and rows drawn on parallel branches were
+renumbered when those branches merged (the scrub rows to M41 to M49, the
+arbiter and link-queue rows to M50 to M56, and later rows to M75 to M78).
+
 `dv/mutants/waived.tsv` may waive at most two survivors, each with its reason,
 and a survivor or a time-out passes only when it is waived or listed in
 `dv/known_failures.txt`. The step closes with one line per row and a count of
 rows killed, proved, waived, listed and not run.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
-the builds take minutes. Unit testbenches are verilated without module inlining
+the builds take minutes. The one exception is the shared mutant copy of a unit
+test with more than twenty rows (today the slice's), whose evaluation code is
+compiled at `-O1`: its build took 898 s of compiler time against 522 s at
+`-O0`, and the slice unit test then ran in 5.3 s instead of 51.2 s of one
+core, which repays the build within about ten of its 37 rows. Unit testbenches are verilated without module inlining
 (`-fno-inline`), so every module keeps a C++ class of its own and a mutant copy
 recompiles only the classes its change touches. A change that alters a class
 header, for example one that lets Verilator remove a signal that became
@@ -191,9 +213,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
 | CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below and a layout run on two other cores) | passed in 1,696 s (124 checks passed, 0 failed, 1 listed known failure); unit tests done at 955 s, proofs at 828 s, system testbench built at 1,038 s, `off` system testbench at 1,053 s, system tests at 1,418 s, lint and elab at 1,471 s, mutant sample at 1,537 s, `off` tests at 1,695 s | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above, a layout run on two other cores and another testbench build for part of the time), of the final tree before the progress model's fix for write-through retries, where the `off` build's `reader_progress` was still a listed failure | passed in 3,272 s, 54.5 min (123 checks passed, 0 failed, 2 listed known failures); system testbench built at 899 s, `off` system testbench at 911 s, proofs done at 1,716 s, system tests at 2,348 s, unit tests at 2,533 s, mutant sample at 3,133 s, lint and elab at 3,140 s, `off` tests at 3,271 s | 60 min on 2 cores | `make ci` |
-| The CI sample of the mutants alone on 2 cores (`taskset -c 0,1 make -j2 JOBS=2 mutants-ci`, empty compiler cache, load average 21 to 33 on the eight cores) | unit builds done at 1,856 s (slice 1,088 s), unit tests at 1,907 s, the nine rows killed using 339 s of job time, the last at 2,025 s | fits in the CI time | `make mutants-ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
-| Generated C++ that a slice mutant changes (M13, M32, M38, M45, M50 and M06, Verilator only) | without inlining, M13, M32, M45 and M50 change one file of 14 to 164 kB and nothing else, against one to three files of 1.4 to 2.8 MB inlined; M38 changes 21 class headers without inlining and one header inlined, and M06 recompiled the whole testbench in both builds (395 s inlined) | a mutant recompiles only what it changes | `scripts/mutants.sh one` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
 | Line and branch coverage of the final RTL before the release number, the flush fix and the load queue's response match, nine unit tests and the first seed of each system test with `mixed_soak` 103 (67 of 70 runs: the listed `tag_error_one_lookup` writes no data, and `reader_progress` and `flush_under_traffic` reached the 1,200 s limit of a run) | 98.5% (2,022 of 2,053 points, 12 excluded with their reason); toggle 97.1% (136,987 of 141,126); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
@@ -203,7 +223,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
-| Mutants, 85 rows (M01 to M86, M12 retired), nine in the CI sample | One run of the whole table on the final RTL before the release number, with `-j2` on the shared machine, gave verdicts for 51 of the 77 rows it had in 117 minutes: 45 killed, M20, M21, M27 and M28 proved equivalent, M16 waived, and M35 surviving, which the new slice case with a held write response now kills. Its other 26 rows (M41, M48 to M67, M71 to M74 and M77) had not run when the figures were taken; their last verdicts, on earlier RTL, are killed except M58 and M59 (surviving), M62 (waived) and M67 (proved from reset). M79 to M83, drawn on the generated atomic and line-owner logic, were run alone and killed, M83 by the `off` build's slice unit test. M84 to M86, which put back earlier faults, were run alone: the slice unit test kills M85 and M86, and M84 survives the data path unit test and is proved equivalent by `formal/mutants/datapath_capture` | 30 killed or proved equivalent, at most two waived | `make mutants`, `make mutant-MXX` |
+| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | MUTANT_RESULT | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the final RTL without the generate blocks of the atomic logic and the load queue's response match (84,853 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores | reached global routing: synthesis 9 min, floorplan with macro placement and power grid 12 min, global placement 22 min at 2.6 GB, resizing and detailed placement 8 min at 1.8 GB, clock tree synthesis 53 min at 2.3 GB. After detailed placement 247 endpoints failed setup (worst -262 ps, from the TSB's retire register file through the wake compares to `tsb.fields_bypass_reg`). After clock tree synthesis and repair, setup -109 ps (176 endpoints, worst at `m_fwd_flit` outputs, TNS -5.4 ns) and hold -189 ps (353 endpoints, worst into the write data of the forward engine's job queue register file), with a clock skew of 444 ps between flops and register-file macros | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
@@ -340,9 +360,10 @@ instance alone, and each register file counts as one cell.
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
-| Mutants M58 and M59 survive their unit tests and are listed in `dv/known_failures.txt`, and M16 and M62 are waived as equivalent, which uses both waivers. M59 (the TSB index a scrub operation carries) and M62 (a data path reset value read only by a scrub write pass) are equivalent by reasoning, and no proof has been run for them. M58 delays the walk's DONE by at most one cycle, which the specification does not time, so no test written from it can catch it. The whole table has not finished on one tree: 26 rows had no verdict on the final RTL | M59 differs at the scrub's ports and needs a slice-level proof; M58 is a real difference that the specification leaves free; a whole run takes over two hours on the shared machine |
-| The 2-core CI run took 54.5 of its 60 minutes, so a slower machine or a few more tests can push it over. The final tree adds only the progress model's fix to the tree of that run, and was run on four cores | the two system testbench builds, the slice unit builds and the long system tests (`reader_progress`, `mixed_soak`, `class_share`, `quota_flood`) take most of it, and only the mutant table was cut to a sample |
-| M20 is proved equivalent by Yosys and abc pdr from reset, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
+| M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
+| The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
+| CI_TIME_ROW |
+| M16, M20 and M67 are proved equivalent from reset by Yosys and abc, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
@@ -350,7 +371,7 @@ instance alone, and each register file counts as one cell.
 | The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the generate blocks of the atomic logic and the load queue's response match | those changes were timed per unit instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
-| `bbl_dir_pipe.v` is 1,333 lines, about 580 of them logic once declarations and port connections are left out, and `bbl_acc_lookup.v` has about 730 lines of logic, past the 600 at which a module is split | the S2 to S4 stages of the directory pipeline share the operation and stage registers, so a further part would take most of them as ports; the accelerator cache's lookup decides hit, miss, coalescing and escalation for one access in one block, and many mutant rows name its lines |
+| `bbl_dir_pipe.v` is 1,333 lines, about 580 of them logic once declarations and port connections are left out, and `bbl_acc_lookup.v` has about 730 lines of logic, past the 600 at which a module is split | the S2 to S4 stages of the directory pipeline share the operation and stage registers, so a further part would take most of them as ports; the accelerator cache's lookup decides hit, miss, coalescing and escalation for one access in one block |
 | `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | Four slice outputs depend on an input in the same cycle: `m_fwd_valid` and `m_rsp_valid` are gated by the receiver's `rx_ready`, and `s_req_credit` and `s_rsp_credit` by the sender's `tx_ready`, and `m_fwd_flit` leaves from the forward engine's job queue register file through about 30 levels of logic | the ready levels come from the partner's reset flops and change only around a reset, and the floorplanned slice has +499 ps on the worst output path, but the paths are there for an integrator's timing budget |
 | A maintenance walk takes one pipeline pass per way, sixteen per set, so a walk of a whole 512 KiB slice takes at least 8,192 passes | a walk is not a throughput path, and one way per pass removed a 16-way scan from the directory pipeline |
