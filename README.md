@@ -163,9 +163,9 @@ reformatted (M39 and M69), and rows drawn on parallel branches were
 renumbered when those branches merged (the scrub rows to M41 to M49, the
 arbiter and link-queue rows to M50 to M56, and later rows to M75 to M78).
 
-`dv/mutants/waived.tsv` may waive at most two survivors, each with its reason,
-and a survivor or a time-out passes only when it is waived or listed in
-`dv/known_failures.txt`. The step closes with one line per row and a count of
+`dv/mutants/waived.tsv` may waive at most two survivors, each with its reason.
+A survivor passes only when it is waived or listed in `dv/known_failures.txt`,
+and a time-out only when it is listed there. The step closes with one line per row and a count of
 rows killed, proved, waived, listed and not run.
 
 Every testbench is compiled at `-O0`, because the tests run for seconds while
@@ -223,7 +223,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
-| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | MUTANT_RESULT | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | In `make -j4 mutants` on the final tree, with the unit builds already in the compiler cache, on the shared machine: 76 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in 28.5 min and 4,260 s of CPU; the M59 proof alone took 683 s. M58 is killed by the walk checker's `drain_mask_live`, M85 and M86 by the slice unit test, M83 by the `off` build's slice unit test and M79 in a copy of its own. CI_MUTANTS | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the final RTL without the generate blocks of the atomic logic and the load queue's response match (84,853 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores | reached global routing: synthesis 9 min, floorplan with macro placement and power grid 12 min, global placement 22 min at 2.6 GB, resizing and detailed placement 8 min at 1.8 GB, clock tree synthesis 53 min at 2.3 GB. After detailed placement 247 endpoints failed setup (worst -262 ps, from the TSB's retire register file through the wake compares to `tsb.fields_bypass_reg`). After clock tree synthesis and repair, setup -109 ps (176 endpoints, worst at `m_fwd_flit` outputs, TNS -5.4 ns) and hold -189 ps (353 endpoints, worst into the write data of the forward engine's job queue register file), with a clock skew of 444 ps between flops and register-file macros | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
