@@ -194,7 +194,7 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from the logs of one `.ci/run` of a clean clone of the final tree, apart from this README, on four cores (`taskset -c 2-5`, empty compiler cache and HOME), in which every check passed and the one failure was the listed `tag_error_one_lookup`. Figures that a row marks as measured on an earlier tree were not repeated on the final one.
+The figures from system tests were read from the logs of the 4-core `.ci/run` of a clean clone of the final tree in the table below, in which every check passed and the one failure was the listed `tag_error_one_lookup`. Figures that a row marks as measured on an earlier tree were not repeated on the final one.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -211,8 +211,8 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
-| CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below and a layout run on two other cores) | passed in 1,696 s (124 checks passed, 0 failed, 1 listed known failure); unit tests done at 955 s, proofs at 828 s, system testbench built at 1,038 s, `off` system testbench at 1,053 s, system tests at 1,418 s, lint and elab at 1,471 s, mutant sample at 1,537 s, `off` tests at 1,695 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above, a layout run on two other cores and another testbench build for part of the time), of the final tree before the progress model's fix for write-through retries, where the `off` build's `reader_progress` was still a listed failure | passed in 3,272 s, 54.5 min (123 checks passed, 0 failed, 2 listed known failures); system testbench built at 899 s, `off` system testbench at 911 s, proofs done at 1,716 s, system tests at 2,348 s, unit tests at 2,533 s, mutant sample at 3,133 s, lint and elab at 3,140 s, `off` tests at 3,271 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below, a layout run on two other cores and, for its first 30 minutes, testbench builds and system tests on the same cores) | passed in 3,680 s (124 checks passed, 0 failed, 1 listed known failure), with the whole mutant table: proofs done at 1,723 s, system testbench built at 1,973 s, `off` system testbench at 1,964 s, unit tests at 2,152 s, system tests at 3,001 s, lint and elab at 3,409 s, `off` tests at 3,544 s, mutant table at 3,678 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the final tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run) | not finished when these figures were taken: after 70 minutes both system testbenches and every default unit testbench were built (2,044 s and 632 s for the slice), 95 checks had passed and the mutant copies of the slice were still to build | 60 min on 2 cores | `make ci` |
 | Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
 | System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
 | System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
@@ -223,7 +223,7 @@ The figures from system tests were read from the logs of one `.ci/run` of a clea
 | One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
 | Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
-| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | In `make -j4 mutants` on the final tree, with the unit builds already in the compiler cache, on the shared machine: 76 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in 28.5 min and 4,260 s of CPU; the M59 proof alone took 683 s. M58 is killed by the walk checker's `drain_mask_live`, M85 and M86 by the slice unit test, M83 by the `off` build's slice unit test and M79 in a copy of its own. CI_MUTANTS | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | In `make -j4 mutants` on the final tree, with the unit builds already in the compiler cache, on the shared machine: 76 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in 28.5 min and 4,260 s of CPU; the M59 proof alone took 683 s. M58 is killed by the walk checker's `drain_mask_live`, M85 and M86 by the slice unit test, M83 by the `off` build's slice unit test and M79 in a copy of its own. The 4-core CI run gave the same counts. | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
 | Layout of one 64 KiB slice of the final RTL without the generate blocks of the atomic logic and the load queue's response match (84,853 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores | reached global routing: synthesis 9 min, floorplan with macro placement and power grid 12 min, global placement 22 min at 2.6 GB, resizing and detailed placement 8 min at 1.8 GB, clock tree synthesis 53 min at 2.3 GB. After detailed placement 247 endpoints failed setup (worst -262 ps, from the TSB's retire register file through the wake compares to `tsb.fields_bypass_reg`). After clock tree synthesis and repair, setup -109 ps (176 endpoints, worst at `m_fwd_flit` outputs, TNS -5.4 ns) and hold -189 ps (353 endpoints, worst into the write data of the forward engine's job queue register file), with a clock skew of 444 ps between flops and register-file macros | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
@@ -362,7 +362,7 @@ instance alone, and each register file counts as one cell.
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
-| CI_TIME_ROW |
+| `make ci` does not meet its 60 minutes on 2 cores. It now runs the whole mutant table, and the 4-core run of the final tree took 61 minutes, while the 2-core run had not finished after 70. The mutant step alone took 4,260 s of CPU with the unit builds in the compiler cache: the shared copy of the slice at `-O1` and the copy of M79, the copy of the `off` build's slice for M83, the proofs (683 s for M59, 93 to 225 s for each proof from reset) and the rows' runs | the table must run in CI, every row needs a built testbench, and the slice's rows need two slice builds of their own; a measured cut of about 1,300 s of CPU in the testbench builds (fewer, larger compile units and the precompiled headers built in order) is not yet in the tree |
 | M16, M20 and M67 are proved equivalent from reset by Yosys and abc, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
