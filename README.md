@@ -226,6 +226,7 @@ The figures from system tests were read from the logs of the 4-core `.ci/run` of
 | Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | In `make -j4 mutants` on the final tree, with the unit builds already in the compiler cache, on the shared machine: 76 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in 28.5 min and 4,260 s of CPU; the M59 proof alone took 683 s. M58 is killed by the walk checker's `drain_mask_live`, M85 and M86 by the slice unit test, M83 by the `off` build's slice unit test and M79 in a copy of its own. The 4-core CI run gave the same counts. | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
+| Layout of one 64 KiB slice of the final RTL (84,135 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores, beside the CI runs above | reached the timing repair after global routing: global placement 28 min at 2.6 GB, clock tree synthesis 37 min at 2.2 GB, after which 199 endpoints still failed setup and 5,400 failed hold; global routing cleared its overflow, and its timing repair stood at -388 ps worst setup slack, at output ports (`m_axi_araddr`, `data_err_addr`), when these figures were taken. Detailed routing, DRC and the corner report were not reached | every net routed, no DRC violations, no negative slack | `make pnr` |
 | Layout of one 64 KiB slice of the final RTL without the generate blocks of the atomic logic and the load queue's response match (84,853 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores | reached global routing: synthesis 9 min, floorplan with macro placement and power grid 12 min, global placement 22 min at 2.6 GB, resizing and detailed placement 8 min at 1.8 GB, clock tree synthesis 53 min at 2.3 GB. After detailed placement 247 endpoints failed setup (worst -262 ps, from the TSB's retire register file through the wake compares to `tsb.fields_bypass_reg`). After clock tree synthesis and repair, setup -109 ps (176 endpoints, worst at `m_fwd_flit` outputs, TNS -5.4 ns) and hold -189 ps (353 endpoints, worst into the write data of the forward engine's job queue register file), with a clock skew of 444 ps between flops and register-file macros | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
 | Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis when detailed placement could not place one of 10,283 hold buffers; setup -579 ps after repair, at output ports timed against an ideal clock, and hold -1,011 ps at the ingress register files | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
 
@@ -367,7 +368,7 @@ instance alone, and each register file counts as one cell.
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
-| `make pnr` does not pass, after two attempts at the layout. The first run (141,186 cells) stopped in clock tree synthesis with setup -579 ps and hold -1,011 ps, which led to the port delays against a virtual clock in `syn/constraint.sdc`. The second (84,853 cells) first stopped in the power grid (PDN-0179, a 1 um channel between macros), which the 4 um macro halo removed, and then passed clock tree synthesis with setup -109 ps and hold -189 ps and was still in routing when the figures were taken. Routing, the corner report and the gate-level check of the synthesized netlist have not been run to their end | the TSB's wake compares (retired line against every entry, read from a register file) fail setup after placement, several slice outputs leave from deep logic (`m_fwd_flit` from the job queue register file), and the register-file macros take their clock about 440 ps later than the flops, which costs hold at their write ports |
+| `make pnr` does not pass, after two attempts at the layout. The first run (141,186 cells) stopped in clock tree synthesis with setup -579 ps and hold -1,011 ps, which led to the port delays against a virtual clock in `syn/constraint.sdc`. The second (84,853 cells) first stopped in the power grid (PDN-0179, a 1 um channel between macros), which the 4 um macro halo removed, and then passed clock tree synthesis with setup -109 ps and hold -189 ps and was still in routing when the figures were taken. A later run of the final RTL again passed clock tree synthesis with 199 setup and 5,400 hold endpoints failing and reached the timing repair after global routing at -388 ps. Routing, the corner report and the gate-level check of the synthesized netlist have not been run to their end | the TSB's wake compares (retired line against every entry, read from a register file) fail setup after placement, several slice outputs leave from deep logic (`m_fwd_flit` from the job queue register file), and the register-file macros take their clock about 440 ps later than the flops, which costs hold at their write ports |
 | The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the generate blocks of the atomic logic and the load queue's response match | those changes were timed per unit instead |
 | `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
 | `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
