@@ -126,15 +126,8 @@ def statement_span(lines, index):
     if kind in ('assign', 'procedural'):
         while not lines[last].rstrip().endswith(';'):
             last += 1
-    elif kind == 'port':
-        joined = ''
-        while True:
-            joined += lines[last].strip() + ' '
-            group = joined.index('(')
-            if balanced_end(joined, group) is not None:
-                break
-            last += 1
     else:
+        # An if or a port ends with its first bracket group
         joined = ''
         while True:
             joined += lines[last].strip() + ' '
