@@ -64,27 +64,6 @@ module bbl_tag_array #(
   localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
   localparam HAM_W = CHECK_W - 1;
   localparam POSITION_W = `BBL_SYNDROME_W - 2;
-  localparam integer LAST_INDEX = DATA_W + HAM_W;
-  localparam [HAM_W-1:0] LAST_POSITION = LAST_INDEX[HAM_W-1:0];
-
-  // Codeword position of a data bit
-  function integer data_position;
-    input integer data_index;
-    integer position;
-    integer count;
-    begin
-      data_position = 0;
-      count = 0;
-      for (position = 1; position <= DATA_W + HAM_W; position = position + 1) begin
-        if ((position & (position - 1)) != 0) begin
-          if (count == data_index) begin
-            data_position = position;
-          end
-          count = count + 1;
-        end
-      end
-    end
-  endfunction
 
   // Walk every set after reset to clear the valid bits
   reg             init_busy_reg;
@@ -186,13 +165,6 @@ module bbl_tag_array #(
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : way_gen
       wire [ENTRY_W-1:0] entry;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The overall parity is taken over the whole received entry instead
-      wire [CHECK_W-1:0] expected;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [  HAM_W-1:0] hamming;
-      wire               parity_error;
-      wire               position_valid;
 
       assign entry = tag_rd_data[way*ENTRY_W+:ENTRY_W];
       assign way_valid[way] = entry[TAG_W];
@@ -201,22 +173,16 @@ module bbl_tag_array #(
       assign way_retired[way] = !entry[TAG_W] && (entry[TAG_W-1:0] == {TAG_W{1'b1}});
       assign way_fatal[way] = entry[TAG_W] && mark_rd_data[way];
 
-      bbl_secded_enc #(
+      bbl_secded_syndrome #(
           .DATA_W (DATA_W),
           .CHECK_W(CHECK_W)
-      ) recompute (
-          .data (entry[DATA_W-1:0]),
-          .check(expected)
+      ) classify (
+          .data    (entry[DATA_W-1:0]),
+          .check   (entry[DATA_W+:CHECK_W]),
+          .syndrome(way_syndrome[way*CHECK_W+:CHECK_W]),
+          .single  (way_single[way]),
+          .double  (way_double[way])
       );
-
-      // Classify as the SECDED decoder does
-      assign hamming = expected[HAM_W-1:0] ^ entry[DATA_W+:HAM_W];
-      assign parity_error = ^entry;
-      assign position_valid = (hamming <= LAST_POSITION);
-      assign way_single[way] = parity_error && position_valid;
-      assign way_double[way] = (!parity_error && (hamming != {HAM_W{1'b0}})) ||
-          (parity_error && !position_valid);
-      assign way_syndrome[way*CHECK_W+:CHECK_W] = {parity_error, hamming};
     end
   endgenerate
 
@@ -244,8 +210,8 @@ module bbl_tag_array #(
     end
   end
 
-  // Correct the picked way. Its single-bit error is known, so the flip needs
-  // only the position.
+  // Correct the picked way. Its single-bit error is already known, so the
+  // flip is left enabled and only the position selects the bit.
   wire [DATA_W-1:0] fix_data;
   wire [DATA_W-1:0] fix_corrected;
   wire [ HAM_W-1:0] fix_position;
@@ -253,14 +219,15 @@ module bbl_tag_array #(
   assign fix_data = tag_rd_data[fix_way*ENTRY_W+:DATA_W];
   assign fix_position = way_syndrome[fix_way*CHECK_W+:HAM_W];
 
-  genvar data_index;
-  generate
-    for (data_index = 0; data_index < DATA_W; data_index = data_index + 1) begin : fix_gen
-      localparam integer POSITION_INDEX = data_position(data_index);
-      localparam [HAM_W-1:0] POSITION = POSITION_INDEX[HAM_W-1:0];
-      assign fix_corrected[data_index] = fix_data[data_index] ^ (fix_position == POSITION);
-    end
-  endgenerate
+  bbl_secded_correct #(
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
+  ) correct (
+      .data    (fix_data),
+      .position(fix_position),
+      .enable  (1'b1),
+      .data_out(fix_corrected)
+  );
 
   assign fix_entry_tag   = fix_corrected[TAG_W-1:0];
   assign fix_entry_valid = fix_corrected[TAG_W];

@@ -7,6 +7,8 @@ rtl/common/bbl_ram_1rw.v
 rtl/common/bbl_ram_1r1w.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_secded_enc.v
+rtl/common/bbl_secded_syndrome.v
+rtl/common/bbl_secded_correct.v
 rtl/common/bbl_secded_dec.v
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv

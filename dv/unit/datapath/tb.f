@@ -6,6 +6,8 @@ rtl/common/bbl_ram_1rw.v
 rtl/common/bbl_ram_1r1w.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_secded_enc.v
+rtl/common/bbl_secded_syndrome.v
+rtl/common/bbl_secded_correct.v
 rtl/common/bbl_secded_dec.v
 rtl/slice/bbl_data_array.v
 rtl/slice/bbl_amo_alu.v

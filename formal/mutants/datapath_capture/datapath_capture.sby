@@ -22,8 +22,8 @@ depth 2
 smtbmc yices
 
 [script]
-amo1: read_slang -I. bbl_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_ram_1rw.v bbl_ram_1r1w.v bbl_ram_fifo.v bbl_secded_enc.v bbl_secded_dec.v bbl_data_array.v bbl_amo_alu.v bbl_rsp_links.v bbl_datapath.v datapath_capture_formal.sv --top datapath_capture_formal
-amo0: read_slang -I. bbl_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_ram_1rw.v bbl_ram_1r1w.v bbl_ram_fifo.v bbl_secded_enc.v bbl_secded_dec.v bbl_data_array.v bbl_amo_alu.v bbl_rsp_links.v bbl_datapath.v datapath_capture_formal.sv --top datapath_capture_formal -G AMO_EN=0
+amo1: read_slang -I. bbl_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_ram_1rw.v bbl_ram_1r1w.v bbl_ram_fifo.v bbl_secded_enc.v bbl_secded_syndrome.v bbl_secded_correct.v bbl_secded_dec.v bbl_data_array.v bbl_amo_alu.v bbl_rsp_links.v bbl_datapath.v datapath_capture_formal.sv --top datapath_capture_formal
+amo0: read_slang -I. bbl_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_ram_1rw.v bbl_ram_1r1w.v bbl_ram_fifo.v bbl_secded_enc.v bbl_secded_syndrome.v bbl_secded_correct.v bbl_secded_dec.v bbl_data_array.v bbl_amo_alu.v bbl_rsp_links.v bbl_datapath.v datapath_capture_formal.sv --top datapath_capture_formal -G AMO_EN=0
 prep -top datapath_capture_formal
 flatten
 setundef -anyseq
@@ -37,6 +37,8 @@ setundef -anyseq
 ../../../rtl/common/bbl_ram_1r1w.v
 ../../../rtl/common/bbl_ram_fifo.v
 ../../../rtl/common/bbl_secded_enc.v
+../../../rtl/common/bbl_secded_syndrome.v
+../../../rtl/common/bbl_secded_correct.v
 ../../../rtl/common/bbl_secded_dec.v
 ../../../rtl/slice/bbl_data_array.v
 ../../../rtl/slice/bbl_amo_alu.v

@@ -29,9 +29,9 @@ depth 1
 smtbmc yices
 
 [script]
-default: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_ram_1r1w.v bbl_credit_rx.v bbl_secded_enc.v bbl_secded_dec.v bbl_ingress.v bbl_ingress_class.v bbl_arbiter.v bbl_dir_pipe.v bbl_dir_set_hazard.v bbl_tag_array.v bbl_dir_array.v bbl_dir_way_choice.v bbl_victim_select.v bbl_maint_pick.v bbl_protocol.v bbl_scrub.v scrub_tsb_core.sv --top scrub_tsb_core -G FREE_TSB=0
+default: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_ram_1r1w.v bbl_credit_rx.v bbl_secded_enc.v bbl_secded_syndrome.v bbl_secded_correct.v bbl_secded_dec.v bbl_ingress.v bbl_ingress_class.v bbl_arbiter.v bbl_dir_pipe.v bbl_dir_set_hazard.v bbl_tag_array.v bbl_dir_array.v bbl_dir_way_choice.v bbl_victim_select.v bbl_maint_pick.v bbl_protocol.v bbl_scrub.v scrub_tsb_core.sv --top scrub_tsb_core -G FREE_TSB=0
 rename scrub_tsb_core gold
-default: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_ram_1r1w.v bbl_credit_rx.v bbl_secded_enc.v bbl_secded_dec.v bbl_ingress.v bbl_ingress_class.v bbl_arbiter.v bbl_dir_pipe.v bbl_dir_set_hazard.v bbl_tag_array.v bbl_dir_array.v bbl_dir_way_choice.v bbl_victim_select.v bbl_maint_pick.v bbl_protocol.v bbl_scrub.v scrub_tsb_core.sv --top scrub_tsb_core -G FREE_TSB=1
+default: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_ram_1r1w.v bbl_credit_rx.v bbl_secded_enc.v bbl_secded_syndrome.v bbl_secded_correct.v bbl_secded_dec.v bbl_ingress.v bbl_ingress_class.v bbl_arbiter.v bbl_dir_pipe.v bbl_dir_set_hazard.v bbl_tag_array.v bbl_dir_array.v bbl_dir_way_choice.v bbl_victim_select.v bbl_maint_pick.v bbl_protocol.v bbl_scrub.v scrub_tsb_core.sv --top scrub_tsb_core -G FREE_TSB=1
 rename scrub_tsb_core gate
 proc
 opt_clean
@@ -56,6 +56,8 @@ setundef -zero -init
 ../../../rtl/common/bbl_ram_1r1w.v
 ../../../rtl/common/bbl_credit_rx.v
 ../../../rtl/common/bbl_secded_enc.v
+../../../rtl/common/bbl_secded_syndrome.v
+../../../rtl/common/bbl_secded_correct.v
 ../../../rtl/common/bbl_secded_dec.v
 ../../../rtl/slice/bbl_ingress.v
 ../../../rtl/slice/bbl_ingress_class.v
