@@ -88,6 +88,12 @@ module                     ports
 ``bbl_secded_dec``         ``DATA_W``; ``data``, ``check``, ``data_out``,
                            ``single`` (corrected), ``double``
                            (uncorrectable), ``syndrome``.
+``bbl_secded_syndrome``    ``DATA_W``; ``data``, ``check``, ``syndrome``,
+                           ``single``, ``double``. The classifying half of
+                           ``bbl_secded_dec``.
+``bbl_secded_correct``     ``DATA_W``; ``data``, ``position`` (the Hamming
+                           part of the syndrome), ``enable``, ``data_out``.
+                           The flipping half of ``bbl_secded_dec``.
 =========================  ====================================================
 
 Arrays of more than ``FLOP_LIMIT`` bits map to the ASAP7 macros when the
@@ -896,6 +902,10 @@ bits and marks fill the spare columns of the tag register files and take no
 flops. The tag, NRU and mark writes of S4 all address the set of the operation
 in S4 (``wr_set``) and share the write port in one cycle, each under its own
 part of the mask. The reset walk writes whole rows of zeros.
+
+Every way of the row read in S0 gets its own ``bbl_secded_syndrome`` in S1.
+The lowest way with a single-bit error is picked for the scrub, and only that
+way passes through one ``bbl_secded_correct``.
 
 An uncorrectable tag is found in S1. S4 writes the reserved entry, valid 0
 with every tag bit set, correctly encoded over the way, through the port that
