@@ -67,8 +67,8 @@ in the table and fails when they no longer match, so a range cannot drift
 onto other code after an edit.
 
 The table leaves out the two constant functions of the SECDED encoder and
-decoder (``group_mask`` and ``data_position``), whose statements run only
-during elaboration.
+of its bit flip (``group_mask`` and ``data_position``), whose statements run
+only during elaboration.
 
 Measured run
 ------------
@@ -195,10 +195,10 @@ file and line                   point           reachable   case
                                                             passes, so this arm is expected to be unreachable.
                                                             It has not been proved.
 ``bbl_tag_array.v:71`` to 80    six points      no          The constant function ``data_position``, whose
-                                                            statements run only during elaboration. It is
-                                                            the same case as the two SECDED functions in
-                                                            ``dv/coverage_exclusions.tsv`` but is not listed
-                                                            there yet.
+                                                            statements run only during elaboration. The tag
+                                                            array now uses ``bbl_secded_correct``, and
+                                                            ``dv/coverage_exclusions.tsv`` lists the
+                                                            function there.
 ==============================  ==============  ==========  ===================================================
 
 Every line and branch of common, datapath, fwd_engine, mem_unit, regs and tsb
@@ -660,17 +660,20 @@ or in a released write-back window are hit only by that stimulus.
 cg_mesi_l2
 ^^^^^^^^^^
 
-A MESI L2 sends a request for a line only from I, S or M, once it has taken
-the answer to its previous request for that line: GetS from I, GetM from I or
-S, PutS from S and PutM from M. The unit test prints the entry states with
-``+verbose``. A GetS or GetM entry goes from ``wait_data`` through ``done`` to
-``handed`` and is freed in the cycle that the L2 takes the Data, unless a
-forward was deferred in it (below). A PutM entry goes from ``write_back``
-through ``write_back_acked`` to ``handed`` and is freed as the L2 takes the
-PutAck, and a PutS takes no entry. In ``request_after_answer`` and
-``request_after_use_once`` the L2 model sends its next request in the cycle
-after each answer, and every one of these requests found no entry for its
-line.
+The specification lets the L2 send a request for a line only once it has
+taken the answer to its previous request for that line (Ports of
+``bbl_mesi_tu`` in the interface specification). As a MESI cache it sends
+GetS from I, GetM from I or S, PutS from S and PutM from M. The unit test
+prints the entry states with ``+verbose``. A GetS or GetM entry goes from
+``wait_data`` through ``done`` to ``handed`` and is freed in the cycle that
+the L2 takes the Data, unless a forward was deferred in it (below). A PutM
+entry goes from ``write_back`` through ``write_back_acked`` to ``handed`` and
+is freed as the L2 takes the PutAck, and a PutS takes no entry. In
+``request_after_answer`` and ``request_after_use_once`` the L2 model sends its
+next request in the cycle after each answer, and every one of these requests
+found no entry for its line.
+
+These 28 bins are unreachable.
 
 .. list-table::
    :header-rows: 1
@@ -679,19 +682,35 @@ line.
    * - bins
      - reachable
      - case
-   * - ``cg_mesi_l2.cp_state.done``,
+   * - ``cg_mesi_l2.cp_state.wait_data``,
+       ``cg_mesi_l2.cp_state.done``,
        ``cg_mesi_l2.cp_state.handed``,
-       ``cg_mesi_l2.cp_state.wait_data``,
        ``cg_mesi_l2.cp_state.write_back``,
        ``cg_mesi_l2.cp_state.write_back_acked``,
-       ``cg_mesi_l2.x_request_state.*_x_done``,
-       ``cg_mesi_l2.x_request_state.*_x_handed``,
-       ``cg_mesi_l2.x_request_state.*_x_wait_data``,
-       ``cg_mesi_l2.x_request_state.*_x_write_back``,
-       ``cg_mesi_l2.x_request_state.*_x_write_back_acked``
+       ``cg_mesi_l2.x_request_state.gets_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.getm_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.puts_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.putm_x_wait_data``,
+       ``cg_mesi_l2.x_request_state.gets_x_done``,
+       ``cg_mesi_l2.x_request_state.getm_x_done``,
+       ``cg_mesi_l2.x_request_state.puts_x_done``,
+       ``cg_mesi_l2.x_request_state.putm_x_done``,
+       ``cg_mesi_l2.x_request_state.gets_x_handed``,
+       ``cg_mesi_l2.x_request_state.getm_x_handed``,
+       ``cg_mesi_l2.x_request_state.puts_x_handed``,
+       ``cg_mesi_l2.x_request_state.putm_x_handed``,
+       ``cg_mesi_l2.x_request_state.gets_x_write_back``,
+       ``cg_mesi_l2.x_request_state.getm_x_write_back``,
+       ``cg_mesi_l2.x_request_state.puts_x_write_back``,
+       ``cg_mesi_l2.x_request_state.putm_x_write_back``,
+       ``cg_mesi_l2.x_request_state.gets_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.getm_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.puts_x_write_back_acked``,
+       ``cg_mesi_l2.x_request_state.putm_x_write_back_acked``
      - no
      - The entry is in this state only while the L2 waits for the answer to
-       its request, and the L2 sends no other request for the line then.
+       its request, and the L2 must not send another request for the line
+       before it has taken that answer.
    * - ``cg_mesi_l2.x_request_state.getm_x_replay``,
        ``cg_mesi_l2.x_request_state.gets_x_replay``,
        ``cg_mesi_l2.x_request_state.puts_x_replay``

@@ -315,9 +315,11 @@ bit set.
 
 The L2 answers every forward, in the order the forwards were given, and
 applies a response before a forward that it takes in the same cycle. The L2
-keeps M data until the answer to a FwdGetM or FwdInv is taken. The request
-injection link of an agent has one pool and no ``pool`` signal, and the router
-sets the pool at the slice from the agent's class.
+keeps M data until the answer to a FwdGetM or FwdInv is taken. The L2 must
+not send a request for a line until it has taken the answer to its previous
+request for that line. The request injection link of an agent has one pool
+and no ``pool`` signal, and the router sets the pool at the slice from the
+agent's class.
 
 Ports of ``bbl_acc_cache``
 --------------------------
