@@ -522,7 +522,7 @@ operand is written with a fresh entry and read by entry in S3.
 =========================================  ======================
 event                                      cycles after its cause
 =========================================  ======================
-woken entry offered as ready               2 after the retirement
+woken entry offered as ready               3 after the retirement
 payload write, ``fill_ready`` low          1 after the flit
 new ``count`` and ``data_mask``            2 after the flit
 DONE offered, at the earliest              2 after the flit that
@@ -609,6 +609,21 @@ from the retired-fields register file at ``s4_tsb_retire_idx``, so they
 appear in the cycle after the retirement, when the wake compares need them.
 An allocation never shares that cycle with a retirement, so the read needs no
 bypass.
+
+The wake stage registers the entries it picks (``wake_pend_reg``), and they
+turn ready one cycle later, two cycles after the retirement. The register
+keeps the three wake queries and the offer query of the age matrix in
+separate cycles. Without it, the register file read, the compares with every
+entry, both queries in series and the fields read address formed one path,
+which missed the clock after detailed placement. A picked entry keeps
+its waiting state for that cycle, so the next wake stage must treat it as
+ready. It is not a member of any wake query, and it counts as a ready entry
+of its line when the victim wakeup is checked. A second retirement in the
+next cycle therefore never picks it again, which would lose a wakeup, and
+never wakes a younger entry on its line, which would reorder them. The pick
+always lands, because a waiting entry is never offered and so is neither
+retired nor rewritten while its pick is held. The rules that order wakeups
+and offers are unchanged, and only the wakeup row of the event table moves.
 
 The response sink takes every flit from the response-plane ejection link in
 the cycle it arrives. ``htxn`` selects the entry, whose sink fields are read

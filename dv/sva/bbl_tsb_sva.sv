@@ -58,6 +58,7 @@ module bbl_tsb_sva #(
     input logic                                      s4_tsb_retire,
     input logic [                         IDX_W-1:0] s4_tsb_retire_idx,
     input logic [                       ENTRIES-1:0] wake_sel,
+    input logic [                       ENTRIES-1:0] wake_pend_reg,
     input logic [                           IDX_W:0] busy_count,
     input logic [                       ENTRIES-1:0] wb_pend_reg,
     input logic [                    `BBL_MSG_W-1:0] op_type,
@@ -135,14 +136,20 @@ module bbl_tsb_sva #(
     return walk_shadow[entry];
   endfunction
 
+  // An entry picked by the wake stage keeps its waiting state for one more
+  // cycle, and is counted as ready rather than waiting from the pick on
+  logic [ENTRIES-1:0] waiting_state;
   logic [ENTRIES-1:0] waiting;
   logic [ENTRIES-1:0] ready;
+  logic [ENTRIES-1:0] ready_soon;
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      waiting[entry] = state_of(entry) == ST_WAIT_LINE || state_of(entry) == ST_WAIT_SET;
-      ready[entry]   = state_of(entry) == ST_READY;
+      waiting_state[entry] = state_of(entry) == ST_WAIT_LINE || state_of(entry) == ST_WAIT_SET;
+      waiting[entry] = waiting_state[entry] && !wake_pend_reg[entry];
+      ready[entry] = state_of(entry) == ST_READY;
+      ready_soon[entry] = ready[entry] || wake_pend_reg[entry];
     end
   end
 
@@ -152,6 +159,20 @@ module bbl_tsb_sva #(
 
   wake_only_waiters :
   assert property (@(posedge clk) disable iff (rst) wake_sel == (wake_sel & waiting));
+
+  // Apply every pick in the next cycle, to an entry still waiting
+  logic [ENTRIES-1:0] wake_pend_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) wake_pend_seen <= '0;
+    else wake_pend_seen <= wake_pend_reg;
+  end
+
+  wake_pend_waiting :
+  assert property (@(posedge clk) disable iff (rst) (wake_pend_reg & ~waiting_state) == '0);
+
+  wake_pend_ready :
+  assert property (@(posedge clk) disable iff (rst) (wake_pend_seen & ~ready) == '0);
 
   // Addresses held by two owners
   logic owner_conflict;
@@ -298,7 +319,7 @@ module bbl_tsb_sva #(
   end
 
   // Waiters of one line are woken oldest first, and a line has at most one
-  // ready entry
+  // ready or picked entry
   logic order_fault;
   logic ready_twice;
 
@@ -313,7 +334,7 @@ module bbl_tsb_sva #(
           if (wake_sel[entry] && !wake_sel[other] && waiting[other] &&
               alloc_rank[other] < alloc_rank[entry])
             order_fault = 1'b1;
-          if (ready[entry] && ready[other]) ready_twice = 1'b1;
+          if (ready_soon[entry] && ready_soon[other]) ready_twice = 1'b1;
         end
       end
     end
@@ -510,6 +531,7 @@ bind bbl_tsb bbl_tsb_sva #(
     .s4_tsb_retire       (s4_tsb_retire),
     .s4_tsb_retire_idx   (s4_tsb_retire_idx),
     .wake_sel            (wake_sel),
+    .wake_pend_reg       (wake_pend_reg),
     .busy_count          (busy_count),
     .wb_pend_reg         (wb_pend_reg),
     .op_type             (op_type),

@@ -509,11 +509,24 @@ module bbl_tsb_formal #(
     end
   end
 
+  // A wake pick turns ready in the next cycle, so it must still name a waiter
+  logic pend_fault;
+
+  always_comb begin
+    pend_fault = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (dut.wake_pend_reg[entry] && !(dut.state_reg[entry*3+:3] == 3'd2 ||
+                                        dut.state_reg[entry*3+:3] == 3'd3))
+        pend_fault = 1'b1;
+    end
+  end
+
   always_comb begin
     if (!rst) begin
       assert (!(op_valid && op_kind == OP_WAKE) || (sh_valid[op_tsb] &&
           sh_kind[op_tsb] != SH_OWNER && !sh_taken[op_tsb]));
       assert (!order_fault);
+      assert (!pend_fault);
     end
   end
 
@@ -523,9 +536,10 @@ module bbl_tsb_formal #(
     if (HELPERS) begin : g_helpers
       // Proof helpers: the entries match the shadow, ages form a total order,
       // a line has at most one ready entry and it is the oldest waiter, and a set
-      // waiter is the oldest waiter on its line
+      // waiter is the oldest waiter on its line. An entry picked by the wake
+      // stage counts as ready.
       function automatic logic [2:0] dut_state(input int entry);
-        return dut.state_reg[entry*3+:3];
+        return dut.wake_pend_reg[entry] ? 3'd4 : dut.state_reg[entry*3+:3];
       endfunction
 
       function automatic logic dut_older(input int first, input int second);

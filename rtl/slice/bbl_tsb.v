@@ -184,9 +184,10 @@ module bbl_tsb #(
   reg  [ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [   ENTRIES*MASK_W-1:0] write_mask_reg;
 
-  // Wake stage, the entry retired last cycle
+  // Wake stage, the entry retired last cycle, and the entries it picked
   reg                          wake_valid_reg;
   reg                          wake_has_victim_reg;
+  reg  [          ENTRIES-1:0] wake_pend_reg;
   wire [           LINE_W-1:0] wake_line;
   wire [            TAG_W-1:0] wake_victim_tag;
 
@@ -212,6 +213,8 @@ module bbl_tsb #(
   wire [          ENTRIES-1:0] held_way_hit;
   wire [     ENTRIES*WAYS-1:0] entry_ways;
   wire [          ENTRIES-1:0] is_waiting;
+  wire [          ENTRIES-1:0] is_wake_free;
+  wire [          ENTRIES-1:0] is_ready_soon;
   wire [          ENTRIES-1:0] on_wake_low;
   wire [          ENTRIES-1:0] on_wake_line;
   wire [          ENTRIES-1:0] on_wake_victim;
@@ -257,6 +260,8 @@ module bbl_tsb #(
       assign is_wait_set[entry] = (state == ST_WAIT_SET);
       assign is_ready[entry] = (state == ST_READY);
       assign is_waiting[entry] = is_wait_line[entry] || is_wait_set[entry];
+      assign is_wake_free[entry] = is_waiting[entry] && !wake_pend_reg[entry];
+      assign is_ready_soon[entry] = is_ready[entry] || wake_pend_reg[entry];
       assign count_zero[entry] = (count_reg[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
 
       wire [LINE_W-1:0] line = line_reg[entry*LINE_W+:LINE_W];
@@ -293,11 +298,12 @@ module bbl_tsb #(
           (line[LINE_W-1:LOW_W] == wake_line[LINE_W-1:LOW_W]);
       assign on_wake_victim[entry] = wake_has_victim_reg && on_wake_low[entry] &&
           (line[LINE_W-1:LOW_W] == wake_victim_tag);
-      assign wake_line_member[entry] = wake_valid_reg && is_waiting[entry] && on_wake_line[entry];
-      assign wake_victim_member[entry] = wake_valid_reg && is_waiting[entry] &&
+      assign wake_line_member[entry] = wake_valid_reg && is_wake_free[entry] && on_wake_line[entry];
+      assign wake_victim_member[entry] = wake_valid_reg && is_wake_free[entry] &&
           on_wake_victim[entry];
-      assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] && on_wake_set[entry] &&
-          !on_wake_line[entry] && !on_wake_victim[entry];
+      assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] &&
+          is_wake_free[entry] && on_wake_set[entry] && !on_wake_line[entry] &&
+          !on_wake_victim[entry];
 
       // Candidate for the write-back port
       assign wb_cand[entry] = wb_pend_reg[entry] && count_zero[entry];
@@ -385,9 +391,15 @@ module bbl_tsb #(
   // been woken, so that waiter replays first and keeps line order. Every
   // retirement wakes a set waiter, because a woken set waiter that then hits
   // must pass the wakeup on.
+  //
+  // The picks are registered in wake_pend_reg and turn ready a cycle later,
+  // which keeps the wake age queries and the offer query in separate cycles.
+  // A picked entry is no longer a waiter and already counts as ready for the
+  // next wake stage, so a second retirement never picks it again and never
+  // wakes a younger entry on its line.
   wire victim_has_ready;
 
-  assign victim_has_ready = |(is_ready & on_wake_victim);
+  assign victim_has_ready = |(is_ready_soon & on_wake_victim);
   assign wake_sel = age_oldest[Q_LINE*ENTRIES+:ENTRIES] |
       (victim_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_VICTIM*ENTRIES+:ENTRIES]) |
       age_oldest[Q_SET*ENTRIES+:ENTRIES];
@@ -711,7 +723,7 @@ module bbl_tsb #(
       if (op_take && op_sel[index]) begin
         offered_next[index] = 1'b1;
       end
-      if (wake_sel[index]) begin
+      if (wake_pend_reg[index]) begin
         state_next[index*ST_W+:ST_W] = ST_READY;
       end
 
@@ -773,6 +785,7 @@ module bbl_tsb #(
       wb_pend_reg <= {ENTRIES{1'b0}};
       busy_reg <= {(IDX_W + 1) {1'b0}};
       wake_valid_reg <= 1'b0;
+      wake_pend_reg <= {ENTRIES{1'b0}};
       wb_ready_reg <= 1'b0;
       retire_valid_reg <= 1'b0;
     end else begin
@@ -784,6 +797,7 @@ module bbl_tsb #(
       wb_pend_reg <= wb_pend_next;
       busy_reg <= busy_next;
       wake_valid_reg <= s4_tsb_retire;
+      wake_pend_reg <= wake_sel;
       wb_ready_reg <= |wb_cand;
       retire_valid_reg <= s4_tsb_retire;
     end

@@ -303,8 +303,10 @@ module tb_tsb;
   logic [32:0] m_pay[ENTRIES][16];
   longint m_next_seq;
 
-  // Model of the registered outputs and the wake stage
+  // Model of the registered outputs and the wake stage. An entry the wake
+  // stage picks turns ready at the next edge.
   bit mw_valid;
+  bit mw_pick[ENTRIES];
   longint mw_line;
   int mw_set;
   longint mw_victim;
@@ -504,7 +506,7 @@ module tb_tsb;
   // A victim wakeup is dropped while the victim line has a ready entry
   function automatic bit line_has_ready(longint addr);
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (m_state[entry] == M_READY && m_line[entry] == addr) return 1'b1;
+      if ((m_state[entry] == M_READY || mw_pick[entry]) && m_line[entry] == addr) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -512,8 +514,8 @@ module tb_tsb;
   function automatic int oldest_waiter_on(longint addr);
     int best = -1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if ((m_state[entry] == M_WAIT_LINE || m_state[entry] == M_WAIT_SET) && m_line[entry] == addr &&
-          (best < 0 || m_seq[entry] < m_seq[best]))
+      if ((m_state[entry] == M_WAIT_LINE || m_state[entry] == M_WAIT_SET) && !mw_pick[entry] &&
+          m_line[entry] == addr && (best < 0 || m_seq[entry] < m_seq[best]))
         best = entry;
     end
     return best;
@@ -533,7 +535,8 @@ module tb_tsb;
   function automatic int oldest_set_waiter(int set, longint line, bit has_victim, longint victim);
     int best = -1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (m_state[entry] == M_WAIT_SET && m_set[entry] == set && m_line[entry] != line &&
+      if (m_state[entry] == M_WAIT_SET && !mw_pick[entry] && m_set[entry] == set &&
+          m_line[entry] != line &&
           !(has_victim && m_line[entry] == victim) &&
           (best < 0 || m_seq[entry] < m_seq[best]))
         best = entry;
@@ -617,6 +620,7 @@ module tb_tsb;
       m_fill_seen[entry] = 2'b00;
       m_wb_pend[entry] = 1'b0;
       m_data_mask[entry] = '0;
+      mw_pick[entry] = 1'b0;
     end
     m_next_seq = 0;
     mw_valid = 1'b0;
@@ -1187,11 +1191,15 @@ module tb_tsb;
       end
     end
 
-    // Wake
-    if (wake_line >= 0) m_state[wake_line] = M_READY;
-    if (wake_victim >= 0) m_state[wake_victim] = M_READY;
+    // Wake last edge's picks and hold this edge's for one cycle
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (mw_pick[index]) m_state[index] = M_READY;
+      mw_pick[index] = 1'b0;
+    end
+    if (wake_line >= 0) mw_pick[wake_line] = 1'b1;
+    if (wake_victim >= 0) mw_pick[wake_victim] = 1'b1;
     if (wake_set >= 0) begin
-      m_state[wake_set] = M_READY;
+      mw_pick[wake_set] = 1'b1;
       set_wakes++;
     end
 
