@@ -615,12 +615,15 @@ turn ready one cycle later, two cycles after the retirement. The register
 keeps the three wake queries and the offer query of the age matrix in
 separate cycles. Without it, the register file read, the compares with every
 entry, both queries in series and the fields read address formed one path,
-which missed the clock after detailed placement. A picked entry keeps
-its waiting state for that cycle, so the next wake stage must treat it as
+which missed the clock after detailed placement. A picked entry keeps its
+waiting state for that cycle, so the next wake stage must treat it as
 ready. It is not a member of any wake query, and it counts as a ready entry
 of its line when the victim wakeup is checked. A second retirement in the
 next cycle therefore never picks it again, which would lose a wakeup, and
-never wakes a younger entry on its line, which would reorder them. The pick
+never wakes a younger entry on its line, which would reorder them. Every
+pick lies in the set of its retired entry, so only two retirements of one set
+in consecutive cycles can meet. The slice's pipe spaces the operations of
+one set (``pipe_set_busy``), but the TSB does not rely on that. The pick
 always lands, because a waiting entry is never offered and so is neither
 retired nor rewritten while its pick is held. The rules that order wakeups
 and offers are unchanged, and only the wakeup row of the event table moves.

@@ -369,6 +369,7 @@ module tb_tsb;
   int knob_rsp_pct;
   int knob_fill_pct;
   int knob_amo_pct;
+  bit knob_done_burst;
   bit knob_random_reqs;
   bit hold_rsp;
   bit hold_fill;
@@ -389,6 +390,8 @@ module tb_tsb;
   int wbd_count;
   int wb_ready_count;
   int set_wakes;
+  int paired_retires;
+  int last_retire_set;
   int done_count;
   int amo_reads;
   int amo_keeps;
@@ -590,6 +593,18 @@ module tb_tsb;
   function automatic bit set_busy(int set);
     for (int index = 1; index <= 4; index++) begin
       if (stage[index] != null && stage[index].set == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Let a DONE follow other DONEs of its set, which the TSB must take
+  // although the slice's pipe never sends it, because a retirement changes
+  // nothing that a later decision of the set reads
+  function automatic bit offer_blocked(int set, int kind);
+    if (!(knob_done_burst && kind == K_DONE)) return set_busy(set);
+    for (int index = 1; index <= 4; index++) begin
+      if (stage[index] != null && stage[index].set == set && stage[index].kind != K_DONE)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -894,8 +909,8 @@ module tb_tsb;
     if (!rst && (stage[3] != null) &&
         ((stage[3].act == ACT_AMO_READ) || (stage[3].act == ACT_AMO_KEEP))) begin
       drv_s0 = amo_write_op(stage[3]);
-    end else if (!rst && offer_kind >= 0 && !set_busy(
-            m_set[offer_entry]
+    end else if (!rst && offer_kind >= 0 && !offer_blocked(
+            m_set[offer_entry], offer_kind
         ) && rand_range(
             0, 99
         ) < knob_take_pct && (offer_kind == K_DONE || free_wb_slots() > wb_reserved)) begin
@@ -1228,6 +1243,8 @@ module tb_tsb;
     mw_valid = 1'b0;
     m_retire_valid = 1'b0;
     if (op4 != null && op4.kind == K_REQ) entries_reserved--;
+    if (op4 != null && op4.act == ACT_RETIRE && m_set[op4.tsb] == last_retire_set) paired_retires++;
+    last_retire_set = (op4 != null && op4.act == ACT_RETIRE) ? m_set[op4.tsb] : -1;
     if (op4 != null && op4.act == ACT_RETIRE) begin
       retire_entry = op4.tsb;
       mw_valid = 1'b1;
@@ -1350,6 +1367,7 @@ module tb_tsb;
     knob_rsp_pct = 80;
     knob_fill_pct = 70;
     knob_amo_pct = 0;
+    knob_done_burst = 1'b0;
     amo_reads = 0;
     amo_keeps = 0;
     knob_random_reqs = 1'b0;
@@ -1363,6 +1381,8 @@ module tb_tsb;
     wbd_count = 0;
     wb_ready_count = 0;
     set_wakes = 0;
+    paired_retires = 0;
+    last_retire_set = -1;
     done_count = 0;
   endfunction
 
@@ -1516,6 +1536,37 @@ module tb_tsb;
     if (set_wakes < 2) fail($sformatf("only %0d set waiters woken", set_wakes));
     if (wake_order.size() < 2 || wake_addr[0] != line_b) fail("oldest set waiter not woken first");
     finish_test("set_waiter_woken_by_free_way");
+  endtask
+
+  // Retire two owners of one set in consecutive cycles. The second wake
+  // stage runs while the first one's set waiter is not yet ready, and must
+  // wake the next set waiter.
+  task automatic test_paired_retires();
+    longint line_a;
+    longint line_b;
+    start_test("paired_retires_wake_two_set_waiters", seed + 8);
+    line_a = line_in(21, 1);
+    line_b = line_in(21, 2);
+    lines.push_back(line_a);
+    knob_ways = 2;
+    knob_count = 0;
+    knob_take_pct = 0;
+    hold_fill = 1'b1;
+    issue(line_a);
+    issue(line_b);
+    wait_until_busy(2, 80);
+    issue(line_in(21, 3));
+    issue(line_in(21, 4));
+    issue(line_in(21, 5));
+    wait_until_busy(5, 80);
+    hold_fill = 1'b0;
+    run_cycles(80);
+    knob_done_burst = 1'b1;
+    knob_take_pct   = 100;
+    drain(3000);
+    if (paired_retires == 0) fail("no two retirements of one set in consecutive cycles");
+    if (set_wakes < 3) fail($sformatf("only %0d set waiters woken", set_wakes));
+    finish_test("paired_retires_wake_two_set_waiters");
   endtask
 
   task automatic test_rsp_and_fill();
@@ -1746,6 +1797,8 @@ module tb_tsb;
     test_reset_mid_traffic();
     watchdog_mark = now;
     test_atomic_entries();
+    watchdog_mark = now;
+    test_paired_retires();
     watchdog_mark = now;
     test_random("random_two_ways", seed * 7 + 11, 2, 3, 5, 8000);
     watchdog_mark = now;
