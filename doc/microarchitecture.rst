@@ -524,7 +524,7 @@ event                                      cycles after its cause
 =========================================  ======================
 woken entry offered as ready               3 after the retirement
 payload write, ``fill_ready`` low          1 after the flit
-new ``count`` and ``data_mask``            2 after the flit
+new ``count``                              2 after the flit
 DONE offered, at the earliest              2 after the flit that
                                            ends the count
 ``wb_ready``                               3 after the flit that
@@ -565,9 +565,8 @@ line and victim tag     32 x 60         flops          compared with the S1
                                                        entry in every cycle
 way and victim way      32 x 8          flops          give the held ways of the
                                                        S1 set in every cycle
-state, ``count``,       32 x 30         flops          updated or compared in
-``data_mask`` and                                      every cycle
-flags
+state, ``count`` and    32 x 15         flops          updated or compared in
+flags                                                  every cycle
 age matrix              496 pair bits   flops          queried in every cycle
 write mask              32 x 16         flops          read by the fill in the
                                                        cycle its index arrives
