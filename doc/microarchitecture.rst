@@ -528,9 +528,9 @@ operand is written with a fresh entry and read by entry in S3.
 =========================================  ======================
 event                                      cycles after its cause
 =========================================  ======================
-woken entry offered as ready               2 after the retirement
+woken entry offered as ready               3 after the retirement
 payload write, ``fill_ready`` low          1 after the flit
-new ``count`` and ``data_mask``            2 after the flit
+new ``count``                              2 after the flit
 DONE offered, at the earliest              2 after the flit that
                                            ends the count
 ``wb_ready``                               3 after the flit that
@@ -571,9 +571,8 @@ line and victim tag     32 x 60         flops          compared with the S1
                                                        entry in every cycle
 way and victim way      32 x 8          flops          give the held ways of the
                                                        S1 set in every cycle
-state, ``count``,       32 x 30         flops          updated or compared in
-``data_mask`` and                                      every cycle
-flags
+state, ``count`` and    32 x 15         flops          updated or compared in
+flags                                                  every cycle
 age matrix              496 pair bits   flops          queried in every cycle
 write mask              32 x 16         flops          read by the fill in the
                                                        cycle its index arrives
@@ -615,6 +614,24 @@ from the retired-fields register file at ``s4_tsb_retire_idx``, so they
 appear in the cycle after the retirement, when the wake compares need them.
 An allocation never shares that cycle with a retirement, so the read needs no
 bypass.
+
+The wake stage registers the entries it picks (``wake_pend_reg``), and they
+turn ready one cycle later, two cycles after the retirement. The register
+keeps the three wake queries and the offer query of the age matrix in
+separate cycles. Without it, the register file read, the compares with every
+entry, both queries in series and the fields read address formed one path,
+which missed the clock after detailed placement. A picked entry keeps its
+waiting state for that cycle, so the next wake stage must treat it as
+ready. It is not a member of any wake query, and it counts as a ready entry
+of its line when the victim wakeup is checked. A second retirement in the
+next cycle therefore never picks it again, which would lose a wakeup, and
+never wakes a younger entry on its line, which would reorder them. Every
+pick lies in the set of its retired entry, so only two retirements of one set
+in consecutive cycles can meet. The slice's pipe spaces the operations of
+one set (``pipe_set_busy``), but the TSB does not rely on that. The pick
+always lands, because a waiting entry is never offered and so is neither
+retired nor rewritten while its pick is held. The rules that order wakeups
+and offers are unchanged, and only the wakeup row of the event table moves.
 
 The response sink takes every flit from the response-plane ejection link in
 the cycle it arrives. ``htxn`` selects the entry, whose sink fields are read
