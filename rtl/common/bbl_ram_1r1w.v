@@ -5,7 +5,8 @@ module bbl_ram_1r1w #(
     parameter DEPTH      = 32,
     parameter WMASK_W    = 1,
     /* verilator lint_off UNUSEDPARAM */
-    // Arrays of more bits go to the register files when the macros are selected
+    // Arrays of more bits go to the register files when the macros are selected,
+    // unless they are eight entries deep or less
     parameter FLOP_LIMIT = 4096,
     /* verilator lint_on UNUSEDPARAM */
     parameter ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -22,7 +23,10 @@ module bbl_ram_1r1w #(
 
   localparam LANE_W = WIDTH / WMASK_W;
 `ifdef BBL_ASAP7_MACROS
-  localparam USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT);
+  localparam FLOP_DEPTH = 8;
+  // A shallow array uses few rows of each file, and a file with its halo
+  // takes more floor than the same bits in flops
+  localparam USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT) && (DEPTH > FLOP_DEPTH);
 `else
   localparam USE_MACRO = 0;
 `endif

@@ -19,7 +19,8 @@ module bbl_ram_1rw #(
 
 `ifdef BBL_ASAP7_MACROS
   localparam FLOP_LIMIT = 4096;
-  localparam USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT) && (MACRO != "");
+  localparam FLOP_DEPTH = 8;
+  localparam USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT) && (DEPTH > FLOP_DEPTH) && (MACRO != "");
 `else
   localparam USE_MACRO = 0;
 `endif

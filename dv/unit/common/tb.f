@@ -5,6 +5,7 @@ rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
 rtl/common/bbl_ram_1rw.v
 rtl/common/bbl_ram_1r1w.v
+rtl/common/bbl_ram_2r1w.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_secded_enc.v
 rtl/common/bbl_secded_dec.v
@@ -19,5 +20,6 @@ dv/unit/common/fakeregfile_128x64.sv
 dv/unit/common/secded_check.sv
 dv/unit/common/ram_1rw_check.sv
 dv/unit/common/ram_1r1w_check.sv
+dv/unit/common/ram_2r1w_check.sv
 dv/unit/common/ram_fifo_check.sv
 dv/unit/common/tb_common.sv

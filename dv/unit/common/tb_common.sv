@@ -406,8 +406,8 @@ module tb_common;
   // RAM wrappers, flops and macro tiles
 
   logic ram_start;
-  logic ram_done  [6];
-  int   ram_errors[6];
+  logic ram_done  [9];
+  int   ram_errors[9];
 
   ram_1rw_check #(
       .NAME ("1rw 39x64 flops"),
@@ -479,26 +479,66 @@ module tb_common;
       .errors(ram_errors[5])
   );
 
+  // Keep shallow arrays in flops even past the bit limit
+  ram_1rw_check #(
+      .NAME ("1rw 600x8 flops past the bit limit"),
+      .WIDTH(600),
+      .DEPTH(8)
+  ) ram_1rw_shallow (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[6]),
+      .errors(ram_errors[6])
+  );
+
+  ram_1r1w_check #(
+      .NAME   ("1r1w 612x8 flops past the bit limit"),
+      .WIDTH  (612),
+      .DEPTH  (8),
+      .WMASK_W(4)
+  ) ram_1r1w_shallow (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[7]),
+      .errors(ram_errors[7])
+  );
+
+  ram_2r1w_check #(
+      .NAME   ("2r1w 528x8 flops"),
+      .WIDTH  (528),
+      .DEPTH  (8),
+      .WMASK_W(16)
+  ) ram_2r1w_flops (
+      .clk   (clk),
+      .start (ram_start),
+      .done  (ram_done[8]),
+      .errors(ram_errors[8])
+  );
+
   task automatic test_ram();
     ram_start = 1'b1;
-    wait (ram_done[0] && ram_done[1] && ram_done[2] && ram_done[3] && ram_done[4] && ram_done[5]);
+    wait (ram_done[0] && ram_done[1] && ram_done[2] && ram_done[3] && ram_done[4] && ram_done[5] &&
+          ram_done[6] && ram_done[7] && ram_done[8]);
     report("ram 1rw in flops", ram_errors[0]);
     report("ram 1rw on fakeram tiles", ram_errors[1]);
     report("ram 1r1w in flops", ram_errors[2]);
     report("ram 1r1w on 32x46 register files", ram_errors[3]);
     report("ram 1r1w on 64x64 register files", ram_errors[4]);
     report("ram 1r1w on 128x64 register files", ram_errors[5]);
+    report("ram 1rw of eight entries in flops", ram_errors[6]);
+    report("ram 1r1w of eight entries in flops", ram_errors[7]);
+    report("ram 2r1w, both read ports", ram_errors[8]);
   endtask
 
   // ---------------------------------------------------------------------
   // RAM-backed FIFOs cycle by cycle against the flop FIFO
 
   logic ram_fifo_start;
-  logic ram_fifo_done  [4];
-  int   ram_fifo_errors[4];
+  logic ram_fifo_done  [5];
+  int   ram_fifo_errors[5];
 
   ram_fifo_check #(
-      .NAME ("ram fifo 16x5 regfile 32x46"),
+      .NAME ("ram fifo 16x5 flops"),
       .WIDTH(16),
       .DEPTH(5)
   ) ram_fifo_small (
@@ -510,7 +550,7 @@ module tb_common;
   );
 
   ram_fifo_check #(
-      .NAME ("ram fifo 348x8 regfile 32x46"),
+      .NAME ("ram fifo 348x8 flops"),
       .WIDTH(348),
       .DEPTH(8)
   ) ram_fifo_flit (
@@ -547,14 +587,28 @@ module tb_common;
       .errors(ram_fifo_errors[3])
   );
 
+  ram_fifo_check #(
+      .NAME ("ram fifo 348x9 regfile 32x46"),
+      .WIDTH(348),
+      .DEPTH(9)
+  ) ram_fifo_nine (
+      .clk   (clk),
+      .rst   (rst),
+      .start (ram_fifo_start),
+      .done  (ram_fifo_done[4]),
+      .errors(ram_fifo_errors[4])
+  );
+
   task automatic test_ram_fifo();
     ram_fifo_start = 1'b1;
-    wait (ram_fifo_done[0] && ram_fifo_done[1] && ram_fifo_done[2] && ram_fifo_done[3]);
-    report("ram fifo matches flop fifo, 16x5 on a register file", ram_fifo_errors[0]);
-    report("ram fifo matches flop fifo, 348x8 on register files", ram_fifo_errors[1]);
+    wait (ram_fifo_done[0] && ram_fifo_done[1] && ram_fifo_done[2] && ram_fifo_done[3] &&
+          ram_fifo_done[4]);
+    report("ram fifo matches flop fifo, 16x5 in flops", ram_fifo_errors[0]);
+    report("ram fifo matches flop fifo, 348x8 in flops", ram_fifo_errors[1]);
     report("ram fifo matches flop fifo, 39x32 in flops", ram_fifo_errors[2]);
     report("ram fifo without bypass matches flop fifo, 598x16 on register files",
            ram_fifo_errors[3]);
+    report("ram fifo matches flop fifo, 348x9 on register files", ram_fifo_errors[4]);
   endtask
 
   // ---------------------------------------------------------------------
