@@ -79,6 +79,11 @@ module                     ports
                            covering ``WIDTH/WMASK_W`` bits). A read and a
                            write of the same address in one cycle return the
                            old data.
+``bbl_ram_2r1w``           ``WIDTH``, ``DEPTH``, ``WMASK_W``; the ports of
+                           ``bbl_ram_1r1w`` and a second read port
+                           ``rd2_en``, ``rd2_addr``, ``rd2_data`` with the
+                           same timing. Always flops, for eight entries or
+                           fewer.
 ``bbl_ram_fifo``           ``WIDTH``, ``DEPTH``, ``FLOP_LIMIT`` (0),
                            ``BYPASS`` (1); the ports of ``bbl_fifo``, with the
                            same cycle behaviour. The entries are in a
@@ -90,9 +95,13 @@ module                     ports
                            (uncorrectable), ``syndrome``.
 =========================  ====================================================
 
-Arrays of more than ``FLOP_LIMIT`` bits map to the ASAP7 macros when the
-synthesis define ``BBL_ASAP7_MACROS`` is set. Without it the wrappers use
-behavioural models. The tests of the common primitives and of the memory unit
+Arrays of more than ``FLOP_LIMIT`` bits and more than eight entries map to
+the ASAP7 macros when the synthesis define ``BBL_ASAP7_MACROS`` is set. An
+array of eight entries or fewer is always kept in flops, because it would use
+only a few rows of each register file, and a 32x46 file with its halo takes
+more floor than the same bits in flops. Without the define the wrappers use
+behavioural models. The flop arrays keep the read timing of the macros: read
+data is registered and valid in the cycle after the read enable. The tests of the common primitives and of the memory unit
 set the define and use the macro models in ``dv/unit/common/``, which follow
 the LEF pin lists and give undefined read data after a cycle without a read.
 
@@ -981,12 +990,15 @@ Accelerator cache
 ``bbl_acc_issue`` picks one operation and reads the tags and word states of
 its set. The order is the reset walk, an install, a forward, a write-through
 re-send, a buffer write-out, a ``CTRL.FLUSH`` set visit, and then the epoch
-sweep and datapath requests in turn. In P1 ``bbl_acc_lookup`` compares the
-tags, decides the protocol action, writes tags and states, reads or writes
-the data array, reads the write-coalescing buffer and the write-back copies,
-and allocates MSHR entries. In P2 ``bbl_acc_finish`` builds the completion
-word, the atomic result, the install row, the request flit and the response
-job from the rows read in P1.
+sweep and datapath requests in turn. In P1 ``bbl_acc_lookup`` decides the
+protocol action, writes tags and states, reads or writes the data array,
+reads the write-coalescing buffer and the write-back copies, and allocates
+MSHR entries. It takes the hit, the word states, the victim and the flush
+walk's way from ``bbl_acc_match``, and the answer to a forward (response job,
+state change, write-back copy update) from ``bbl_acc_snoop``. In P2
+``bbl_acc_finish`` builds the completion word, the atomic result, the install
+row, the predicted forward flit and the response job from the rows read in
+P1, and a request header is queued.
 
 An install, a buffer write-out, a flush set visit and an atomic write data or
 make a write-back copy in P2, so the issue stage leaves P1 empty behind each
@@ -998,11 +1010,12 @@ written.
 Storage
 ~~~~~~~
 
-Storage that is read by index sits in register files behind
-``bbl_ram_1r1w``. Fields that are compared or updated in every cycle stay in
-flops. Each line of data is held once: a request or response flit is queued
-whole in a register file, and the write-back copies are the only copy of an
-evicted line.
+The data array and the tag and state arrays sit in register files behind
+``bbl_ram_1r1w``. Every other array holds eight entries or fewer and is kept
+in flops by the same wrappers. Each line of data is held once. The request
+queue holds headers only, and the data of a ReqWB or a write-through is read
+from the write-back copy or the coalescing buffer entry when the header
+leaves the queue.
 
 =======================  ===============  ==============  ==========================
 storage                  entries x bits   kept in         read
@@ -1011,19 +1024,21 @@ data array               256 x 528        register file   by set and way in P1
 tags, word states        64 x 112,        register files  by set in P0
                          64 x 256
 replacement bits         64 x 3           flops           by set in P1
-MSHR line buffer         8 x 528          register file   by entry in P1
-MSHR install fields      8 x 49           register file   by the entry chosen in P0
+MSHR line buffer         8 x 528          flops           by entry in P1
+MSHR install fields      8 x 49           flops           by the entry chosen in P0
 MSHR lines and masks     8 x 154          flops           compared every cycle
-buffer data              8 x 512          register file   by entry in P1, one word
-                                                          written per store
+buffer data              8 x 512          flops           by entry in P1, one word
+                                                          written per store, and by
+                                                          the request queue
 buffer lines and masks   8 x 52           flops           compared every cycle
-write-back copies        16 x (4 x 33)    register files  one bank per word, each
-                                                          word by its own copy
-datapath payload         8 x 70           register file   next issue entry
-request queue            4 x 612          register file   head
-response job queue       4 x 632          register file   head
-forward queue            4 x 331          register file   head
-forward injection queue  2 x 612          register file   head, ``PRED_EN`` 1 only
+write-back copies        16 x (4 x 33)    flops           one bank per word, each
+                                                          word by its own copy, and
+                                                          whole by the request queue
+datapath payload         8 x 70           flops           next issue entry
+request queue            4 x 65           flops           head
+response job queue       4 x 632          flops           head
+forward queue            4 x 331          flops           head
+forward injection queue  2 x 612          flops           head, ``PRED_EN`` 1 only
 deferred forwards        8 x 82           flops           by ready entry
 =======================  ===============  ==============  ==========================
 
@@ -1038,18 +1053,44 @@ An entry is never picked in the cycle it is allocated.
 Queues
 ~~~~~~
 
-The four queues are ``bbl_ram_fifo`` queues, so a place costs a register-file
-row and no flops. P1 claims a place before it pushes in P2, counting the
-queue, the push in P2 and, for the request queue, a retry taken in the same
-cycle. One push per cycle while the link sends one message per cycle needs
-three places: the head that leaves in the cycle, the push in P2 and the push
-that P1 decides. The request queue has a fourth place for the retry, and the
-response job queue a fourth that keeps P1 going while the head job sends its
-second flit. The forward queue takes every flit that the link has a credit
-for, so its depth is ``BBL_FWD_CREDITS`` (4). The forward injection queue
-takes only predicted forwards, at most one per read miss or buffer
-write-out, and has two places. A P1 operation that finds no place waits or
-is retried, as for any other resource.
+P1 claims a place in a queue before it pushes in P2, counting the queue, the
+push in P2 and, for the request queue, a retry taken in the same cycle. One
+push per cycle while the link sends one message per cycle needs three places:
+the head that leaves in the cycle, the push in P2 and the push that P1
+decides. The request queue has a fourth place for the retry, and the response
+job queue a fourth that keeps P1 going while the head job sends its second
+flit. The forward queue takes every flit that the link has a credit for, so
+its depth is ``BBL_FWD_CREDITS`` (4). The forward injection queue takes only
+predicted forwards, at most one per read miss or buffer write-out, and has
+two places. A P1 operation that finds no place waits or is retried, as for
+any other resource.
+
+A request that finds the request queue and its fetch stage empty and the
+send stage free goes from P2 straight into the send stage, with the data that
+P2 read, and is on the link in the next cycle. Any other request queues its
+header (type, line, mask, transaction, data source and buffer entry). A
+header leaves the queue for a fetch stage, which reads its write-back copy or
+coalescing buffer entry through the second read port of that array. The next
+cycle the flit is built from the header and the row and is held in the send
+stage until the link takes it, and one flit can leave in every cycle. The
+data cannot change while the header waits. A write-back copy is freed only by the FwdWBAck or
+RspErr that answers its ReqWB, and a store to a buffer entry in flight is
+refused until the install that answers its write-through releases it. A
+write-back copy is written in the cycle its header is queued, and the fetch
+stage reads it at the earliest one cycle later.
+
+Every flit output (``m_req_flit``, ``m_rsp_flit``, ``m_fwd_flit``) comes from
+the send stage register of its queue, which feeds the ``valid`` of the
+credit sender. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered in every
+cycle of an APB transfer before its last, which APB allows because the
+address is held from the setup phase, so a read returns the value of the
+register one cycle before the transfer ends. ``s_dp_ready``, the forward
+``rx_ready``, ``quiesce_ack`` and the ``m_dp_`` outputs come from flops. The
+registered ``s_dp_ready`` takes a ``CTRL.FLUSH`` start into account one cycle
+ahead, so it is low in the first cycle of the flush. Two inputs still gate
+outputs directly: ``rst`` holds every ready and ``tx_ready`` low from the
+first cycle of reset, and ``quiesce_req`` closes ``s_dp_ready`` in the cycle
+it rises, because no datapath request may be taken while it is high.
 
 With ``PRED_EN`` 0 the forward injection queue, the prediction fields of
 ``CONFIG`` and the P2 target of a predicted forward are not built, and the

@@ -35,7 +35,9 @@ module bbl_acc_cache_sva #(
     input logic                        mshr_empty,
     input logic                        wcb_empty,
     input logic                        fwdq_push,
-    input logic [                 1:0] fwdq_count
+    input logic [                 1:0] fwdq_count,
+    input logic                        fwd_rx_ready,
+    input logic                        fwd_stop_reg
 );
 
   logic [ `BBL_NODE_W-1:0] fwd_src;
@@ -105,6 +107,10 @@ module bbl_acc_cache_sva #(
   quiesce_stops_datapath :
   assert property (@(posedge clk) disable iff (rst) quiesce_req |-> !s_dp_ready);
 
+  // The registered rx_ready is the link's own, closed by the quiesce stop
+  rx_ready_follows_link :
+  assert property (@(posedge clk) s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
+
 endmodule
 
 bind bbl_acc_cache bbl_acc_cache_sva #(
@@ -140,5 +146,7 @@ bind bbl_acc_cache bbl_acc_cache_sva #(
     .mshr_empty    (mshr_empty),
     .wcb_empty     (wcb_empty),
     .fwdq_push     (fwdq_push),
-    .fwdq_count    (fwdq_count)
+    .fwdq_count    (fwdq_count),
+    .fwd_rx_ready  (fwd_rx_ready),
+    .fwd_stop_reg  (fwd_stop_reg)
 );

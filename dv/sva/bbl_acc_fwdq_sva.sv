@@ -13,7 +13,10 @@ module bbl_acc_fwdq_sva (
     input logic                        need_high,
     input logic                        low_sent_reg,
     input logic                        m_fwd_valid,
-    input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit
+    input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
+    input logic                        load,
+    input logic [`BBL_HALF_FLIT_W-1:0] flit,
+    input logic                        send_valid_reg
 );
 
   logic [`BBL_MSG_W-1:0] flit_type;
@@ -37,8 +40,20 @@ module bbl_acc_fwdq_sva (
   // A FwdReqV is one flit with half 0 and no payload
   read_one_flit :
   assert property (@(posedge clk) disable iff (rst) m_fwd_valid && flit_type == `BBL_FWD_REQ_V |->
-                   !m_fwd_flit[`BBL_HDR_HALF_BIT] && head_pop &&
+                   !m_fwd_flit[`BBL_HDR_HALF_BIT] &&
                    m_fwd_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_DATA_LSB] == 0);
+
+  read_pops :
+  assert property (@(posedge clk) disable iff (rst) load &&
+                   flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] == `BBL_FWD_REQ_V |-> head_pop);
+
+  // The send stage holds its flit until the link takes it
+  stage_holds :
+  assert property (@(posedge clk) disable iff (rst) send_valid_reg && !m_fwd_valid |=>
+                   send_valid_reg && $stable(m_fwd_flit));
+
+  sent_from_stage :
+  assert property (@(posedge clk) disable iff (rst) m_fwd_valid |-> send_valid_reg);
 
   // The high half of a two-flit forward follows its low half
   halves_together :
@@ -46,21 +61,24 @@ module bbl_acc_fwdq_sva (
                    head_valid && head_type == `BBL_FWD_WTFWD && need_high);
 
   high_after_low :
-  assert property (@(posedge clk) disable iff (rst) m_fwd_valid && !head_pop |->
-                   !m_fwd_flit[`BBL_HDR_HALF_BIT] ##1 low_sent_reg);
+  assert property (@(posedge clk) disable iff (rst) load && !head_pop |->
+                   !flit[`BBL_HDR_HALF_BIT] ##1 low_sent_reg);
 
 endmodule
 
 bind bbl_acc_fwdq bbl_acc_fwdq_sva fwdq_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .push_valid  (push_valid),
-    .push_ready  (push_ready),
-    .head_valid  (head_valid),
-    .head_pop    (head_pop),
-    .head_type   (head_type),
-    .need_high   (need_high),
-    .low_sent_reg(low_sent_reg),
-    .m_fwd_valid (m_fwd_valid),
-    .m_fwd_flit  (m_fwd_flit)
+    .clk           (clk),
+    .rst           (rst),
+    .push_valid    (push_valid),
+    .push_ready    (push_ready),
+    .head_valid    (head_valid),
+    .head_pop      (head_pop),
+    .head_type     (head_type),
+    .need_high     (need_high),
+    .low_sent_reg  (low_sent_reg),
+    .m_fwd_valid   (m_fwd_valid),
+    .m_fwd_flit    (m_fwd_flit),
+    .load          (load),
+    .flit          (flit),
+    .send_valid_reg(send_valid_reg)
 );

@@ -228,6 +228,7 @@ module bbl_acc_cache #(
   wire [     `BBL_MASK_W-1:0] p2_req_mask;
   wire [      `BBL_TXN_W-1:0] p2_req_txn;
   wire [                 1:0] p2_req_src;
+  wire [           IDX_W-1:0] p2_req_buffer;
   wire                        p2_req_fwd;
   wire [    `BBL_AGENT_W-1:0] p2_req_target;
   wire                        p2_wb;
@@ -260,7 +261,10 @@ module bbl_acc_cache #(
   wire [     `BBL_MASK_W-1:0] p2_data_wr_mask;
   wire [           ROW_W-1:0] p2_data_wr_row;
   wire                        p2_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the forward queue reads the header, where prediction is built
   wire [ `BBL_REQ_FLIT_W-1:0] p2_req_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        wb_alloc_en;
   wire [            WB_W-1:0] wb_alloc_idx;
   wire [`BBL_LINE_ADDR_W-1:0] wb_alloc_line;
@@ -366,7 +370,6 @@ module bbl_acc_cache #(
   wire                        fwd_defer_ok;
   wire                        fwd_freed;
   wire                        fwd_empty;
-  wire                        fwd_rx_ready;
   wire                        fwd_tx_gated;
   reg                         fwd_stop_reg;
   reg                         quiesce_ack_reg;
@@ -388,15 +391,25 @@ module bbl_acc_cache #(
 
   // Request injection
   wire                        req_push;
-  reg  [ `BBL_REQ_FLIT_W-1:0] req_push_flit;
+  reg  [      `BBL_MSG_W-1:0] req_push_type;
+  reg  [`BBL_LINE_ADDR_W-1:0] req_push_line;
+  reg  [     `BBL_MASK_W-1:0] req_push_mask;
+  reg  [      `BBL_TXN_W-1:0] req_push_txn;
+  reg  [                 1:0] req_push_src;
+  reg  [           IDX_W-1:0] req_push_buffer;
+  reg  [     `BBL_LINE_W-1:0] req_push_data;
+  reg  [     `BBL_MASK_W-1:0] req_push_poison;
   wire                        req_fifo_ready;
-  wire                        req_head_valid;
+  wire                        reqq_empty;
   wire [   QUEUE_COUNT_W-1:0] req_count;
-  wire                        req_send_ready;
+  wire [           IDX_W-1:0] send_wcb_idx;
+  wire [     `BBL_LINE_W-1:0] send_wcb_row;
+  wire [            WB_W-1:0] send_wb_idx;
+  wire [           ROW_W-1:0] send_wb_row;
+  reg                         fwd_open_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link state and counts are seen only by the checkers
-  wire                        req_link_up;
-  wire [                 3:0] req_credits;
+  wire                        fwd_rx_ready;
   wire                        fwd_in_link_up;
   wire                        rsp_in_link_up;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -472,7 +485,8 @@ module bbl_acc_cache #(
       .rst             (rst),
       .s_dp_valid      (s_dp_valid),
       .s_dp_ready      (s_dp_ready),
-      .s_dp_hold       (quiesce_req || flush_busy),
+      .s_dp_hold       (quiesce_req || flush_start || flush_busy),
+      .s_dp_stop       (quiesce_req),
       .s_dp_op         (s_dp_op),
       .s_dp_addr       (s_dp_addr),
       .s_dp_wdata      (s_dp_wdata),
@@ -742,6 +756,7 @@ module bbl_acc_cache #(
       .p2_req_mask       (p2_req_mask),
       .p2_req_txn        (p2_req_txn),
       .p2_req_src        (p2_req_src),
+      .p2_req_buffer     (p2_req_buffer),
       .p2_req_fwd        (p2_req_fwd),
       .p2_req_target     (p2_req_target),
       .p2_wb             (p2_wb),
@@ -935,6 +950,8 @@ module bbl_acc_cache #(
       .read_en       (wcb_read_en),
       .read_idx      (wcb_read_idx),
       .read_row      (wcb_row),
+      .send_read_idx (send_wcb_idx),
+      .send_read_row (send_wcb_row),
       .drain         (wcb_drain || flush_drain),
       .evict         (wcb_evict),
       .line_flush    (wcb_line_flush),
@@ -955,26 +972,28 @@ module bbl_acc_cache #(
       .ENTRIES(WB_N),
       .IDX_W  (WB_W)
   ) wb (
-      .clk        (clk),
-      .rst        (rst),
-      .lookup_line(p1_line),
-      .lookup_mask(copy_mask),
-      .free_any   (wb_free_any),
-      .free_idx   (wb_free_idx),
-      .free_count (wb_free_count),
-      .clear_en   (wb_clear_en),
-      .clear_mask (wb_clear_mask),
-      .ack_en     (wb_ack_en),
-      .ack_idx    (wb_ack_idx),
-      .fail_en    (wb_fail),
-      .fail_idx   (wb_fail_idx),
-      .alloc_en   (wb_alloc_en),
-      .alloc_idx  (wb_alloc_idx),
-      .alloc_line (wb_alloc_line),
-      .alloc_mask (wb_alloc_mask),
-      .alloc_row  (wb_alloc_row),
-      .read_row   (copy_row),
-      .empty      (wb_empty)
+      .clk          (clk),
+      .rst          (rst),
+      .lookup_line  (p1_line),
+      .lookup_mask  (copy_mask),
+      .free_any     (wb_free_any),
+      .free_idx     (wb_free_idx),
+      .free_count   (wb_free_count),
+      .clear_en     (wb_clear_en),
+      .clear_mask   (wb_clear_mask),
+      .ack_en       (wb_ack_en),
+      .ack_idx      (wb_ack_idx),
+      .fail_en      (wb_fail),
+      .fail_idx     (wb_fail_idx),
+      .alloc_en     (wb_alloc_en),
+      .alloc_idx    (wb_alloc_idx),
+      .alloc_line   (wb_alloc_line),
+      .alloc_mask   (wb_alloc_mask),
+      .alloc_row    (wb_alloc_row),
+      .read_row     (copy_row),
+      .send_read_idx(send_wb_idx),
+      .send_read_row(send_wb_row),
+      .empty        (wb_empty)
   );
 
   // A slot is spare when it is free, not promised to an ownership request,
@@ -1028,8 +1047,10 @@ module bbl_acc_cache #(
       .link_up    (fwd_in_link_up)
   );
 
+  // Drive rx_ready from a flop that follows the link's own rx_ready and the
+  // quiesce stop together; the link is ready from the first cycle after reset
   assign fwd_tx_gated   = s_fwd_tx_ready && !fwd_stop_reg;
-  assign s_fwd_rx_ready = fwd_rx_ready && !fwd_stop_reg;
+  assign s_fwd_rx_ready = fwd_open_reg && !rst;
 
   // Response ejection: every flit is taken the cycle after it arrives
   bbl_credit_rx #(
@@ -1106,52 +1127,58 @@ module bbl_acc_cache #(
   assign retry_take = retry_valid && !p2_req_valid && req_fifo_ready;
   assign req_push   = (p2_req_valid && !p2_req_fwd) || retry_take;
 
+  // Queue the header alone, with the buffer that holds its data
   always @* begin
-    req_push_flit = p2_req_flit;
+    req_push_type   = p2_req_type;
+    req_push_line   = p2_req_line;
+    req_push_mask   = p2_req_mask;
+    req_push_txn    = p2_req_txn;
+    req_push_src    = p2_req_src;
+    req_push_buffer = p2_req_buffer;
+    req_push_data   = p2_req_flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB];
+    req_push_poison = p2_req_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB];
     if (!p2_req_valid) begin
-      req_push_flit = {`BBL_REQ_FLIT_W{1'b0}};
-      req_push_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = retry_type;
-      req_push_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
-      req_push_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {
-        1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, retry_line[`BBL_SLICE_W-1:0]
-      };
-      req_push_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = retry_line;
-      req_push_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = retry_mask;
-      req_push_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = agent_id;
-      req_push_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = {{(`BBL_TXN_W - IDX_W) {1'b0}}, retry_idx};
+      req_push_type   = retry_type;
+      req_push_line   = retry_line;
+      req_push_mask   = retry_mask;
+      req_push_txn    = {{(`BBL_TXN_W - IDX_W) {1'b0}}, retry_idx};
+      req_push_src    = 2'd0;
+      req_push_buffer = {IDX_W{1'b0}};
+      req_push_data   = {`BBL_LINE_W{1'b0}};
+      req_push_poison = {`BBL_MASK_W{1'b0}};
     end
   end
 
-  bbl_ram_fifo #(
-      .WIDTH(`BBL_REQ_FLIT_W),
-      .DEPTH(REQ_DEPTH)
-  ) req_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(req_push),
-      .s_data (req_push_flit),
-      .s_ready(req_fifo_ready),
-      .m_valid(req_head_valid),
-      .m_data (m_req_flit),
-      .m_ready(req_send_ready),
-      .count  (req_count)
-  );
-
-  bbl_credit_tx #(
-      .POOLS  (1),
-      .CREDITS(REQ_CREDITS)
-  ) req_link (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (req_head_valid),
-      .s_pool    (1'b0),
-      .s_ready   (req_send_ready),
-      .m_valid   (m_req_valid),
-      .m_tx_ready(m_req_tx_ready),
-      .m_credit  (m_req_credit),
-      .m_rx_ready(m_req_rx_ready),
-      .link_up   (req_link_up),
-      .credits   (req_credits)
+  bbl_acc_reqq #(
+      .DEPTH  (REQ_DEPTH),
+      .CREDITS(REQ_CREDITS),
+      .IDX_W  (IDX_W),
+      .WB_W   (WB_W)
+  ) reqq (
+      .clk           (clk),
+      .rst           (rst),
+      .agent_id      (agent_id),
+      .s_valid       (req_push),
+      .s_ready       (req_fifo_ready),
+      .s_type        (req_push_type),
+      .s_line        (req_push_line),
+      .s_mask        (req_push_mask),
+      .s_txn         (req_push_txn),
+      .s_src         (req_push_src),
+      .s_buffer      (req_push_buffer),
+      .s_data        (req_push_data),
+      .s_poison      (req_push_poison),
+      .count         (req_count),
+      .wcb_read_idx  (send_wcb_idx),
+      .wcb_read_row  (send_wcb_row),
+      .wb_read_idx   (send_wb_idx),
+      .wb_read_row   (send_wb_row),
+      .m_req_valid   (m_req_valid),
+      .m_req_flit    (m_req_flit),
+      .m_req_tx_ready(m_req_tx_ready),
+      .m_req_credit  (m_req_credit),
+      .m_req_rx_ready(m_req_rx_ready),
+      .empty         (reqq_empty)
   );
 
   // Forward injection, idle where prediction is not built
@@ -1190,16 +1217,18 @@ module bbl_acc_cache #(
   // Quiesce: take no datapath request, close the forward link once nothing is
   // outstanding (a write-back still needs its FwdWBAck), then finish forwards
   assign quiet = dpq_empty && !issue_busy && !p2_valid && mshr_empty && wb_empty &&
-                 !req_head_valid && fwdq_empty && !init_busy && !flush_busy;
+                 reqq_empty && fwdq_empty && !init_busy && !flush_busy;
   assign idle = quiet && fwd_empty && rspq_empty && !rsp_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       fwd_stop_reg    <= 1'b0;
+      fwd_open_reg    <= 1'b0;
       quiesce_ack_reg <= 1'b0;
       idle_reg        <= 1'b0;
     end else begin
       fwd_stop_reg    <= quiesce_req && (fwd_stop_reg || quiet);
+      fwd_open_reg    <= !(quiesce_req && (fwd_stop_reg || quiet));
       quiesce_ack_reg <= quiesce_req && fwd_stop_reg && idle;
       idle_reg        <= idle;
     end

@@ -15,6 +15,7 @@ module bbl_acc_dpq #(
     input  wire                        s_dp_valid,
     output wire                        s_dp_ready,
     input  wire                        s_dp_hold,
+    input  wire                        s_dp_stop,
     input  wire [                 2:0] s_dp_op,
     /* verilator lint_off UNUSEDSIGNAL */
     // Byte offset of a word-aligned address
@@ -107,6 +108,7 @@ module bbl_acc_dpq #(
   wire    [          IDX_W-1:0] head_idx;
   wire    [          IDX_W-1:0] tail_idx;
   wire    [          PTR_W-1:0] used;
+  wire    [          PTR_W-1:0] used_next;
   wire                          accept;
   wire                          issue_at_head;
   wire                          head_done;
@@ -124,7 +126,7 @@ module bbl_acc_dpq #(
   integer                       entry;
 
   assign used          = tail_reg - head_reg;
-  assign s_dp_ready    = ready_reg && !rst && !s_dp_hold && (used != FULL_COUNT);
+  assign s_dp_ready    = ready_reg && !rst && !s_dp_stop;
   assign accept        = s_dp_valid && s_dp_ready;
   assign head_idx      = head_reg[IDX_W-1:0];
   assign tail_idx      = tail_reg[IDX_W-1:0];
@@ -211,6 +213,10 @@ module bbl_acc_dpq #(
     end
   end
 
+  // Open the port for the next cycle from a flop. A hold counts from the
+  // cycle after it is seen; the stop input closes the port at once.
+  assign used_next = used + {{(PTR_W - 1) {1'b0}}, accept} - {{(PTR_W - 1) {1'b0}}, pop};
+
   // Move the pointers
   always @(posedge clk) begin
     if (rst) begin
@@ -220,7 +226,7 @@ module bbl_acc_dpq #(
       tail_reg    <= {PTR_W{1'b0}};
       backoff_reg <= {BACKOFF_W{1'b0}};
     end else begin
-      ready_reg <= 1'b1;
+      ready_reg <= !s_dp_hold && (used_next != FULL_COUNT);
       if (accept) begin
         tail_reg <= tail_reg + 1'b1;
       end

@@ -15,7 +15,7 @@ module bbl_acc_fwdq #(
     output wire [         COUNT_W-1:0] count,
     // Forward injection link
     output wire                        m_fwd_valid,
-    output reg  [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
+    output wire [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
     output wire                        m_fwd_tx_ready,
     input  wire                        m_fwd_credit,
     input  wire                        m_fwd_rx_ready,
@@ -36,6 +36,10 @@ module bbl_acc_fwdq #(
   reg                        low_sent_reg;
   wire                       half;
   wire                       last;
+  reg  [`BBL_HALF_FLIT_W-1:0] flit;
+  reg                         send_valid_reg;
+  reg  [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
+  wire                        load;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link state and readiness are seen only by the checkers
   wire                       push_ready;
@@ -70,20 +74,40 @@ module bbl_acc_fwdq #(
   assign last = half || !need_high;
 
   always @* begin
-    m_fwd_flit = {`BBL_HALF_FLIT_W{1'b0}};
-    m_fwd_flit[`BBL_HDR_W-1:0] = head_flit[`BBL_HDR_W-1:0];
-    m_fwd_flit[`BBL_HDR_HALF_BIT] = half;
+    flit = {`BBL_HALF_FLIT_W{1'b0}};
+    flit[`BBL_HDR_W-1:0] = head_flit[`BBL_HDR_W-1:0];
+    flit[`BBL_HDR_HALF_BIT] = half;
     if (half) begin
-      m_fwd_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] =
+      flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] =
           head_flit[`BBL_REQ_DATA_LSB+`BBL_HALF_W+:`BBL_HALF_W];
-      m_fwd_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] =
+      flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] =
           head_flit[`BBL_REQ_POISON_LSB+HALF_POISON_W+:HALF_POISON_W];
     end else begin
-      m_fwd_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] = head_flit[`BBL_REQ_DATA_LSB+:`BBL_HALF_W];
-      m_fwd_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] =
-          head_flit[`BBL_REQ_POISON_LSB+:HALF_POISON_W];
+      flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] = head_flit[`BBL_REQ_DATA_LSB+:`BBL_HALF_W];
+      flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] = head_flit[`BBL_REQ_POISON_LSB+:HALF_POISON_W];
     end
   end
+
+  // Hold the flit in the send stage, so the link sees only flops
+  assign load = head_valid && (!send_valid_reg || m_fwd_valid);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      send_valid_reg <= 1'b0;
+    end else if (load) begin
+      send_valid_reg <= 1'b1;
+    end else if (m_fwd_valid) begin
+      send_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      send_flit_reg <= flit;
+    end
+  end
+
+  assign m_fwd_flit = send_flit_reg;
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -91,7 +115,7 @@ module bbl_acc_fwdq #(
   ) link (
       .clk       (clk),
       .rst       (rst),
-      .s_valid   (head_valid),
+      .s_valid   (send_valid_reg),
       .s_pool    (1'b0),
       .s_ready   (send_ready),
       .m_valid   (m_fwd_valid),
@@ -102,17 +126,17 @@ module bbl_acc_fwdq #(
       .credits   (credits)
   );
 
-  assign head_pop = m_fwd_valid && last;
+  assign head_pop = load && last;
 
   // Remember the low half of a two-flit forward
   always @(posedge clk) begin
     if (rst) begin
       low_sent_reg <= 1'b0;
-    end else if (m_fwd_valid) begin
+    end else if (load) begin
       low_sent_reg <= !last;
     end
   end
 
-  assign empty = !head_valid;
+  assign empty = !head_valid && !send_valid_reg;
 
 endmodule

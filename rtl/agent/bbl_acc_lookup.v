@@ -171,6 +171,7 @@ module bbl_acc_lookup #(
     output reg  [     `BBL_MASK_W-1:0] p2_req_mask,
     output reg  [      `BBL_TXN_W-1:0] p2_req_txn,
     output reg  [                 1:0] p2_req_src,
+    output reg  [           IDX_W-1:0] p2_req_buffer,
     output wire                        p2_req_fwd,
     output wire [    `BBL_AGENT_W-1:0] p2_req_target,
     output reg                         p2_wb,
@@ -213,9 +214,7 @@ module bbl_acc_lookup #(
   localparam [1:0] MISS_FLUSH_WT = 2'd3;
 
   // Word states: Valid carries its epoch in the low bits
-  localparam [3:0] WORD_INVALID = 4'b0000;
   localparam [3:0] WORD_OWNED = 4'b0001;
-  localparam VALID_BIT = 3;
 
   // Completion and request data sources
   localparam [1:0] FROM_NONE = 2'd0;
@@ -225,7 +224,6 @@ module bbl_acc_lookup #(
   localparam [1:0] REQ_FROM_WCB = 2'd1;
   localparam [1:0] REQ_FROM_VICTIM = 2'd2;
 
-  localparam [`BBL_MASK_W-1:0] LOW_HALF = {{`BBL_HALF_WORDS{1'b0}}, {`BBL_HALF_WORDS{1'b1}}};
   localparam [`BBL_TXN_W-1:0] WB_TXN_BASE = 5'd8;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
@@ -233,27 +231,27 @@ module bbl_acc_lookup #(
   wire    [           SET_W-1:0] set;
   wire    [           TAG_W-1:0] tag;
   wire    [                 3:0] valid_code;
-  reg     [            WAYS-1:0] used;
-  reg     [            WAYS-1:0] live;
-  reg     [            WAYS-1:0] hit_ways;
-  reg     [     `BBL_MASK_W-1:0] way_owned            [0:WAYS-1];
-  reg                            hit;
-  reg     [           WAY_W-1:0] hit_way;
-  reg     [         STATE_W-1:0] hit_state;
-  reg     [     `BBL_MASK_W-1:0] owned;
-  reg     [     `BBL_MASK_W-1:0] valid_now;
-  reg     [    WAYS*STATE_W-1:0] swept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Seen only by the checker
+  wire    [            WAYS-1:0] hit_ways;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           hit;
+  wire    [           WAY_W-1:0] hit_way;
+  wire    [         STATE_W-1:0] hit_state;
+  wire    [     `BBL_MASK_W-1:0] owned;
+  wire    [     `BBL_MASK_W-1:0] valid_now;
+  wire    [    WAYS*STATE_W-1:0] swept;
 
-  // Victim
-  reg     [            WAYS-1:0] candidates;
-  reg                            victim_any;
-  reg     [           WAY_W-1:0] victim_way;
-  reg     [           WAY_W-1:0] plru_way;
-  reg                            victim_found;
-  reg     [     `BBL_MASK_W-1:0] victim_owned;
-  reg     [           TAG_W-1:0] victim_tag;
-  reg     [           TAG_W-1:0] clean_tag;
-  reg     [         STATE_W-1:0] clean_state;
+  // Victim and flush walk way
+  wire                           victim_any;
+  wire    [           WAY_W-1:0] victim_way;
+  wire    [     `BBL_MASK_W-1:0] victim_owned;
+  wire    [           TAG_W-1:0] victim_tag;
+  wire                           clean_any;
+  wire    [           WAY_W-1:0] clean_way;
+  wire    [           TAG_W-1:0] clean_tag;
+  wire    [         STATE_W-1:0] clean_state;
+  wire    [     `BBL_MASK_W-1:0] clean_owned;
   reg                            way_write;
   reg     [           WAY_W-1:0] write_way;
 
@@ -265,17 +263,13 @@ module bbl_acc_lookup #(
   wire    [    `BBL_AGENT_W-1:0] write_target;
   wire                           read_predict;
   wire                           write_predict;
-  reg                            clean_any;
-  reg     [           WAY_W-1:0] clean_way;
 
   // Decision scratch
   reg     [     `BBL_MASK_W-1:0] word_bit;
   reg     [     `BBL_MASK_W-1:0] miss_mask;
-  reg     [     `BBL_MASK_W-1:0] pending;
-  reg     [     `BBL_MASK_W-1:0] own_words;
-  reg     [     `BBL_MASK_W-1:0] copy_words;
-  reg     [     `BBL_MASK_W-1:0] give;
-  reg     [     `BBL_MASK_W-1:0] refuse;
+  wire    [     `BBL_MASK_W-1:0] pending;
+  wire    [     `BBL_MASK_W-1:0] own_words;
+  wire    [     `BBL_MASK_W-1:0] copy_words;
   reg     [     `BBL_MASK_W-1:0] install_own;
   reg     [     `BBL_MASK_W-1:0] install_valid;
   reg     [     `BBL_MASK_W-1:0] data_ok;
@@ -285,7 +279,6 @@ module bbl_acc_lookup #(
   reg                            allocate;
   reg                            proceed;
   reg                            evict_owned;
-  reg     [      `BBL_TXN_W-1:0] ack_txn;
   reg                            predict;
 
   // P2 next values
@@ -314,21 +307,33 @@ module bbl_acc_lookup #(
   reg     [    `BBL_AGENT_W-1:0] req_target_next;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                            wb_next;
-  reg                            job_next;
-  reg                            job_a_valid_next;
-  reg     [      `BBL_MSG_W-1:0] job_a_type_next;
-  reg     [     `BBL_NODE_W-1:0] job_a_dst_next;
-  reg     [     `BBL_MASK_W-1:0] job_a_mask_next;
-  reg                            job_a_data_next;
-  reg                            job_b_valid_next;
-  reg     [      `BBL_MSG_W-1:0] job_b_type_next;
-  reg     [     `BBL_NODE_W-1:0] job_b_dst_next;
-  reg     [     `BBL_MASK_W-1:0] job_b_mask_next;
-  reg                            job_b_data_next;
-  reg     [     `BBL_MASK_W-1:0] job_cache_next;
-  reg     [     `BBL_MASK_W-1:0] job_copy_next;
+  wire                           job_next;
+  wire                           job_a_valid_next;
+  wire    [      `BBL_MSG_W-1:0] job_a_type_next;
+  wire    [     `BBL_NODE_W-1:0] job_a_dst_next;
+  wire    [     `BBL_MASK_W-1:0] job_a_mask_next;
+  wire                           job_a_data_next;
+  wire                           job_b_valid_next;
+  wire    [      `BBL_MSG_W-1:0] job_b_type_next;
+  wire    [     `BBL_NODE_W-1:0] job_b_dst_next;
+  wire    [     `BBL_MASK_W-1:0] job_b_mask_next;
+  wire                           job_b_data_next;
+  wire    [     `BBL_MASK_W-1:0] job_cache_next;
+  wire    [     `BBL_MASK_W-1:0] job_copy_next;
 
-  wire    [     `BBL_NODE_W-1:0] requester_node;
+  // Forward answer
+  wire                           answer_accept;
+  wire                           answer_defer;
+  wire                           answer_read;
+  wire                           answer_write;
+  wire    [     `BBL_MASK_W-1:0] answer_write_mask;
+  wire                           answer_state_write;
+  wire    [         STATE_W-1:0] answer_state;
+  wire                           answer_clear;
+  wire    [     `BBL_MASK_W-1:0] answer_clear_mask;
+  wire                           answer_ack;
+  wire    [            WB_W-1:0] answer_ack_idx;
+
   wire                           is_dp;
   wire                           is_install;
   wire                           is_flush;
@@ -387,7 +392,11 @@ module bbl_acc_lookup #(
     end
   endgenerate
 
-  assign requester_node = {1'b0, fwd_req};
+  // A word still in a write-back copy can only be asked about its old owner,
+  // because FwdWBAck follows every earlier forward for it
+  assign copy_words = copy_mask;
+  assign pending = (mshr_hit ? mshr_own_mask : {`BBL_MASK_W{1'b0}}) & ~copy_words;
+  assign own_words = owned & ~pending & ~copy_words;
   assign is_dp = p1_valid && (p1_kind == KIND_DP);
   assign is_install = p1_valid && (p1_kind == KIND_INSTALL);
   assign is_flush = p1_valid && (p1_kind == KIND_FLUSH);
@@ -405,99 +414,81 @@ module bbl_acc_lookup #(
     end
   endfunction
 
-  // Compare tags and decode word states
-  always @* begin
-    hit     = 1'b0;
-    hit_way = {WAY_W{1'b0}};
-    swept   = states;
-    for (way = 0; way < WAYS; way = way + 1) begin
-      used[way]      = (states[way*STATE_W+:STATE_W] != {STATE_W{1'b0}});
-      hit_ways[way]  = used[way] && (tags[way*TAG_W+:TAG_W] == tag);
-      way_owned[way] = {`BBL_MASK_W{1'b0}};
-      live[way]      = 1'b0;
-      for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-        way_owned[way][word] = (states[way*STATE_W+word*4+:4] == WORD_OWNED);
-        if (states[way*STATE_W+word*4+:4] == WORD_OWNED || states[way*STATE_W+word*4+:4] == valid_code) begin
-          live[way] = 1'b1;
-        end
-        if (states[way*STATE_W+word*4+VALID_BIT] &&
-            states[way*STATE_W+word*4+VALID_BIT-1] != epoch[EPOCH_W-1]) begin
-          swept[way*STATE_W+word*4+:4] = WORD_INVALID;
-        end
-      end
-      if (hit_ways[way]) begin
-        hit     = 1'b1;
-        hit_way = way[WAY_W-1:0];
-      end
-    end
-    hit_state = {STATE_W{1'b0}};
-    for (way = 0; way < WAYS; way = way + 1) begin
-      if (hit_way == way[WAY_W-1:0]) begin
-        hit_state = states[way*STATE_W+:STATE_W];
-      end
-    end
-    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-      owned[word]     = hit && (hit_state[word*4+:4] == WORD_OWNED);
-      valid_now[word] = hit && (hit_state[word*4+:4] == valid_code);
-    end
-  end
+  bbl_acc_match #(
+      .WAYS   (WAYS),
+      .WAY_W  (WAY_W),
+      .TAG_W  (TAG_W),
+      .STATE_W(STATE_W),
+      .EPOCH_W(EPOCH_W)
+  ) tag_match (
+      .tag         (tag),
+      .tags        (tags),
+      .states      (states),
+      .plru_bits   (plru_bits),
+      .pinned_ways (pinned_ways),
+      .epoch       (epoch),
+      .hit_ways    (hit_ways),
+      .hit         (hit),
+      .hit_way     (hit_way),
+      .hit_state   (hit_state),
+      .owned       (owned),
+      .valid_now   (valid_now),
+      .swept       (swept),
+      .victim_any  (victim_any),
+      .victim_way  (victim_way),
+      .victim_owned(victim_owned),
+      .victim_tag  (victim_tag),
+      .clean_any   (clean_any),
+      .clean_way   (clean_way),
+      .clean_tag   (clean_tag),
+      .clean_state (clean_state),
+      .clean_owned (clean_owned)
+  );
 
-  // Choose a victim among unpinned ways: empty, then stale, then tree order
-  always @* begin
-    candidates   = ~pinned_ways;
-    victim_any   = (candidates != {WAYS{1'b0}});
-    victim_found = 1'b0;
-    victim_way   = {WAY_W{1'b0}};
-    plru_way     = plru_bits[0] ? {1'b1, plru_bits[2]} : {1'b0, plru_bits[1]};
-    for (way = WAYS - 1; way >= 0; way = way - 1) begin
-      if (candidates[way] && !used[way]) begin
-        victim_found = 1'b1;
-        victim_way   = way[WAY_W-1:0];
-      end
-    end
-    if (!victim_found) begin
-      for (way = WAYS - 1; way >= 0; way = way - 1) begin
-        if (candidates[way] && !live[way]) begin
-          victim_found = 1'b1;
-          victim_way   = way[WAY_W-1:0];
-        end
-      end
-    end
-    if (!victim_found) begin
-      if (candidates[plru_way]) begin
-        victim_way = plru_way;
-      end else begin
-        for (way = WAYS - 1; way >= 0; way = way - 1) begin
-          if (candidates[way]) begin
-            victim_way = way[WAY_W-1:0];
-          end
-        end
-      end
-    end
-    victim_owned = way_owned[victim_way];
-    victim_tag   = {TAG_W{1'b0}};
-    for (way = 0; way < WAYS; way = way + 1) begin
-      if (victim_way == way[WAY_W-1:0]) begin
-        victim_tag = tags[way*TAG_W+:TAG_W];
-      end
-    end
-  end
-
-  // Lowest way that still owns words, for the flush walk
-  always @* begin
-    clean_any   = 1'b0;
-    clean_way   = {WAY_W{1'b0}};
-    clean_tag   = tags[TAG_W-1:0];
-    clean_state = states[STATE_W-1:0];
-    for (way = WAYS - 1; way >= 0; way = way - 1) begin
-      if (used[way] && way_owned[way] != {`BBL_MASK_W{1'b0}}) begin
-        clean_any   = 1'b1;
-        clean_way   = way[WAY_W-1:0];
-        clean_tag   = tags[way*TAG_W+:TAG_W];
-        clean_state = states[way*STATE_W+:STATE_W];
-      end
-    end
-  end
+  bbl_acc_snoop #(
+      .STATE_W(STATE_W),
+      .WB_W   (WB_W),
+      .WB_N   (WB_N)
+  ) snoop (
+      .forward    (is_forward),
+      .type_code  (fwd_type),
+      .src        (fwd_src),
+      .mask       (fwd_mask),
+      .req        (fwd_req),
+      .txn        (fwd_txn),
+      .half       (fwd_half),
+      .defer_ok   (fwd_defer_ok),
+      .own_words  (own_words),
+      .copy_words (copy_words),
+      .pending    (pending),
+      .hit_state  (hit_state),
+      .valid_code (valid_code),
+      .rsp_space  (rsp_space),
+      .accept     (answer_accept),
+      .defer      (answer_defer),
+      .read_en    (answer_read),
+      .write_en   (answer_write),
+      .write_mask (answer_write_mask),
+      .state_write(answer_state_write),
+      .new_state  (answer_state),
+      .clear_en   (answer_clear),
+      .clear_mask (answer_clear_mask),
+      .ack_en     (answer_ack),
+      .ack_idx    (answer_ack_idx),
+      .job        (job_next),
+      .job_a_valid(job_a_valid_next),
+      .job_a_type (job_a_type_next),
+      .job_a_dst  (job_a_dst_next),
+      .job_a_mask (job_a_mask_next),
+      .job_a_data (job_a_data_next),
+      .job_b_valid(job_b_valid_next),
+      .job_b_type (job_b_type_next),
+      .job_b_dst  (job_b_dst_next),
+      .job_b_mask (job_b_mask_next),
+      .job_b_data (job_b_data_next),
+      .job_cache  (job_cache_next),
+      .job_copy   (job_copy_next)
+  );
 
   // Write data: a forwarded half on both halves, or the store word in every
   // lane, with the mask choosing the words
@@ -587,30 +578,10 @@ module bbl_acc_lookup #(
     req_fwd_next         = 1'b0;
     req_target_next      = read_target;
     wb_next              = 1'b0;
-    job_next             = 1'b0;
-    job_a_valid_next     = 1'b0;
-    job_a_type_next      = `BBL_RSP_INV_ACK;
-    job_a_dst_next       = fwd_src;
-    job_a_mask_next      = fwd_mask;
-    job_a_data_next      = 1'b0;
-    job_b_valid_next     = 1'b0;
-    job_b_type_next      = `BBL_RSP_NACK;
-    job_b_dst_next       = requester_node;
-    job_b_mask_next      = {`BBL_MASK_W{1'b0}};
-    job_b_data_next      = 1'b0;
-    job_cache_next       = {`BBL_MASK_W{1'b0}};
-    job_copy_next        = {`BBL_MASK_W{1'b0}};
 
     word_bit             = {`BBL_MASK_W{1'b0}};
     word_bit[p1_word]    = 1'b1;
     miss_mask            = {`BBL_MASK_W{1'b0}};
-    // A word still in a write-back copy can only be asked about its old owner,
-    // because FwdWBAck follows every earlier forward for it
-    copy_words           = copy_mask;
-    pending              = (mshr_hit ? mshr_own_mask : {`BBL_MASK_W{1'b0}}) & ~copy_words;
-    own_words            = owned & ~pending & ~copy_words;
-    give                 = {`BBL_MASK_W{1'b0}};
-    refuse               = {`BBL_MASK_W{1'b0}};
     install_own          = {`BBL_MASK_W{1'b0}};
     install_valid        = {`BBL_MASK_W{1'b0}};
     data_ok              = entry_got_mask & ~entry_err_mask;
@@ -620,7 +591,6 @@ module bbl_acc_lookup #(
     allocate             = 1'b0;
     proceed              = 1'b0;
     evict_owned          = 1'b0;
-    ack_txn              = fwd_txn - WB_TXN_BASE;
     predict              = 1'b0;
 
     // Loads
@@ -876,13 +846,13 @@ module bbl_acc_lookup #(
         req_next      = 1'b1;
         req_type_next = `BBL_REQ_WB;
         req_line_next = {clean_tag, set};
-        req_mask_next = way_owned[clean_way];
+        req_mask_next = clean_owned;
         req_txn_next  = WB_TXN_BASE + {{(`BBL_TXN_W - WB_W) {1'b0}}, wb_free_idx};
         req_src_next  = REQ_FROM_VICTIM;
         wb_next       = 1'b1;
         new_state     = clean_state;
         for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-          if (way_owned[clean_way][word]) begin
+          if (clean_owned[word]) begin
             new_state[word*4+:4] = valid_code;
           end
         end
@@ -895,114 +865,20 @@ module bbl_acc_lookup #(
     // Forwards
     if (is_forward) begin
       fwd_result_valid = 1'b1;
-      job_a_mask_next  = fwd_mask;
-      case (fwd_type)
-        `BBL_FWD_INV: begin
-          if (rsp_space) begin
-            fwd_accept       = 1'b1;
-            job_next         = 1'b1;
-            job_a_valid_next = 1'b1;
-            job_a_type_next  = `BBL_RSP_INV_ACK;
-            job_a_dst_next   = fwd_src;
-          end
-        end
-        `BBL_FWD_WB_ACK: begin
-          fwd_accept = 1'b1;
-          if (ack_txn < WB_N) begin
-            wb_ack_en  = 1'b1;
-            wb_ack_idx = ack_txn[WB_W-1:0];
-          end
-        end
-        `BBL_FWD_REQ_V: begin
-          if (rsp_space) begin
-            // An owner-predicted valid-read is refused in the write-back window
-            give = fwd_mask & (own_words |
-                               (fwd_src[`BBL_NODE_SLICE_BIT] ? copy_words : {`BBL_MASK_W{1'b0}}));
-            refuse = fwd_mask & ~give;
-            fwd_accept = 1'b1;
-            job_next = 1'b1;
-            job_a_valid_next = (give != {`BBL_MASK_W{1'b0}});
-            job_a_type_next = `BBL_RSP_V;
-            job_a_dst_next = requester_node;
-            job_a_mask_next = give;
-            job_a_data_next = 1'b1;
-            job_b_valid_next = (refuse != {`BBL_MASK_W{1'b0}});
-            job_b_mask_next = refuse;
-            job_cache_next = give & own_words;
-            job_copy_next = give & copy_words;
-            data_rd_en = 1'b1;
-          end
-        end
-        `BBL_FWD_REQ_O, `BBL_FWD_REQ_ODATA, `BBL_FWD_RVK_O, `BBL_FWD_REQ_S: begin
-          if ((fwd_mask & pending) != {`BBL_MASK_W{1'b0}}) begin
-            fwd_defer = fwd_defer_ok;
-          end else if (rsp_space) begin
-            fwd_accept       = 1'b1;
-            job_next         = 1'b1;
-            job_a_valid_next = 1'b1;
-            job_a_dst_next   = requester_node;
-            job_a_data_next  = 1'b1;
-            job_cache_next   = fwd_mask & own_words;
-            job_copy_next    = fwd_mask & copy_words;
-            data_rd_en       = 1'b1;
-            wb_clear_en      = ((fwd_mask & copy_words) != {`BBL_MASK_W{1'b0}});
-            wb_clear_mask    = fwd_mask & copy_words;
-            case (fwd_type)
-              `BBL_FWD_REQ_O: begin
-                job_a_type_next = `BBL_RSP_O;
-                job_a_data_next = 1'b0;
-              end
-              `BBL_FWD_REQ_ODATA: begin
-                job_a_type_next = `BBL_RSP_ODATA;
-              end
-              `BBL_FWD_RVK_O: begin
-                job_a_type_next = `BBL_RSP_RVK_O;
-                job_a_dst_next  = fwd_src;
-              end
-              default: begin
-                job_a_type_next  = `BBL_RSP_S;
-                job_b_valid_next = 1'b1;
-                job_b_type_next  = `BBL_RSP_RVK_O;
-                job_b_dst_next   = fwd_src;
-                job_b_mask_next  = fwd_mask;
-                job_b_data_next  = 1'b1;
-              end
-            endcase
-            for (word = 0; word < `BBL_WORDS; word = word + 1) begin
-              if (fwd_mask[word] && own_words[word]) begin
-                if (fwd_type == `BBL_FWD_REQ_O || fwd_type == `BBL_FWD_REQ_ODATA) begin
-                  new_state[word*4+:4] = WORD_INVALID;
-                end else begin
-                  new_state[word*4+:4] = valid_code;
-                end
-              end
-            end
-            if ((fwd_mask & own_words) != {`BBL_MASK_W{1'b0}}) begin
-              tag_wr_en = 1'b1;
-              way_write = 1'b1;
-            end
-          end
-        end
-        `BBL_FWD_WTFWD: begin
-          if (rsp_space) begin
-            give             = fwd_mask & (fwd_half ? ~LOW_HALF : LOW_HALF) & own_words;
-            refuse           = fwd_mask & (fwd_half ? ~LOW_HALF : LOW_HALF) & ~give;
-            fwd_accept       = 1'b1;
-            job_next         = 1'b1;
-            job_a_valid_next = (give != {`BBL_MASK_W{1'b0}});
-            job_a_type_next  = `BBL_RSP_WT;
-            job_a_dst_next   = requester_node;
-            job_a_mask_next  = give;
-            job_b_valid_next = (refuse != {`BBL_MASK_W{1'b0}});
-            job_b_mask_next  = refuse;
-            data_wr_en       = (give != {`BBL_MASK_W{1'b0}});
-            data_wr_mask     = give;
-          end
-        end
-        default: begin
-          fwd_accept = 1'b1;
-        end
-      endcase
+      fwd_accept       = answer_accept;
+      fwd_defer        = answer_defer;
+      data_rd_en       = answer_read;
+      data_wr_en       = answer_write;
+      data_wr_mask     = answer_write_mask;
+      wb_clear_en      = answer_clear;
+      wb_clear_mask    = answer_clear_mask;
+      wb_ack_en        = answer_ack;
+      wb_ack_idx       = answer_ack_idx;
+      new_state        = answer_state;
+      if (answer_state_write) begin
+        tag_wr_en = 1'b1;
+        way_write = 1'b1;
+      end
     end
 
     // Set walk: clear the stale half, or everything after reset
@@ -1059,6 +935,8 @@ module bbl_acc_lookup #(
     p2_req_mask        <= req_mask_next;
     p2_req_txn         <= req_txn_next;
     p2_req_src         <= req_src_next;
+    p2_req_buffer      <= (req_src_next == REQ_FROM_VICTIM) ? {{(IDX_W - WB_W) {1'b0}}, wb_free_idx} :
+                          wcb_read_idx;
     p2_wb_idx          <= wb_free_idx;
     p2_job_a_valid     <= job_a_valid_next;
     p2_job_a_type      <= job_a_type_next;

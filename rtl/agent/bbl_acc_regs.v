@@ -16,9 +16,9 @@ module bbl_acc_regs #(
     input  wire [31:0] s_apb_pwdata,
     input  wire [ 3:0] s_apb_pstrb,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [31:0] s_apb_prdata,
+    output wire [31:0] s_apb_prdata,
     output wire        s_apb_pready,
-    output reg         s_apb_pslverr,
+    output wire        s_apb_pslverr,
     input  wire        status_idle,
     input  wire        status_sweep,
     input  wire        flush_busy,
@@ -48,6 +48,10 @@ module bbl_acc_regs #(
   reg  [         7:0] retry_next;
   reg                 ready_reg;
   reg                 write_error_reg;
+  reg  [        31:0] read_data;
+  reg                 read_error;
+  reg  [        31:0] prdata_reg;
+  reg                 pslverr_reg;
 
   wire                access;
   wire                write;
@@ -97,20 +101,39 @@ module bbl_acc_regs #(
 
   // Read mux and error
   always @* begin
-    s_apb_prdata  = 32'd0;
-    s_apb_pslverr = 1'b0;
+    read_data  = 32'd0;
+    read_error = 1'b0;
     if (hit_config) begin
-      s_apb_prdata = {16'd0, config_word};
+      read_data = {16'd0, config_word};
     end else if (hit_ctrl) begin
-      s_apb_prdata = {23'd0, flush_busy, retry_reg};
+      read_data = {23'd0, flush_busy, retry_reg};
     end else if (hit_status) begin
-      s_apb_prdata = {29'd0, write_error_reg, status_sweep, status_idle};
+      read_data = {29'd0, write_error_reg, status_sweep, status_idle};
     end else if (hit_build) begin
-      s_apb_prdata = build_word;
+      read_data = build_word;
     end else begin
-      s_apb_pslverr = access;
+      read_error = 1'b1;
     end
   end
+
+  // Register the answer in every cycle of a transfer before its last. APB
+  // holds the address from the setup phase on, so the last cycle finds it
+  // ready, read one cycle before the transfer ends.
+  always @(posedge clk) begin
+    if (rst) begin
+      prdata_reg  <= 32'd0;
+      pslverr_reg <= 1'b0;
+    end else if (s_apb_psel && !access) begin
+      prdata_reg  <= read_data;
+      pslverr_reg <= read_error;
+    end else begin
+      prdata_reg  <= 32'd0;
+      pslverr_reg <= 1'b0;
+    end
+  end
+
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -32,7 +32,7 @@ module bbl_acc_rspq #(
     output wire [         COUNT_W-1:0] job_count,
     // Response injection link
     output wire                        m_rsp_valid,
-    output reg  [`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
+    output wire [`BBL_HALF_FLIT_W-1:0] m_rsp_flit,
     output wire                        m_rsp_tx_ready,
     input  wire                        m_rsp_credit,
     input  wire                        m_rsp_rx_ready,
@@ -68,7 +68,10 @@ module bbl_acc_rspq #(
   reg     [     `BBL_MASK_W-1:0] half_mask;
   reg     [     `BBL_HALF_W-1:0] payload;
   reg     [ `BBL_HALF_WORDS-1:0] poison;
-  wire                           send;
+  reg     [`BBL_HALF_FLIT_W-1:0] flit;
+  reg                            send_valid_reg;
+  reg     [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
+  wire                           load;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link state, counts and readiness are seen only by the checkers
   wire                           job_ready;
@@ -168,19 +171,40 @@ module bbl_acc_rspq #(
         end
       end
     end
-    m_rsp_flit = {`BBL_HALF_FLIT_W{1'b0}};
-    m_rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = message[MSG_W-2-:`BBL_MSG_W];
-    m_rsp_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
-    m_rsp_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = message[MSG_W-2-`BBL_MSG_W-:`BBL_NODE_W];
-    m_rsp_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = head_line;
-    m_rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = half_mask;
-    m_rsp_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = head_req;
-    m_rsp_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = head_txn;
-    m_rsp_flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = head_htxn;
-    m_rsp_flit[`BBL_HDR_HALF_BIT] = half;
-    m_rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] = payload;
-    m_rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] = poison;
+    flit = {`BBL_HALF_FLIT_W{1'b0}};
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = message[MSG_W-2-:`BBL_MSG_W];
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = message[MSG_W-2-`BBL_MSG_W-:`BBL_NODE_W];
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = head_line;
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = half_mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = head_req;
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = head_txn;
+    flit[`BBL_HDR_HTXN_MSB:`BBL_HDR_HTXN_LSB] = head_htxn;
+    flit[`BBL_HDR_HALF_BIT] = half;
+    flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB] = payload;
+    flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] = poison;
   end
+
+  // Hold the flit in the send stage, so the link sees only flops
+  assign load = head_valid && (current != 4'b0000) && (!send_valid_reg || m_rsp_valid);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      send_valid_reg <= 1'b0;
+    end else if (load) begin
+      send_valid_reg <= 1'b1;
+    end else if (m_rsp_valid) begin
+      send_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      send_flit_reg <= flit;
+    end
+  end
+
+  assign m_rsp_flit = send_flit_reg;
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -188,7 +212,7 @@ module bbl_acc_rspq #(
   ) link (
       .clk       (clk),
       .rst       (rst),
-      .s_valid   (head_valid && (current != 4'b0000)),
+      .s_valid   (send_valid_reg),
       .s_pool    (1'b0),
       .s_ready   (send_ready),
       .m_valid   (m_rsp_valid),
@@ -199,13 +223,12 @@ module bbl_acc_rspq #(
       .credits   (credits)
   );
 
-  assign send = m_rsp_valid;
-  assign head_pop = head_valid && ((send && ((needed & ~sent_next) == 4'b0000)) || needed == 4'b0000);
+  assign head_pop = head_valid && ((load && ((needed & ~sent_next) == 4'b0000)) || needed == 4'b0000);
 
-  // Mark sent flits and retire the job after its last one
+  // Mark staged flits and retire the job after its last one
   always @* begin
     sent_next = sent_reg;
-    if (send) begin
+    if (load) begin
       sent_next = sent_reg | current;
     end
   end
@@ -220,6 +243,6 @@ module bbl_acc_rspq #(
     end
   end
 
-  assign empty = !head_valid;
+  assign empty = !head_valid && !send_valid_reg;
 
 endmodule

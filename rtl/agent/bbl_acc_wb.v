@@ -34,6 +34,9 @@ module bbl_acc_wb #(
     input  wire [           ROW_W-1:0] alloc_row,
     // Copy data in P2 for the line looked up in P1
     output wire [           ROW_W-1:0] read_row,
+    // Whole copy for a queued ReqWB, one cycle later
+    input  wire [           IDX_W-1:0] send_read_idx,
+    output wire [           ROW_W-1:0] send_read_row,
     output wire                        empty
 );
 
@@ -75,26 +78,28 @@ module bbl_acc_wb #(
     end
   end
 
-  // Keep each word of the copies in its own register file, so that every
-  // word of a row can come from a different copy. A copy is written only in
-  // P2 of an operation that leaves P1 empty, so no read meets the write.
+  // Keep each word of the copies in its own bank, so that every word of a row
+  // can come from a different copy. A copy is written only in P2 of an
+  // operation that leaves P1 empty, so no lookup read meets the write.
   genvar bank;
   generate
     for (bank = 0; bank < `BBL_WORDS; bank = bank + 1) begin : bank_gen
-      bbl_ram_1r1w #(
-          .WIDTH     (LANE_W),
-          .DEPTH     (ENTRIES),
-          .WMASK_W   (1),
-          .FLOP_LIMIT(0)
+      bbl_ram_2r1w #(
+          .WIDTH  (LANE_W),
+          .DEPTH  (ENTRIES),
+          .WMASK_W(1)
       ) word_ram (
-          .clk    (clk),
-          .rd_en  (1'b1),
-          .rd_addr(lookup_select[bank*IDX_W+:IDX_W]),
-          .rd_data(read_row[bank*LANE_W+:LANE_W]),
-          .wr_en  (alloc_en),
-          .wr_addr(alloc_idx),
-          .wr_data(alloc_row[bank*LANE_W+:LANE_W]),
-          .wr_mask(1'b1)
+          .clk     (clk),
+          .rd_en   (1'b1),
+          .rd_addr (lookup_select[bank*IDX_W+:IDX_W]),
+          .rd_data (read_row[bank*LANE_W+:LANE_W]),
+          .rd2_en  (1'b1),
+          .rd2_addr(send_read_idx),
+          .rd2_data(send_read_row[bank*LANE_W+:LANE_W]),
+          .wr_en   (alloc_en),
+          .wr_addr (alloc_idx),
+          .wr_data (alloc_row[bank*LANE_W+:LANE_W]),
+          .wr_mask (1'b1)
       );
     end
   endgenerate

@@ -28,6 +28,9 @@ module bbl_acc_wcb #(
     input  wire                        read_en,
     input  wire [           IDX_W-1:0] read_idx,
     output wire [     `BBL_LINE_W-1:0] read_row,
+    // Data read for a queued request, row one cycle later
+    input  wire [           IDX_W-1:0] send_read_idx,
+    output wire [     `BBL_LINE_W-1:0] send_read_row,
     // Flush requests
     input  wire                        drain,
     input  wire                        evict,
@@ -222,21 +225,24 @@ module bbl_acc_wcb #(
     store_row             = {`BBL_WORDS{store_data}};
   end
 
-  // Keep the lines in a register file, whose write mask takes one store word
-  bbl_ram_1r1w #(
-      .WIDTH     (`BBL_LINE_W),
-      .DEPTH     (ENTRIES),
-      .WMASK_W   (`BBL_WORDS),
-      .FLOP_LIMIT(0)
+  // Keep the lines in flops, whose write mask takes one store word. The
+  // second port feeds the request queue, which holds only headers.
+  bbl_ram_2r1w #(
+      .WIDTH  (`BBL_LINE_W),
+      .DEPTH  (ENTRIES),
+      .WMASK_W(`BBL_WORDS)
   ) data_ram (
-      .clk    (clk),
-      .rd_en  (read_en),
-      .rd_addr(read_idx),
-      .rd_data(read_row),
-      .wr_en  (store_en),
-      .wr_addr(store_idx),
-      .wr_data(store_row),
-      .wr_mask(store_bit)
+      .clk     (clk),
+      .rd_en   (read_en),
+      .rd_addr (read_idx),
+      .rd_data (read_row),
+      .rd2_en  (1'b1),
+      .rd2_addr(send_read_idx),
+      .rd2_data(send_read_row),
+      .wr_en   (store_en),
+      .wr_addr (store_idx),
+      .wr_data (store_row),
+      .wr_mask (store_bit)
   );
 
 endmodule

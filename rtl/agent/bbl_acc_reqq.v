@@ -1,0 +1,217 @@
+// Accelerator request injection
+
+`include "bbl_defs.vh"
+
+module bbl_acc_reqq #(
+    parameter DEPTH   = 4,
+    parameter CREDITS = `BBL_REQ_POOL_CREDITS,
+    parameter IDX_W   = 3,
+    parameter WB_W    = 2,
+    parameter COUNT_W = $clog2(DEPTH + 1),
+    parameter LANE_W  = `BBL_WORD_W + 1,
+    parameter ROW_W   = LANE_W * `BBL_WORDS
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire [    `BBL_AGENT_W-1:0] agent_id,
+    // Request header, with the buffer that holds its data
+    input  wire                        s_valid,
+    output wire                        s_ready,
+    input  wire [      `BBL_MSG_W-1:0] s_type,
+    input  wire [`BBL_LINE_ADDR_W-1:0] s_line,
+    input  wire [     `BBL_MASK_W-1:0] s_mask,
+    input  wire [      `BBL_TXN_W-1:0] s_txn,
+    input  wire [                 1:0] s_src,
+    input  wire [           IDX_W-1:0] s_buffer,
+    // Data built in P2, sent at once when nothing waits ahead of it
+    input  wire [     `BBL_LINE_W-1:0] s_data,
+    input  wire [     `BBL_MASK_W-1:0] s_poison,
+    output wire [         COUNT_W-1:0] count,
+    // Buffer rows, one cycle after the index
+    output wire [           IDX_W-1:0] wcb_read_idx,
+    input  wire [     `BBL_LINE_W-1:0] wcb_read_row,
+    output wire [            WB_W-1:0] wb_read_idx,
+    input  wire [           ROW_W-1:0] wb_read_row,
+    // Request injection link
+    output wire                        m_req_valid,
+    output wire [ `BBL_REQ_FLIT_W-1:0] m_req_flit,
+    output wire                        m_req_tx_ready,
+    input  wire                        m_req_credit,
+    input  wire                        m_req_rx_ready,
+    output wire                        empty
+);
+
+  localparam [1:0] FROM_WCB = 2'd1;
+  localparam [1:0] FROM_VICTIM = 2'd2;
+  localparam HDR_W = `BBL_MSG_W + `BBL_LINE_ADDR_W + `BBL_MASK_W + `BBL_TXN_W + 2 + IDX_W;
+  localparam CREDIT_W = $clog2(CREDITS + 1);
+
+  wire    [           HDR_W-1:0] head_hdr;
+  wire                           head_valid;
+  wire                           head_pop;
+  wire                           direct;
+  wire                           push;
+  reg                            fetch_valid_reg;
+  reg     [           HDR_W-1:0] fetch_hdr_reg;
+  wire                           fetch_move;
+  wire    [           IDX_W-1:0] read_idx;
+  reg                            send_valid_reg;
+  reg     [ `BBL_REQ_FLIT_W-1:0] send_flit_reg;
+  wire                           send_free;
+
+  wire    [      `BBL_MSG_W-1:0] fetch_type;
+  wire    [`BBL_LINE_ADDR_W-1:0] fetch_line;
+  wire    [     `BBL_MASK_W-1:0] fetch_mask;
+  wire    [      `BBL_TXN_W-1:0] fetch_txn;
+  wire    [                 1:0] fetch_src;
+  wire    [           IDX_W-1:0] fetch_buffer;
+  wire    [           IDX_W-1:0] head_buffer;
+  reg     [     `BBL_LINE_W-1:0] flit_data;
+  reg     [     `BBL_MASK_W-1:0] flit_poison;
+  reg     [ `BBL_REQ_FLIT_W-1:0] flit;
+  reg     [ `BBL_REQ_FLIT_W-1:0] direct_flit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Link state, counts and readiness are seen only by the checkers
+  wire                           send_ready;
+  wire                           link_up;
+  wire    [        CREDIT_W-1:0] credits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer                        word;
+
+  // Send a request straight from P2 when the queue and the fetch stage are
+  // empty, so an unloaded request leaves one cycle after P2 as its data
+  // arrives with it. Otherwise queue its header.
+  assign direct = s_valid && !head_valid && !fetch_valid_reg && send_free;
+  assign push = s_valid && !direct;
+
+  bbl_fifo #(
+      .WIDTH(HDR_W),
+      .DEPTH(DEPTH)
+  ) hdr_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(push),
+      .s_data ({s_type, s_line, s_mask, s_txn, s_src, s_buffer}),
+      .s_ready(s_ready),
+      .m_valid(head_valid),
+      .m_data (head_hdr),
+      .m_ready(head_pop),
+      .count  (count)
+  );
+
+  // Move the head into the fetch stage, which reads the buffer row of its data
+  assign send_free = !send_valid_reg || m_req_valid;
+  assign fetch_move = fetch_valid_reg && send_free;
+  assign head_pop = head_valid && (!fetch_valid_reg || fetch_move);
+  assign head_buffer = head_hdr[IDX_W-1:0];
+  assign {fetch_type, fetch_line, fetch_mask, fetch_txn, fetch_src, fetch_buffer} = fetch_hdr_reg;
+
+  // Read every cycle for the entry that holds the fetch stage next. A victim
+  // row is written in the cycle its header is pushed, and it is read one
+  // cycle later at the earliest, so the read sees the new row.
+  assign read_idx = head_pop ? head_buffer : fetch_buffer;
+  assign wcb_read_idx = read_idx;
+  assign wb_read_idx = read_idx[WB_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetch_valid_reg <= 1'b0;
+    end else if (head_pop) begin
+      fetch_valid_reg <= 1'b1;
+    end else if (fetch_move) begin
+      fetch_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_pop) begin
+      fetch_hdr_reg <= head_hdr;
+    end
+  end
+
+  // Build the flit from the header and the row
+  always @* begin
+    flit_data   = {`BBL_LINE_W{1'b0}};
+    flit_poison = {`BBL_MASK_W{1'b0}};
+    for (word = 0; word < `BBL_WORDS; word = word + 1) begin
+      if (fetch_mask[word]) begin
+        if (fetch_src == FROM_WCB) begin
+          flit_data[word*`BBL_WORD_W+:`BBL_WORD_W] = wcb_read_row[word*`BBL_WORD_W+:`BBL_WORD_W];
+        end else if (fetch_src == FROM_VICTIM) begin
+          flit_data[word*`BBL_WORD_W+:`BBL_WORD_W] = wb_read_row[word*LANE_W+:`BBL_WORD_W];
+          flit_poison[word] = wb_read_row[word*LANE_W+`BBL_WORD_W];
+        end
+      end
+    end
+    flit = {`BBL_REQ_FLIT_W{1'b0}};
+    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = fetch_type;
+    flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
+    flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {
+      1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, fetch_line[`BBL_SLICE_W-1:0]
+    };
+    flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = fetch_line;
+    flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = fetch_mask;
+    flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = agent_id;
+    flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = fetch_txn;
+    flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB] = flit_data;
+    flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = flit_poison;
+  end
+
+  // Build the flit of a request sent at once
+  always @* begin
+    direct_flit = {`BBL_REQ_FLIT_W{1'b0}};
+    direct_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = s_type;
+    direct_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
+    direct_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {
+      1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, s_line[`BBL_SLICE_W-1:0]
+    };
+    direct_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = s_line;
+    direct_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = s_mask;
+    direct_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = agent_id;
+    direct_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = s_txn;
+    direct_flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB] = s_data;
+    direct_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = s_poison;
+  end
+
+  // Hold the flit in the send stage, so the link sees only flops
+  always @(posedge clk) begin
+    if (rst) begin
+      send_valid_reg <= 1'b0;
+    end else if (fetch_move || direct) begin
+      send_valid_reg <= 1'b1;
+    end else if (m_req_valid) begin
+      send_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (direct) begin
+      send_flit_reg <= direct_flit;
+    end else if (fetch_move) begin
+      send_flit_reg <= flit;
+    end
+  end
+
+  assign m_req_flit = send_flit_reg;
+
+  bbl_credit_tx #(
+      .POOLS  (1),
+      .CREDITS(CREDITS)
+  ) link (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (send_valid_reg),
+      .s_pool    (1'b0),
+      .s_ready   (send_ready),
+      .m_valid   (m_req_valid),
+      .m_tx_ready(m_req_tx_ready),
+      .m_credit  (m_req_credit),
+      .m_rx_ready(m_req_rx_ready),
+      .link_up   (link_up),
+      .credits   (credits)
+  );
+
+  assign empty = !head_valid && !fetch_valid_reg && !send_valid_reg;
+
+endmodule
