@@ -79,9 +79,8 @@ module bbl_acc_reqq #(
 
   integer                        word;
 
-  // Send a request straight from P2 when the queue and the fetch stage are
-  // empty, so an unloaded request leaves one cycle after P2 as its data
-  // arrives with it. Otherwise queue its header.
+  // Take a request from P2 straight to the send stage, with the data P2 read,
+  // when nothing waits ahead of it; otherwise queue its header
   assign direct = s_valid && !head_valid && !fetch_valid_reg && send_free;
   assign push = s_valid && !direct;
 
