@@ -16,14 +16,21 @@ Every plane link is ``valid``, ``flit`` (and ``pool`` on the request plane)
 from the sender, a ``credit`` pulse per pool from the receiver, and two
 levels: ``tx_ready`` driven by the sender and ``rx_ready`` driven by the
 receiver. Both levels come from flops that reset low and rise in the first
-cycle after reset ends. The link is up while both are high.
+cycle after reset ends. Each end registers the other end's level and counts
+the link up while its own level has been high for two cycles and the
+registered level is high.
 
 While the link is down the sender holds its credit counters at zero and sends
 nothing. The receiver keeps a count of credits it owes: while the link is
 down the count is the free space of its buffer, and once the link is up it
 returns one credit per cycle per pool until the count is zero, then one for
-every entry it frees. So either end can be reset alone, and a flit sent in a
-cycle when the link is up is always accepted.
+every entry it frees, in the cycle it frees it. The credit pulse leaves from
+a flop, and the sender may spend it in the cycle it arrives. The module that
+holds ``bbl_credit_tx`` registers ``m_valid`` and the flit before its port, so
+a flit can still arrive in the two cycles after ``rx_ready`` falls. The
+receiver counts it in the occupancy and the consumer takes it. So either end
+can be reset alone, and a flit sent in a cycle when the link is up is always
+accepted.
 
 ``bbl_credit_tx`` (parameters ``POOLS``, ``CREDITS``)
 
@@ -33,11 +40,11 @@ port                dir     meaning
 ``s_valid``         in      sender logic offers a flit (flit wires bypass)
 ``s_pool``          in      pool of the offered flit (width ``$clog2(POOLS)``, min 1)
 ``s_ready``         out     link up and a credit is held for ``s_pool``
-``m_valid``         out     ``s_valid && s_ready``
-``m_tx_ready``      out     level, high from the first cycle after reset
+``m_valid``         out     ``s_valid && s_ready``, registered by the user
+``m_tx_ready``      out     level flop, high from the first cycle after reset
 ``m_credit``        in      ``POOLS`` bits, one pulse per credit
 ``m_rx_ready``      in      level from the receiver
-``link_up``         out     both levels high
+``link_up``         out     link counted up, as above
 ``credits``         out     ``POOLS * CREDIT_W`` current counts (for assertions)
 ==================  ======  ===================================================
 
@@ -49,14 +56,14 @@ port                dir     meaning
 ``s_valid``         in      flit arrives (sampled by the consumer this cycle)
 ``s_pool``          in      its pool
 ``s_tx_ready``      in      level from the sender
-``s_rx_ready``      out     level, high from the first cycle after reset
-``s_credit``        out     ``POOLS`` bits, credit pulses
+``s_rx_ready``      out     level flop, high from the first cycle after reset
+``s_credit``        out     ``POOLS`` bits, credit pulses from flops
 ``entry_freed``     in      ``POOLS`` bits, the consumer freed one entry
-``link_up``         out     both levels high
+``link_up``         out     link counted up, as above
 ==================  ======  ===================================================
 
-A flit that arrives while the link is down is a protocol error and is caught
-by an assertion.
+A flit that arrives more than two cycles after ``s_rx_ready`` falls is a
+protocol error and is caught by an assertion.
 
 Other primitives
 ~~~~~~~~~~~~~~~~

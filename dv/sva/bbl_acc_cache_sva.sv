@@ -51,7 +51,11 @@ module bbl_acc_cache_sva #(
   // Nothing starts or is accepted in reset
   quiet_in_reset :
   assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_fwd_valid &&
-                   !s_dp_ready && !s_apb_pready && !s_fwd_rx_ready && !s_rsp_rx_ready);
+                   !s_dp_ready && !s_apb_pready);
+
+  // The link receivers drive their levels from flops, which fall a cycle later
+  levels_low_after_reset :
+  assert property (@(posedge clk) rst |=> !s_fwd_rx_ready && !s_rsp_rx_ready);
 
   // A predicted forward goes from this agent to another agent, under an MSHR tag
   predicted_header :

@@ -17,19 +17,24 @@ module bbl_credit_rx_sva #(
     input logic              link_up
 );
 
-  // Flits arrive only on a live link
-  quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_rx_ready && s_credit == 0);
+  // Level and credits are low from the cycle after reset
+  quiet_after_reset :
+  assert property (@(posedge clk) rst |=> !s_rx_ready && s_credit == 0);
 
-  arrive_needs_link :
-  assert property (@(posedge clk) disable iff (rst) s_valid |-> link_up);
+  // A flit may land up to two cycles after the own level falls
+  arrive_needs_level :
+  assert property (@(posedge clk) disable iff (rst) s_valid |-> $past(s_rx_ready, 2));
+
+  // Credits leave only on a live link
+  credit_needs_link :
+  assert property (@(posedge clk) disable iff (rst) s_credit != 0 |-> $past(link_up));
 
   pool_in_range :
   assert property (@(posedge clk) disable iff (rst) s_valid |-> s_pool < POOLS);
 
-  // Shadow the buffer and the credits the sender holds. A flit must never find
-  // the sender without a credit, and held credits plus entries in use must
-  // never pass DEPTH, so the buffer cannot overrun.
+  // Shadow the buffer and the credits the sender may hold. A flit that lands
+  // on a live link must find a credit, and held credits plus entries in use
+  // must never pass DEPTH, so the buffer cannot overrun.
   genvar pool;
   generate
     for (pool = 0; pool < POOLS; pool = pool + 1) begin : pool_gen
@@ -48,13 +53,13 @@ module bbl_credit_rx_sva #(
           if (!link_up) begin
             held_reg <= '0;
           end else begin
-            held_reg <= held_reg + s_credit[pool] - arrive;
+            held_reg <= held_reg + s_credit[pool] - (arrive && held_reg != 0);
           end
         end
       end
 
       arrive_needs_credit :
-      assert property (@(posedge clk) disable iff (rst) arrive |-> held_reg != 0);
+      assert property (@(posedge clk) disable iff (rst) arrive && link_up |-> held_reg != 0);
 
       free_needs_entry :
       assert property (@(posedge clk) disable iff (rst)
@@ -62,6 +67,9 @@ module bbl_credit_rx_sva #(
 
       no_overrun :
       assert property (@(posedge clk) disable iff (rst) held_reg + occupancy_reg <= DEPTH);
+
+      buffer_bound :
+      assert property (@(posedge clk) disable iff (rst) occupancy_reg <= DEPTH);
     end
   endgenerate
 

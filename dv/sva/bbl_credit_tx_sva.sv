@@ -18,9 +18,16 @@ module bbl_credit_tx_sva #(
     input logic [POOLS*CREDIT_W-1:0] credits
 );
 
-  // Nothing leaves in reset or while the link is down
+  // Nothing is sent in reset, and the level is low from the cycle after
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_valid && !m_tx_ready);
+  assert property (@(posedge clk) rst |-> !m_valid && !link_up);
+
+  level_low_after_reset :
+  assert property (@(posedge clk) rst |=> !m_tx_ready);
+
+  // The partner level is seen one cycle late
+  link_needs_partner_level :
+  assert property (@(posedge clk) disable iff (rst) link_up |-> $past(m_rx_ready) && m_tx_ready);
 
   send_needs_link :
   assert property (@(posedge clk) disable iff (rst) m_valid |-> link_up && s_valid);
@@ -35,9 +42,10 @@ module bbl_credit_tx_sva #(
 
       assign count = credits[pool*CREDIT_W+:CREDIT_W];
 
-      // Credit held for every flit sent
+      // Credit held or arriving for every flit sent
       send_needs_credit :
-      assert property (@(posedge clk) disable iff (rst) m_valid && (s_pool == pool) |-> count != 0);
+      assert property (@(posedge clk) disable iff (rst)
+          m_valid && (s_pool == pool) |-> count != 0 || m_credit[pool]);
 
       // Counter bounds
       count_bound :

@@ -20,17 +20,25 @@ module bbl_credit_rx #(
   localparam [COUNT_W-1:0] COUNT_DEPTH = DEPTH;
 
   reg rx_ready_reg;
+  reg rx_settled_reg;
+  reg tx_ready_seen_reg;
 
-  // Hold the level low for the whole reset, including its first cycle, so that
-  // no flit is taken while the consumer's buffer is being cleared.
-  assign s_rx_ready = rx_ready_reg && !rst;
-  assign link_up    = s_tx_ready && s_rx_ready;
+  // Count the link up only once the own level has been high for two cycles.
+  // The sender registers this level, so a flit can still arrive in the two
+  // cycles after it falls, and those flits must land while the free places
+  // are being recounted.
+  assign s_rx_ready = rx_ready_reg;
+  assign link_up    = !rst && rx_settled_reg && tx_ready_seen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      rx_ready_reg <= 1'b0;
+      rx_ready_reg      <= 1'b0;
+      rx_settled_reg    <= 1'b0;
+      tx_ready_seen_reg <= 1'b0;
     end else begin
-      rx_ready_reg <= 1'b1;
+      rx_ready_reg      <= 1'b1;
+      rx_settled_reg    <= rx_ready_reg;
+      tx_ready_seen_reg <= s_tx_ready;
     end
   end
 
@@ -42,15 +50,19 @@ module bbl_credit_rx #(
       reg  [COUNT_W-1:0] occupancy_next;
       reg  [COUNT_W-1:0] owed_reg;
       reg  [COUNT_W-1:0] owed_next;
+      reg                credit_reg;
       wire               arrive;
+      wire               issue;
 
+      // Return a freed place in the cycle it frees
       assign arrive = s_valid && (s_pool == pool);
-      assign s_credit[pool] = link_up && (owed_reg != {COUNT_W{1'b0}});
+      assign issue = link_up && ((owed_reg != {COUNT_W{1'b0}}) || entry_freed[pool]);
+      assign s_credit[pool] = credit_reg;
 
       always @* begin
         occupancy_next = occupancy_reg + arrive - entry_freed[pool];
         if (link_up) begin
-          owed_next = owed_reg - s_credit[pool] + entry_freed[pool];
+          owed_next = owed_reg + entry_freed[pool] - issue;
         end else begin
           owed_next = COUNT_DEPTH - occupancy_next;
         end
@@ -60,9 +72,11 @@ module bbl_credit_rx #(
         if (rst) begin
           occupancy_reg <= {COUNT_W{1'b0}};
           owed_reg      <= COUNT_DEPTH;
+          credit_reg    <= 1'b0;
         end else begin
           occupancy_reg <= occupancy_next;
           owed_reg      <= owed_next;
+          credit_reg    <= issue;
         end
       end
     end

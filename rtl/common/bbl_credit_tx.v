@@ -22,20 +22,27 @@ module bbl_credit_tx #(
   localparam POOL_SLOTS = 1 << POOL_W;
 
   reg                   tx_ready_reg;
+  reg                   tx_settled_reg;
+  reg                   rx_ready_seen_reg;
   wire [POOL_SLOTS-1:0] has_credit;
 
-  // Hold the level low for the whole reset, including its first cycle, so that
-  // nothing is sent while the state behind it is being cleared.
-  assign m_tx_ready = tx_ready_reg && !rst;
-  assign link_up    = m_tx_ready && m_rx_ready;
+  // Count the link up only once the own level has been high for two cycles and
+  // the registered partner level is high. A credit sent before the own level
+  // last fell can then never be counted.
+  assign m_tx_ready = tx_ready_reg;
+  assign link_up    = !rst && tx_settled_reg && rx_ready_seen_reg;
   assign s_ready    = link_up && has_credit[s_pool];
   assign m_valid    = s_valid && s_ready;
 
   always @(posedge clk) begin
     if (rst) begin
-      tx_ready_reg <= 1'b0;
+      tx_ready_reg      <= 1'b0;
+      tx_settled_reg    <= 1'b0;
+      rx_ready_seen_reg <= 1'b0;
     end else begin
-      tx_ready_reg <= 1'b1;
+      tx_ready_reg      <= 1'b1;
+      tx_settled_reg    <= tx_ready_reg;
+      rx_ready_seen_reg <= m_rx_ready;
     end
   end
 
@@ -47,8 +54,9 @@ module bbl_credit_tx #(
       reg  [CREDIT_W-1:0] count_next;
       wire                take;
 
+      // Spend a credit in the cycle it arrives
       assign take = m_valid && (s_pool == pool);
-      assign has_credit[pool] = (count_reg != {CREDIT_W{1'b0}});
+      assign has_credit[pool] = (count_reg != {CREDIT_W{1'b0}}) || m_credit[pool];
       assign credits[pool*CREDIT_W+:CREDIT_W] = count_reg;
 
       always @* begin
