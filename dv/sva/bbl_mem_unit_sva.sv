@@ -131,10 +131,10 @@ module bbl_mem_unit_sva #(
     end
   end
 
-  // Quiet in reset
+  // Quiet from the cycle after reset
   reset_quiet_a :
   assert property (@(posedge clk)
-      rst |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
+      rst |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
   // Valid held until ready, payload stable
   ar_stable_a :

@@ -174,7 +174,10 @@ module bbl_ingress #(
   integer index;
 
   // Link receiver
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Link state is read only by the checker
   wire link_up;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`BBL_CLASSES-1:0] release_pulse;
 
   bbl_credit_rx #(
@@ -211,7 +214,10 @@ module bbl_ingress #(
   assign flit_amo = s_req_flit[`BBL_HDR_AMO_MSB:`BBL_HDR_AMO_LSB];
   assign src_class_raw = class_map[flit_src*`BBL_CLASS_W+:`BBL_CLASS_W];
   assign src_class = (src_class_raw == 2'd3) ? `BBL_CLASS_ACC : src_class_raw;
-  assign arrive = s_req_valid && link_up && (s_req_pool < `BBL_CLASSES);
+
+  // Take a flit that lands while the link is down, because its place is
+  // counted and the sender may still send in the two cycles after the level falls
+  assign arrive = s_req_valid && (s_req_pool < `BBL_CLASSES);
 
   // Check legality
   reg                   is_request;

@@ -8,6 +8,7 @@ module bbl_mem_unit #(
 ) (
     input wire clk,
     input wire rst,
+    input wire port_rst,
 
     // Fetches from S4
     input wire                        mem_rd_valid,
@@ -211,6 +212,7 @@ module bbl_mem_unit #(
   bbl_read_tracker u_read_tracker (
       .clk          (clk),
       .rst          (rst),
+      .port_rst     (port_rst),
       .s_fetch_valid(disp_to_axi),
       .s_fetch_addr (disp_addr_reg),
       .s_fetch_tsb  (disp_tsb_reg),
@@ -247,6 +249,7 @@ module bbl_mem_unit #(
   ) u_wb_buffer (
       .clk            (clk),
       .rst            (rst),
+      .port_rst       (port_rst),
       .wb_alloc_idx   (wb_alloc_idx),
       .s4_wb_alloc    (s4_wb_alloc),
       .s4_wb_addr     (s4_wb_addr),

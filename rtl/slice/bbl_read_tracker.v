@@ -5,6 +5,7 @@
 module bbl_read_tracker (
     input wire clk,
     input wire rst,
+    input wire port_rst,
 
     // Fetch from the dispatch stage
     input  wire                        s_fetch_valid,
@@ -99,6 +100,8 @@ module bbl_read_tracker (
   wire    [   R_FIFO_W-1:0] r_head_data;
   wire    [  R_COUNT_W-1:0] r_count;
   wire                      r_take;
+  wire    [  R_COUNT_W-1:0] r_count_next;
+  reg                       rready_reg;
   wire    [       ID_W-1:0] head_id;
   wire    [     USER_W-1:0] head_user;
   wire    [     HALF_W-1:0] head_data;
@@ -123,7 +126,7 @@ module bbl_read_tracker (
   assign take          = s_fetch_valid && s_fetch_ready;
 
   // Drive the read address
-  assign m_axi_arvalid = arvalid_reg && !rst;
+  assign m_axi_arvalid = arvalid_reg;
   assign m_axi_arid    = arid_reg;
   assign m_axi_araddr  = {araddr_reg, {OFFSET_W{1'b0}}};
   assign m_axi_arlen   = `BBL_AXI_LEN;
@@ -132,8 +135,8 @@ module bbl_read_tracker (
 
   // Buffer read beats
   assign r_push_data   = {m_axi_rid, m_axi_rresp[1], m_axi_ruser, m_axi_rdata};
-  assign r_push        = m_axi_rvalid && !rst;
-  assign m_axi_rready  = r_ready && !rst;
+  assign r_push        = m_axi_rvalid && rready_reg;
+  assign m_axi_rready  = rready_reg;
 
   bbl_fifo #(
       .WIDTH(R_FIFO_W),
@@ -153,6 +156,17 @@ module bbl_read_tracker (
   assign {head_id, head_error, head_user, head_data} = r_head_data;
   assign r_take = r_push && r_ready;
   assign pop = r_head_valid && m_beat_ready;
+  assign r_count_next = r_count + r_take - pop;
+
+  // Register rready as the buffer's room in the next cycle. The slice port
+  // reset clears it a cycle before the unit enters reset.
+  always @(posedge clk) begin
+    if (rst || port_rst) begin
+      rready_reg <= 1'b0;
+    end else begin
+      rready_reg <= (r_count_next != R_FULL);
+    end
+  end
 
   // Find next cycle's head beat. The buffer holds two beats, so the second
   // one is always the last beat taken.
@@ -225,12 +239,18 @@ module bbl_read_tracker (
       busy_reg     <= {READS{1'b0}};
       beat_reg     <= {READS{1'b0}};
       err_seen_reg <= {READS{1'b0}};
-      arvalid_reg  <= 1'b0;
     end else begin
       busy_reg     <= busy_next;
       beat_reg     <= beat_next;
       err_seen_reg <= err_seen_next;
-      arvalid_reg  <= arvalid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || port_rst) begin
+      arvalid_reg <= 1'b0;
+    end else begin
+      arvalid_reg <= arvalid_next;
     end
   end
 

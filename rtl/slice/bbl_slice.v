@@ -211,35 +211,74 @@ module bbl_slice #(
   assign axi_err_valid = axi_err_valid_reg;
   assign axi_err_addr  = axi_err_addr_reg;
 
-  // Hold every transfer output low from the first cycle of the port reset,
-  // because the units enter reset one cycle later through rst_reg
-  wire                    ingress_req_rx_ready;
-  wire [`BBL_CLASSES-1:0] ingress_req_credit;
-  wire                    rsp_rx_ready;
-  wire                    rsp_credit;
-  wire                    fwd_valid;
-  wire                    fwd_tx_ready;
-  wire [             1:0] links_rsp_valid;
-  wire [             1:0] links_rsp_tx_ready;
-  wire                    mem_awvalid;
-  wire                    mem_wvalid;
-  wire                    mem_bready;
-  wire                    mem_arvalid;
-  wire                    mem_rready;
+  // Drive every port level from one flop that falls in the first cycle after
+  // the port reset is sampled. The units enter reset one cycle later through
+  // rst_reg, so their own levels fall a cycle late and are not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          ingress_req_rx_ready;
+  wire                          rsp_rx_ready;
+  wire                          fwd_tx_ready;
+  wire [                   1:0] links_rsp_tx_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      `BBL_CLASSES-1:0] ingress_req_credit;
+  wire                          rsp_credit;
+  wire                          fwd_send;
+  wire [  `BBL_HALF_FLIT_W-1:0] fwd_flit;
+  wire [                   1:0] links_rsp_send;
+  wire [2*`BBL_HALF_FLIT_W-1:0] links_rsp_flit;
+  wire                          tsb_sink_err_pulse;
+  reg                           link_level_reg;
+  reg                           fwd_valid_reg;
+  reg  [  `BBL_HALF_FLIT_W-1:0] fwd_flit_reg;
+  reg  [                   1:0] rsp_valid_reg;
+  reg  [2*`BBL_HALF_FLIT_W-1:0] rsp_flit_reg;
+  reg                           sink_err_reg;
 
-  assign s_req_rx_ready = ingress_req_rx_ready && !rst;
-  assign s_req_credit = ingress_req_credit & {`BBL_CLASSES{!rst}};
-  assign s_rsp_rx_ready = rsp_rx_ready && !rst;
-  assign s_rsp_credit = rsp_credit && !rst;
-  assign m_fwd_valid = fwd_valid && !rst;
-  assign m_fwd_tx_ready = fwd_tx_ready && !rst;
-  assign m_rsp_valid = links_rsp_valid & {2{!rst}};
-  assign m_rsp_tx_ready = links_rsp_tx_ready & {2{!rst}};
-  assign m_axi_awvalid = mem_awvalid && !rst;
-  assign m_axi_wvalid = mem_wvalid && !rst;
-  assign m_axi_bready = mem_bready && !rst;
-  assign m_axi_arvalid = mem_arvalid && !rst;
-  assign m_axi_rready = mem_rready && !rst;
+  always @(posedge clk) begin
+    if (rst) begin
+      link_level_reg <= 1'b0;
+      fwd_valid_reg  <= 1'b0;
+      rsp_valid_reg  <= 2'b00;
+    end else begin
+      link_level_reg <= !rst_reg;
+      fwd_valid_reg  <= fwd_send;
+      rsp_valid_reg  <= links_rsp_send;
+    end
+  end
+
+  // Load the flits only when they are sent
+  always @(posedge clk) begin
+    if (fwd_send) begin
+      fwd_flit_reg <= fwd_flit;
+    end
+    if (links_rsp_send[0]) begin
+      rsp_flit_reg[0+:`BBL_HALF_FLIT_W] <= links_rsp_flit[0+:`BBL_HALF_FLIT_W];
+    end
+    if (links_rsp_send[1]) begin
+      rsp_flit_reg[`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W] <=
+          links_rsp_flit[`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_reg) begin
+      sink_err_reg <= 1'b0;
+    end else begin
+      sink_err_reg <= tsb_sink_err_pulse;
+    end
+  end
+
+  assign s_req_rx_ready = link_level_reg;
+  assign s_req_credit   = ingress_req_credit;
+  assign s_rsp_rx_ready = link_level_reg;
+  assign s_rsp_credit   = rsp_credit;
+  assign m_fwd_valid    = fwd_valid_reg;
+  assign m_fwd_flit     = fwd_flit_reg;
+  assign m_fwd_tx_ready = link_level_reg;
+  assign m_rsp_valid    = rsp_valid_reg;
+  assign m_rsp_flit     = rsp_flit_reg;
+  assign m_rsp_tx_ready = {2{link_level_reg}};
+  assign sink_err_pulse = sink_err_reg;
 
   // Ingress to pipe
   wire                               s0_valid;
@@ -833,7 +872,10 @@ module bbl_slice #(
   );
 
   // Response plane ejection, sunk by the TSB on arrival
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Link state is read only by the checker
   wire rsp_link_up;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rsp_arrive;
 
   bbl_credit_rx #(
@@ -851,7 +893,8 @@ module bbl_slice #(
       .link_up    (rsp_link_up)
   );
 
-  assign rsp_arrive = s_rsp_valid && rsp_link_up;
+  // Sink a response that lands while the link is down, because its place is counted
+  assign rsp_arrive = s_rsp_valid;
 
   // Transient-state buffer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -957,7 +1000,7 @@ module bbl_slice #(
       .retire_valid        (tsb_retire_valid),
       .retire_class        (tsb_retire_class),
       .busy_count          (tsb_busy_count),
-      .sink_err_pulse      (sink_err_pulse),
+      .sink_err_pulse      (tsb_sink_err_pulse),
 
       // Atomic operands
       .s4_tsb_taken(s4_tsb_taken),
@@ -993,8 +1036,8 @@ module bbl_slice #(
       .fwd_job_data   (fwd_job_data),
       .fwd_job_poison (fwd_job_poison),
       .fwd_slot_free  (fwd_slot_free),
-      .m_fwd_valid    (fwd_valid),
-      .m_fwd_flit     (m_fwd_flit),
+      .m_fwd_valid    (fwd_send),
+      .m_fwd_flit     (fwd_flit),
       .m_fwd_tx_ready (fwd_tx_ready),
       .m_fwd_credit   (m_fwd_credit),
       .m_fwd_rx_ready (m_fwd_rx_ready)
@@ -1038,8 +1081,8 @@ module bbl_slice #(
       .victim_poison    (victim_poison),
       .victim_mask      (victim_mask),
       .victim_slot      (victim_slot),
-      .m_rsp_valid      (links_rsp_valid),
-      .m_rsp_flit       (m_rsp_flit),
+      .m_rsp_valid      (links_rsp_send),
+      .m_rsp_flit       (links_rsp_flit),
       .m_rsp_tx_ready   (links_rsp_tx_ready),
       .m_rsp_credit     (m_rsp_credit),
       .m_rsp_rx_ready   (m_rsp_rx_ready),
@@ -1080,6 +1123,7 @@ module bbl_slice #(
   ) mem_unit (
       .clk          (clk),
       .rst          (rst_reg),
+      .port_rst     (rst),
       .mem_rd_valid (mem_rd_valid),
       .mem_rd_addr  (mem_rd_addr),
       .mem_rd_tsb   (mem_rd_tsb),
@@ -1115,24 +1159,24 @@ module bbl_slice #(
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(mem_awvalid),
+      .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wuser  (m_axi_wuser),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (mem_wvalid),
+      .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (mem_bready),
+      .m_axi_bready (m_axi_bready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(mem_arvalid),
+      .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
@@ -1140,7 +1184,7 @@ module bbl_slice #(
       .m_axi_ruser  (m_axi_ruser),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (mem_rready)
+      .m_axi_rready (m_axi_rready)
   );
 
   // Maintenance walk

@@ -8,6 +8,7 @@ module bbl_wb_buffer #(
 ) (
     input wire clk,
     input wire rst,
+    input wire port_rst,
 
     // Allocation at S4
     output wire [          SLOT_W-1:0] wb_alloc_idx,
@@ -143,10 +144,23 @@ module bbl_wb_buffer #(
   reg                         wbeat_reg;
   reg                         wbeat_next;
   reg                         wlast_reg;
-  reg     [       HALF_W-1:0] whold_data_reg;
-  reg     [   HALF_WORDS-1:0] whold_poison_reg;
+  reg     [       HALF_W-1:0] wdata_reg;
+  reg     [   HALF_WORDS-1:0] wuser_reg;
+  reg                         wskid_reg;
+  reg                         wskid_next;
+  reg                         wskid_last_reg;
+  reg     [       HALF_W-1:0] wskid_data_reg;
+  reg     [   HALF_WORDS-1:0] wskid_poison_reg;
+  reg                         wfresh_last_reg;
+  reg                         wload_fresh;
+  reg                         wload_skid;
+  reg                         wpark_fresh;
+  wire                        w_take;
+  wire    [              1:0] w_held;
+  reg     [  LINE_ADDR_W-1:0] awaddr_reg;
   reg                         werr_reg;
   reg                         werr_next;
+  reg                         bready_reg;
   reg     [  LINE_ADDR_W-1:0] werr_addr_reg;
 
   // Slot selection
@@ -228,19 +242,22 @@ module bbl_wb_buffer #(
   end
 
   assign wb_alloc_idx = alloc_idx;
-  assign lookup_hit   = lookup_valid && (lookup_new || (|lookup_match));
-  assign lookup_slot  = lookup_new ? alloc_idx : lookup_idx;
-  assign free         = |freeable;
+  assign lookup_hit = lookup_valid && (lookup_new || (|lookup_match));
+  assign lookup_slot = lookup_new ? alloc_idx : lookup_idx;
+  assign free = |freeable;
   assign wb_slot_free = free;
   assign wb_slot_live = live_reg;
 
-  // Issue handshakes
-  assign aw_open      = !awvalid_reg || m_axi_awready;
-  assign w_open       = !wvalid_reg || m_axi_wready;
-  assign issue        = (|pending) && aw_open && order_ready;
-  assign order_pop    = w_read && wbeat_reg;
-  assign b_take       = m_axi_bvalid && m_axi_bready;
-  assign b_slot       = m_axi_bid[SLOT_W-1:0];
+  // Issue handshakes. A W read lands a cycle later, so one is started only
+  // while the output and skid registers will still have room for it.
+  assign aw_open = !awvalid_reg || m_axi_awready;
+  assign w_take = wvalid_reg && m_axi_wready;
+  assign w_held = {1'b0, wvalid_reg} + {1'b0, wskid_reg} + {1'b0, w_fresh_reg} - {1'b0, w_take};
+  assign w_open = (w_held < 2'd2);
+  assign issue = (|pending) && aw_open && order_ready;
+  assign order_pop = w_read && wbeat_reg;
+  assign b_take = m_axi_bvalid && m_axi_bready;
+  assign b_slot = m_axi_bid[SLOT_W-1:0];
 
   // Update slot flags
   always @* begin
@@ -460,14 +477,20 @@ module bbl_wb_buffer #(
       awvalid_next = 1'b1;
     end
 
-    wvalid_next = wvalid_reg && !m_axi_wready;
-    wbeat_next  = wbeat_reg;
+    wbeat_next = wbeat_reg;
     if (w_read) begin
-      wvalid_next = 1'b1;
-      wbeat_next  = !wbeat_reg;
+      wbeat_next = !wbeat_reg;
     end
 
-    werr_next = werr_reg && !werr_ready;
+    // Fill the output register from the skid register first, then from the
+    // half that lands, and park that half in the skid register otherwise
+    wload_skid  = wskid_reg && (!wvalid_reg || w_take);
+    wload_fresh = w_fresh_reg && !wskid_reg && (!wvalid_reg || w_take);
+    wpark_fresh = w_fresh_reg && !wload_fresh;
+    wvalid_next = (wvalid_reg && !w_take) || wload_skid || wload_fresh;
+    wskid_next  = (wskid_reg && !wload_skid) || wpark_fresh;
+
+    werr_next   = werr_reg && !werr_ready;
     if (b_take && m_axi_bresp[1]) begin
       werr_next = 1'b1;
     end
@@ -475,28 +498,51 @@ module bbl_wb_buffer #(
 
   always @(posedge clk) begin
     if (rst) begin
+      wbeat_reg <= 1'b0;
+      werr_reg  <= 1'b0;
+    end else begin
+      wbeat_reg <= wbeat_next;
+      werr_reg  <= werr_next;
+    end
+  end
+
+  // Clear the channel controls on the slice port reset as well, so that
+  // every AXI output falls in the first cycle of it
+  always @(posedge clk) begin
+    if (rst || port_rst) begin
       awvalid_reg <= 1'b0;
       wvalid_reg  <= 1'b0;
-      wbeat_reg   <= 1'b0;
-      werr_reg    <= 1'b0;
+      wskid_reg   <= 1'b0;
+      bready_reg  <= 1'b0;
     end else begin
       awvalid_reg <= awvalid_next;
       wvalid_reg  <= wvalid_next;
-      wbeat_reg   <= wbeat_next;
-      werr_reg    <= werr_next;
+      wskid_reg   <= wskid_next;
+      bready_reg  <= !werr_next;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
       awslot_reg <= issue_idx;
+      awaddr_reg <= addr_reg[issue_idx];
     end
     if (w_read) begin
-      wlast_reg <= wbeat_reg;
+      wfresh_last_reg <= wbeat_reg;
     end
-    if (w_fresh_reg) begin
-      whold_data_reg   <= half_data;
-      whold_poison_reg <= half_poison;
+    if (wload_skid) begin
+      wdata_reg <= wskid_data_reg;
+      wuser_reg <= wskid_poison_reg;
+      wlast_reg <= wskid_last_reg;
+    end else if (wload_fresh) begin
+      wdata_reg <= half_data;
+      wuser_reg <= half_poison;
+      wlast_reg <= wfresh_last_reg;
+    end
+    if (wpark_fresh) begin
+      wskid_data_reg   <= half_data;
+      wskid_poison_reg <= half_poison;
+      wskid_last_reg   <= wfresh_last_reg;
     end
     if (b_take && m_axi_bresp[1]) begin
       werr_addr_reg <= addr_reg[b_slot];
@@ -504,18 +550,18 @@ module bbl_wb_buffer #(
   end
 
   // Drive the write channels
-  assign m_axi_awvalid = awvalid_reg && !rst;
+  assign m_axi_awvalid = awvalid_reg;
   assign m_axi_awid    = {{(ID_W - SLOT_W) {1'b0}}, awslot_reg};
-  assign m_axi_awaddr  = {addr_reg[awslot_reg], {OFFSET_W{1'b0}}};
+  assign m_axi_awaddr  = {awaddr_reg, {OFFSET_W{1'b0}}};
   assign m_axi_awlen   = `BBL_AXI_LEN;
   assign m_axi_awsize  = `BBL_AXI_SIZE;
   assign m_axi_awburst = `BBL_AXI_BURST_INCR;
-  assign m_axi_wvalid  = wvalid_reg && !rst;
-  assign m_axi_wdata   = w_fresh_reg ? half_data : whold_data_reg;
+  assign m_axi_wvalid  = wvalid_reg;
+  assign m_axi_wdata   = wdata_reg;
   assign m_axi_wstrb   = {STRB_W{1'b1}};
-  assign m_axi_wuser   = w_fresh_reg ? half_poison : whold_poison_reg;
+  assign m_axi_wuser   = wuser_reg;
   assign m_axi_wlast   = wlast_reg;
-  assign m_axi_bready  = !werr_reg && !rst;
+  assign m_axi_bready  = bready_reg;
   assign werr_valid    = werr_reg;
   assign werr_addr     = {werr_addr_reg, {OFFSET_W{1'b0}}};
 

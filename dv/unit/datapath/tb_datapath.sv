@@ -120,6 +120,8 @@ module tb_datapath #(
   logic [                    1:0] tx_level;
   logic [                    1:0] credit_pulse;
   logic [                    1:0] rx_level;
+  logic [                    1:0] rx_level_last;
+  logic [                    1:0] wire_valid;
   logic [                    1:0] flit_sent;
   logic [                    1:0] entry_freed;
   logic [                    1:0] rx_link_up;
@@ -227,6 +229,16 @@ module tb_datapath #(
     end
   end
 
+  // Register the sends onto the wires, as the slice does at its ports
+  always @(posedge clk) begin
+    rx_level_last <= rx_level;
+    if (rst) begin
+      wire_valid <= 2'b00;
+    end else begin
+      wire_valid <= rsp_valid;
+    end
+  end
+
   genvar link;
   generate
     for (link = 0; link < 2; link++) begin : rx_gen
@@ -236,7 +248,7 @@ module tb_datapath #(
       ) link_rx (
           .clk        (clk),
           .rst        (rx_rst[link]),
-          .s_valid    (rsp_valid[link]),
+          .s_valid    (wire_valid[link]),
           .s_pool     (1'b0),
           .s_tx_ready (tx_level[link]),
           .s_rx_ready (rx_level[link]),
@@ -638,7 +650,9 @@ module tb_datapath #(
         flit_t got;
         got = rsp_flit[index*`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W];
         flits_out[index]++;
-        if (rx_rst[index]) fail("response flit sent into a receiver in reset");
+        if (!rx_level_last[index]) begin
+          fail("response flit sent after the receiver level was seen low");
+        end
         if (expected[index].size() == 0) begin
           fail($sformatf("unexpected flit on link %0d: %h", index, got));
         end else begin
@@ -679,7 +693,7 @@ module tb_datapath #(
       if (rx_rst[index]) begin
         buffered[index] = 0;
       end else begin
-        buffered[index] = buffered[index] - entry_freed[index] + rsp_valid[index];
+        buffered[index] = buffered[index] - entry_freed[index] + wire_valid[index];
         if (buffered[index] > RSP_CREDITS) fail("response buffer overrun");
       end
       entry_freed[index] <= !rx_rst[index] && buffered[index] > 0 && ($urandom_range(

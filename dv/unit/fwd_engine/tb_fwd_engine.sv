@@ -71,6 +71,7 @@ module tb_fwd_engine #(
   logic  slot_free;
   logic  link_valid;
   flit_t link_flit;
+  logic  wire_valid;
   logic  tx_level;
   logic  credit_pulse;
   logic  rx_level;
@@ -107,13 +108,22 @@ module tb_fwd_engine #(
       .m_fwd_rx_ready (rx_level)
   );
 
+  // Register the send onto the wire, as the slice does at its port
+  always @(posedge clk) begin
+    if (rst) begin
+      wire_valid <= 1'b0;
+    end else begin
+      wire_valid <= link_valid;
+    end
+  end
+
   bbl_credit_rx #(
       .POOLS(1),
       .DEPTH(FWD_CREDITS)
   ) link_rx (
       .clk        (clk),
       .rst        (rx_rst),
-      .s_valid    (link_valid),
+      .s_valid    (wire_valid),
       .s_pool     (1'b0),
       .s_tx_ready (tx_level),
       .s_rx_ready (rx_level),
@@ -201,8 +211,10 @@ module tb_fwd_engine #(
   int    generate_rate;
   int    free_rate;
   int    buffered;
+  logic  rx_level_last;
 
   always @(posedge clk) begin
+    rx_level_last <= rx_level;
     if (rst) begin
       expected.delete();
       job_flits_left.delete();
@@ -210,9 +222,9 @@ module tb_fwd_engine #(
     end else begin
       if (link_valid) begin
         flits_seen++;
-        if (rx_rst) begin
+        if (!rx_level_last) begin
           errors++;
-          $display("  flit sent while the receiver is in reset");
+          $display("  flit sent after the receiver level was seen low");
         end
         if (expected.size() == 0 || job_flits_left.size() == 0) begin
           errors++;
@@ -266,7 +278,7 @@ module tb_fwd_engine #(
     if (rx_rst) begin
       buffered = 0;
     end else begin
-      buffered = buffered - entry_freed + link_valid;
+      buffered = buffered - entry_freed + wire_valid;
       if (buffered > FWD_CREDITS) begin
         errors++;
         $display("  forward buffer overrun");

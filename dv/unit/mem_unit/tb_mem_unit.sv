@@ -117,6 +117,7 @@ module tb_mem_unit;
   bbl_mem_unit dut (
       .clk          (clk),
       .rst          (rst),
+      .port_rst     (rst),
       .mem_rd_valid (mem_rd_valid),
       .mem_rd_addr  (mem_rd_addr),
       .mem_rd_tsb   (mem_rd_tsb),
