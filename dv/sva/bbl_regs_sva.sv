@@ -48,7 +48,7 @@ module bbl_regs_sva #(
 
   // Completer side
   ready_low_in_reset_a :
-  assert property (@(posedge clk) rst |-> !s_apb_pready);
+  assert property (@(posedge clk) rst |=> !s_apb_pready);
   zero_wait_a :
   assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |-> s_apb_pready);
   error_in_access_a :
@@ -63,7 +63,7 @@ module bbl_regs_sva #(
 
   // Interrupt follows enable and status
   irq_a :
-  assert property (@(posedge clk) disable iff (rst) irq == (irq_en && (|irq_status)));
+  assert property (@(posedge clk) disable iff (rst) irq == $past(irq_en && (|irq_status)));
 
   // One slice at most is armed, and ARMED falls only by an injection or a write
   inject_one_slice_a :

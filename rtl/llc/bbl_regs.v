@@ -150,6 +150,11 @@ module bbl_regs #(
 
   // APB access
   wire                           access;
+  wire                           capture;
+  reg     [          DATA_W-1:0] prdata_reg;
+  reg                            pready_reg;
+  reg                            pslverr_reg;
+  reg                            irq_reg;
   wire                           write;
   wire    [          DATA_W-1:0] byte_mask;
   wire                           global_hit;
@@ -308,9 +313,33 @@ module bbl_regs #(
     end
   end
 
-  assign s_apb_prdata  = read_data;
-  assign s_apb_pready  = !rst;
-  assign s_apb_pslverr = access && !mapped;
+  // Capture the read data and the error flag in every cycle before the access
+  // completes, so that both leave from flops in the access phase without a
+  // wait state. A read returns the register as it stood a cycle before the
+  // access completed, and one held over a reset returns the reset value.
+  assign capture = s_apb_psel && !(s_apb_penable && pready_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pready_reg  <= 1'b0;
+      pslverr_reg <= 1'b0;
+      irq_reg     <= 1'b0;
+    end else begin
+      pready_reg  <= 1'b1;
+      pslverr_reg <= capture && !mapped;
+      irq_reg     <= irq_en_reg && (|irq_status);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (capture) begin
+      prdata_reg <= read_data;
+    end
+  end
+
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pready  = pready_reg;
+  assign s_apb_pslverr = pslverr_reg;
 
   // Prepare global writes, storing an agent class of 3 as ACC
   always @* begin
@@ -509,7 +538,7 @@ module bbl_regs #(
   assign maint_base = maint_base_reg[BYTE_ADDR_W-1:LINE_OFFSET_W];
   assign maint_last = maint_last_reg[BYTE_ADDR_W-1:LINE_OFFSET_W];
 
-  assign irq = irq_en_reg && (|irq_status);
+  assign irq = irq_reg;
   assign info_clear_write = write && s_apb_pstrb[0] && s_apb_pwdata[INFO_VALID_BIT] &&
       (slice_offset == `BBL_SREG_ERR_INFO);
   assign cause_clear_write = write && s_apb_pstrb[0] && (slice_offset == `BBL_SREG_IRQ_CAUSE);
