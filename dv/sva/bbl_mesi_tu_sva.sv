@@ -110,9 +110,9 @@ module bbl_mesi_tu_sva #(
   assign rsp_out_has_data = (rsp_out_type == `BBL_RSP_S) || (rsp_out_type == `BBL_RSP_ODATA) ||
       (rsp_out_type == `BBL_RSP_V) || (rsp_out_type == `BBL_RSP_RVK_O);
 
-  // Quiet in reset
+  // Quiet from the cycle after reset
   reset_quiet :
-  assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
+  assert property (@(posedge clk) rst |=> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
       !m_l2fwd_valid && !s_l2req_ready && !s_l2ans_ready && !quiesce_ack && !m_req_tx_ready &&
       !m_rsp_tx_ready && !s_fwd_rx_ready && !s_rsp_rx_ready);
 
@@ -136,18 +136,19 @@ module bbl_mesi_tu_sva #(
   l2ans_expected :
   assert property (@(posedge clk) disable iff (rst) s_l2ans_valid |-> answers_pending);
 
-  // Links carry flits only while up
+  // A flit is sent only while the own level is high and the partner level
+  // was high a cycle before, and arrives at most two cycles after it falls
   req_link_up :
-  assert property (@(posedge clk) m_req_valid |-> m_req_tx_ready && m_req_rx_ready);
+  assert property (@(posedge clk) m_req_valid |-> m_req_tx_ready && $past(m_req_rx_ready));
 
   rsp_out_link_up :
-  assert property (@(posedge clk) m_rsp_valid |-> m_rsp_tx_ready && m_rsp_rx_ready);
+  assert property (@(posedge clk) m_rsp_valid |-> m_rsp_tx_ready && $past(m_rsp_rx_ready));
 
   fwd_in_link_up :
-  assert property (@(posedge clk) s_fwd_valid |-> s_fwd_tx_ready && s_fwd_rx_ready);
+  assert property (@(posedge clk) s_fwd_valid |-> s_fwd_tx_ready && $past(s_fwd_rx_ready, 2));
 
   rsp_in_link_up :
-  assert property (@(posedge clk) s_rsp_valid |-> s_rsp_tx_ready && s_rsp_rx_ready);
+  assert property (@(posedge clk) s_rsp_valid |-> s_rsp_tx_ready && $past(s_rsp_rx_ready, 2));
 
   fwd_fifo_room :
   assert property (@(posedge clk) disable iff (rst) s_fwd_valid |-> fifo_ready);
@@ -289,6 +290,8 @@ module bbl_mesi_tu_sva #(
 
 endmodule
 
+// Check the injection links at the send, a cycle before the flit leaves its
+// output flop, where the flit still lines up with the entry state
 bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .ENTRIES     (ENTRIES),
     .IDX_W       (IDX_W),
@@ -297,8 +300,8 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
 ) u_sva (
     .clk            (clk),
     .rst            (rst),
-    .m_req_valid    (m_req_valid),
-    .m_req_flit     (m_req_flit),
+    .m_req_valid    (req_send),
+    .m_req_flit     (req_flit),
     .m_req_tx_ready (m_req_tx_ready),
     .m_req_rx_ready (m_req_rx_ready),
     .s_fwd_valid    (s_fwd_valid),
@@ -309,8 +312,8 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .s_rsp_flit     (s_rsp_flit),
     .s_rsp_tx_ready (s_rsp_tx_ready),
     .s_rsp_rx_ready (s_rsp_rx_ready),
-    .m_rsp_valid    (m_rsp_valid),
-    .m_rsp_flit     (m_rsp_flit),
+    .m_rsp_valid    (rsp_send),
+    .m_rsp_flit     (rsp_flit),
     .m_rsp_tx_ready (m_rsp_tx_ready),
     .m_rsp_rx_ready (m_rsp_rx_ready),
     .s_l2req_ready  (s_l2req_ready),

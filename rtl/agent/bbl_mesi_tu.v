@@ -76,86 +76,134 @@ module bbl_mesi_tu (
   localparam RSP_CREDIT_W = $clog2(`BBL_RSP_CREDITS + 1);
 
   // Quiesce control
-  reg                       quiesce_reg;
-  reg                       fwd_hold_reg;
-  reg                       quiesce_ack_reg;
+  reg                         quiesce_reg;
+  reg                         fwd_hold_reg;
+  reg  [                 1:0] fwd_drain_reg;
+  reg                         quiesce_ack_reg;
 
   // Link views
-  wire                      req_ready;
-  wire                      req_offer;
-  wire                      rsp_offer;
-  wire                      rsp_ready;
-  wire                      rsp_freed;
-  wire                      fwd_freed;
-  wire                      fwd_rx_ready;
+  wire                        req_ready;
+  wire                        req_offer;
+  wire                        req_send;
+  wire [ `BBL_REQ_FLIT_W-1:0] req_flit;
+  wire                        rsp_offer;
+  wire                        rsp_ready;
+  wire                        rsp_send;
+  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit;
+  wire                        rsp_freed;
+  wire                        fwd_freed;
+  reg                         fwd_rx_ready_reg;
+  reg                         req_valid_reg;
+  reg  [ `BBL_REQ_FLIT_W-1:0] req_flit_reg;
+  reg                         rsp_valid_reg;
+  reg  [`BBL_HALF_FLIT_W-1:0] rsp_flit_reg;
 
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      fwd_rx_link_up;
-  wire                      rsp_rx_link_up;
-  wire                      req_link_up;
-  wire                      rsp_tx_link_up;
-  wire [  REQ_CREDIT_W-1:0] req_credits;
-  wire [  RSP_CREDIT_W-1:0] rsp_credits;
-  wire                      fifo_ready;
-  wire [     ENTRIES*3-1:0] state_flat;
-  wire [ENTRIES*ADDR_W-1:0] addr_flat;
-  wire [         IDX_W-1:0] replay_idx;
+  wire                        fwd_rx_link_up;
+  wire                        rsp_rx_link_up;
+  wire                        req_link_up;
+  wire                        rsp_tx_link_up;
+  wire [    REQ_CREDIT_W-1:0] req_credits;
+  wire [    RSP_CREDIT_W-1:0] rsp_credits;
+  wire                        fwd_rx_ready;
+  wire                        fifo_ready;
+  wire [       ENTRIES*3-1:0] state_flat;
+  wire [  ENTRIES*ADDR_W-1:0] addr_flat;
+  wire [           IDX_W-1:0] replay_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // MSHR and forward interface
-  wire [        ADDR_W-1:0] lookup_addr;
-  wire                      lookup_hit;
-  wire [         IDX_W-1:0] lookup_idx;
-  wire                      lookup_gets;
-  wire                      lookup_getm;
-  wire                      lookup_wb;
-  wire                      lookup_owned;
-  wire                      lookup_busy;
-  wire                      lookup_deferred;
-  wire                      act_set_inv;
-  wire                      act_defer;
-  wire                      act_wb_ack;
-  wire                      act_disown;
-  wire [         IDX_W-1:0] act_idx;
-  wire [    `BBL_MSG_W-1:0] act_type;
-  wire [        MASK_W-1:0] act_mask;
-  wire [  `BBL_AGENT_W-1:0] act_req;
-  wire [    `BBL_TXN_W-1:0] act_txn;
-  wire [`BBL_TSB_IDX_W-1:0] act_htxn;
-  wire                      replay_valid;
-  wire [        ADDR_W-1:0] replay_addr;
-  wire [    `BBL_MSG_W-1:0] replay_type;
-  wire [        MASK_W-1:0] replay_mask;
-  wire [  `BBL_AGENT_W-1:0] replay_req;
-  wire [    `BBL_TXN_W-1:0] replay_txn;
-  wire [`BBL_TSB_IDX_W-1:0] replay_htxn;
-  wire                      replay_take;
-  wire                      copy_rd_en;
-  wire [         IDX_W-1:0] copy_rd_idx;
-  wire [   `BBL_LINE_W-1:0] copy_data;
-  wire [        MASK_W-1:0] copy_poison;
-  wire                      copy_held;
-  wire [         IDX_W-1:0] copy_held_idx;
-  wire                      mshr_empty;
-  wire                      mshr_idle;
-  wire                      fwd_idle;
+  wire [          ADDR_W-1:0] lookup_addr;
+  wire                        lookup_hit;
+  wire [           IDX_W-1:0] lookup_idx;
+  wire                        lookup_gets;
+  wire                        lookup_getm;
+  wire                        lookup_wb;
+  wire                        lookup_owned;
+  wire                        lookup_busy;
+  wire                        lookup_deferred;
+  wire                        act_set_inv;
+  wire                        act_defer;
+  wire                        act_wb_ack;
+  wire                        act_disown;
+  wire [           IDX_W-1:0] act_idx;
+  wire [      `BBL_MSG_W-1:0] act_type;
+  wire [          MASK_W-1:0] act_mask;
+  wire [    `BBL_AGENT_W-1:0] act_req;
+  wire [      `BBL_TXN_W-1:0] act_txn;
+  wire [  `BBL_TSB_IDX_W-1:0] act_htxn;
+  wire                        replay_valid;
+  wire [          ADDR_W-1:0] replay_addr;
+  wire [      `BBL_MSG_W-1:0] replay_type;
+  wire [          MASK_W-1:0] replay_mask;
+  wire [    `BBL_AGENT_W-1:0] replay_req;
+  wire [      `BBL_TXN_W-1:0] replay_txn;
+  wire [  `BBL_TSB_IDX_W-1:0] replay_htxn;
+  wire                        replay_take;
+  wire                        copy_rd_en;
+  wire [           IDX_W-1:0] copy_rd_idx;
+  wire [     `BBL_LINE_W-1:0] copy_data;
+  wire [          MASK_W-1:0] copy_poison;
+  wire                        copy_held;
+  wire [           IDX_W-1:0] copy_held_idx;
+  wire                        mshr_empty;
+  wire                        mshr_idle;
+  wire                        fwd_idle;
 
   // Hold forwards once the MSHR has drained, because a write-back still open
-  // needs its FwdWBAck from the forward link.
+  // needs its FwdWBAck from the forward link. The forward rx_ready level falls
+  // with the hold, and the receiver below sees the hold through the sender's
+  // level in the same cycle and the one after, so that it counts the link
+  // down whenever the level is low and in the cycle after it rises again.
+  wire                        fwd_hold_next;
+
+  assign fwd_hold_next = quiesce_reg && (fwd_hold_reg || mshr_empty);
+
+  // Wait two cycles of hold before the ack, because a forward can still land
+  // in the two cycles after the level falls
   always @(posedge clk) begin
     if (rst) begin
-      quiesce_reg     <= 1'b0;
-      fwd_hold_reg    <= 1'b0;
-      quiesce_ack_reg <= 1'b0;
+      quiesce_reg      <= 1'b0;
+      fwd_hold_reg     <= 1'b0;
+      fwd_drain_reg    <= 2'b00;
+      fwd_rx_ready_reg <= 1'b0;
+      quiesce_ack_reg  <= 1'b0;
     end else begin
-      quiesce_reg     <= quiesce_req;
-      fwd_hold_reg    <= quiesce_reg && (fwd_hold_reg || mshr_empty);
-      quiesce_ack_reg <= quiesce_reg && fwd_hold_reg && mshr_idle && fwd_idle;
+      quiesce_reg      <= quiesce_req;
+      fwd_hold_reg     <= fwd_hold_next;
+      fwd_drain_reg    <= {fwd_hold_next && fwd_drain_reg[0], fwd_hold_next && fwd_hold_reg};
+      fwd_rx_ready_reg <= !fwd_hold_next;
+      quiesce_ack_reg  <= quiesce_reg && fwd_drain_reg[1] && mshr_idle && fwd_idle;
     end
   end
 
-  assign quiesce_ack = quiesce_ack_reg && !rst;
+  assign quiesce_ack = quiesce_ack_reg;
+
+  // Register both injection links
+  always @(posedge clk) begin
+    if (rst) begin
+      req_valid_reg <= 1'b0;
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg <= req_send;
+      rsp_valid_reg <= rsp_send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_send) begin
+      req_flit_reg <= req_flit;
+    end
+    if (rsp_send) begin
+      rsp_flit_reg <= rsp_flit;
+    end
+  end
+
+  assign m_req_valid = req_valid_reg;
+  assign m_req_flit  = req_flit_reg;
+  assign m_rsp_valid = rsp_valid_reg;
+  assign m_rsp_flit  = rsp_flit_reg;
 
   // Request plane injection
   bbl_credit_tx #(
@@ -167,7 +215,7 @@ module bbl_mesi_tu (
       .s_valid   (req_offer),
       .s_pool    (1'b0),
       .s_ready   (req_ready),
-      .m_valid   (m_req_valid),
+      .m_valid   (req_send),
       .m_tx_ready(m_req_tx_ready),
       .m_credit  (m_req_credit),
       .m_rx_ready(m_req_rx_ready),
@@ -184,14 +232,14 @@ module bbl_mesi_tu (
       .rst        (rst),
       .s_valid    (s_fwd_valid),
       .s_pool     (1'b0),
-      .s_tx_ready (s_fwd_tx_ready && !fwd_hold_reg),
+      .s_tx_ready (s_fwd_tx_ready && !fwd_hold_next && !fwd_hold_reg),
       .s_rx_ready (fwd_rx_ready),
       .s_credit   (s_fwd_credit),
       .entry_freed(fwd_freed),
       .link_up    (fwd_rx_link_up)
   );
 
-  assign s_fwd_rx_ready = fwd_rx_ready && !fwd_hold_reg;
+  assign s_fwd_rx_ready = fwd_rx_ready_reg;
 
   // Response plane ejection
   bbl_credit_rx #(
@@ -219,7 +267,7 @@ module bbl_mesi_tu (
       .s_valid   (rsp_offer),
       .s_pool    (1'b0),
       .s_ready   (rsp_ready),
-      .m_valid   (m_rsp_valid),
+      .m_valid   (rsp_send),
       .m_tx_ready(m_rsp_tx_ready),
       .m_credit  (m_rsp_credit),
       .m_rx_ready(m_rsp_rx_ready),
@@ -234,7 +282,7 @@ module bbl_mesi_tu (
       .clk            (clk),
       .rst            (rst),
       .agent_id       (agent_id),
-      .hold_requests  (quiesce_reg),
+      .hold_requests  (quiesce_req),
       .s_l2req_valid  (s_l2req_valid),
       .s_l2req_ready  (s_l2req_ready),
       .s_l2req_type   (s_l2req_type),
@@ -243,7 +291,7 @@ module bbl_mesi_tu (
       .s_l2req_poison (s_l2req_poison),
       .m_req_valid    (req_offer),
       .m_req_ready    (req_ready),
-      .m_req_flit     (m_req_flit),
+      .m_req_flit     (req_flit),
       .s_rsp_valid    (s_rsp_valid),
       .s_rsp_flit     (s_rsp_flit),
       .rsp_freed      (rsp_freed),
@@ -349,7 +397,7 @@ module bbl_mesi_tu (
       .s_l2ans_has_data(s_l2ans_has_data),
       .m_rsp_valid     (rsp_offer),
       .m_rsp_ready     (rsp_ready),
-      .m_rsp_flit      (m_rsp_flit),
+      .m_rsp_flit      (rsp_flit),
       .idle            (fwd_idle)
   );
 

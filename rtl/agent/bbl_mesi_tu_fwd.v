@@ -93,6 +93,7 @@ module bbl_mesi_tu_fwd #(
   localparam HEAD_W = MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W + 2;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam ANS_COUNT_W = $clog2(ANSWERS + 1);
+  localparam [ANS_COUNT_W-1:0] ANS_FULL = ANSWERS;
   localparam [MASK_W-1:0] MASK_FULL = {MASK_W{1'b1}};
 
   // Forward FIFO
@@ -112,8 +113,9 @@ module bbl_mesi_tu_fwd #(
   // Occupancy is bounded by the link credits and needs no other check
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    COUNT_W-1:0] fifo_count;
-  wire [ANS_COUNT_W-1:0] ans_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ANS_COUNT_W-1:0] ans_count;
+  wire [ANS_COUNT_W-1:0] ans_count_next;
 
   // Candidate forward
   wire                   from_replay;
@@ -142,7 +144,11 @@ module bbl_mesi_tu_fwd #(
 
   // Dispatch stage
   reg                    stage_valid_reg;
+  reg                    stage_valid_next;
   reg                    stage_l2_reg;
+  reg                    stage_l2_next;
+  reg                    l2fwd_valid_reg;
+  reg                    l2ans_ready_reg;
   reg                    stage_direct_reg;
   reg                    stage_ack_reg;
   reg                    stage_nack_reg;
@@ -160,7 +166,10 @@ module bbl_mesi_tu_fwd #(
   wire                   l2_fire;
 
   // Answer queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The forward valid already waits for room, so the push always finds it
   wire                   ans_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                   ans_m_valid;
   wire                   ans_pop;
   wire [      ANS_W-1:0] ans_s_data;
@@ -175,6 +184,9 @@ module bbl_mesi_tu_fwd #(
 
   // Response builder
   reg  [            3:0] pend_reg;
+  reg  [            3:0] pend_next;
+  reg                    wait_data_next;
+  wire                   build_free_next;
   reg                    wait_data_reg;
   reg  [      MSG_W-1:0] req_type_reg;
   reg  [     MASK_W-1:0] req_mask_reg;
@@ -361,18 +373,33 @@ module bbl_mesi_tu_fwd #(
   assign stage_leave = (l2_fire && !stage_direct_reg) || take_stage;
   assign stage_free = !stage_valid_reg || stage_leave;
 
+  always @* begin
+    stage_valid_next = stage_valid_reg;
+    stage_l2_next    = stage_l2_reg;
+    if (dec_fire && dec_need_stage) begin
+      stage_valid_next = 1'b1;
+      stage_l2_next    = dec_l2;
+    end else if (stage_leave) begin
+      stage_valid_next = 1'b0;
+      stage_l2_next    = 1'b0;
+    end else if (l2_fire) begin
+      stage_l2_next = 1'b0;
+    end
+  end
+
+  // Register the forward valid from next cycle's stage and answer room
+  assign ans_count_next = ans_count + {{(ANS_COUNT_W - 1) {1'b0}}, l2_fire} -
+      {{(ANS_COUNT_W - 1) {1'b0}}, ans_pop};
+
   always @(posedge clk) begin
     if (rst) begin
       stage_valid_reg <= 1'b0;
       stage_l2_reg    <= 1'b0;
-    end else if (dec_fire && dec_need_stage) begin
-      stage_valid_reg <= 1'b1;
-      stage_l2_reg    <= dec_l2;
-    end else if (stage_leave) begin
-      stage_valid_reg <= 1'b0;
-      stage_l2_reg    <= 1'b0;
-    end else if (l2_fire) begin
-      stage_l2_reg <= 1'b0;
+      l2fwd_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= stage_valid_next;
+      stage_l2_reg    <= stage_l2_next;
+      l2fwd_valid_reg <= stage_valid_next && stage_l2_next && (ans_count_next != ANS_FULL);
     end
   end
 
@@ -393,7 +420,7 @@ module bbl_mesi_tu_fwd #(
     end
   end
 
-  assign m_l2fwd_valid = !rst && stage_valid_reg && stage_l2_reg && ans_s_ready;
+  assign m_l2fwd_valid = l2fwd_valid_reg;
   assign m_l2fwd_type = stage_l2_type_reg;
   assign m_l2fwd_addr = stage_addr_reg;
 
@@ -425,8 +452,18 @@ module bbl_mesi_tu_fwd #(
   );
 
   // The answer to a FwdInv that only drops a Shared copy carries nothing, and
-  // the ack has already gone, so it is dropped here.
-  assign s_l2ans_ready = !rst && ans_m_valid && (ans_discard || build_free);
+  // the ack has already gone, so it is dropped here. The ready is registered
+  // and rises only for a head that stays, so one answer is taken at most
+  // every second cycle.
+  always @(posedge clk) begin
+    if (rst) begin
+      l2ans_ready_reg <= 1'b0;
+    end else begin
+      l2ans_ready_reg <= ans_m_valid && !ans_pop && (ans_discard || build_free_next);
+    end
+  end
+
+  assign s_l2ans_ready = l2ans_ready_reg;
   assign ans_pop = s_l2ans_valid && s_l2ans_ready;
   assign take_ans = ans_pop && !ans_discard;
   assign take_stage = build_free && !take_ans && stage_valid_reg && !stage_l2_reg &&
@@ -526,18 +563,26 @@ module bbl_mesi_tu_fwd #(
   assign m_rsp_valid = (pend_reg != 4'd0) && !wait_data_reg;
   assign flit_sent   = m_rsp_valid && m_rsp_ready;
 
+  always @* begin
+    pend_next      = pend_reg;
+    wait_data_next = 1'b0;
+    if (build_load) begin
+      pend_next      = load_pend;
+      wait_data_next = copy_rd_en;
+    end else if (flit_sent) begin
+      pend_next[flit_sel] = 1'b0;
+    end
+  end
+
+  assign build_free_next = (pend_next == 4'd0) && !wait_data_next;
+
   always @(posedge clk) begin
     if (rst) begin
       pend_reg      <= 4'd0;
       wait_data_reg <= 1'b0;
-    end else if (build_load) begin
-      pend_reg      <= load_pend;
-      wait_data_reg <= copy_rd_en;
     end else begin
-      wait_data_reg <= 1'b0;
-      if (flit_sent) begin
-        pend_reg[flit_sel] <= 1'b0;
-      end
+      pend_reg      <= pend_next;
+      wait_data_reg <= wait_data_next;
     end
   end
 

@@ -190,6 +190,8 @@ module bbl_mesi_tu_mshr #(
   wire                      req_fire;
   wire                      alloc_fire;
   wire                      req_take;
+  wire                      req_valid_next;
+  reg                       l2req_ready_reg;
 
   // Sink decode
   wire                      sink_is_data;
@@ -221,18 +223,22 @@ module bbl_mesi_tu_mshr #(
       !(req_is_putm && sink_valid_reg);
   assign alloc_fire = m_req_valid && m_req_ready;
   assign req_fire = alloc_fire || (req_valid_reg && req_is_puts && !req_hit && !puts_pending_reg);
-  assign s_l2req_ready = !rst && !hold_requests && (!req_valid_reg || req_fire);
   assign req_take = s_l2req_valid && s_l2req_ready;
+  assign req_valid_next = req_take || (req_valid_reg && !req_fire);
 
+  // Register the request ready. It is raised only when the request register
+  // will be empty, so one L2 request is taken at most every second cycle.
   always @(posedge clk) begin
     if (rst) begin
-      req_valid_reg <= 1'b0;
-    end else if (req_take) begin
-      req_valid_reg <= 1'b1;
-    end else if (req_fire) begin
-      req_valid_reg <= 1'b0;
+      req_valid_reg   <= 1'b0;
+      l2req_ready_reg <= 1'b0;
+    end else begin
+      req_valid_reg   <= req_valid_next;
+      l2req_ready_reg <= !hold_requests && !req_valid_next;
     end
   end
+
+  assign s_l2req_ready = l2req_ready_reg;
 
   always @(posedge clk) begin
     if (req_take) begin
@@ -565,7 +571,7 @@ module bbl_mesi_tu_mshr #(
     end
   end
 
-  assign m_l2rsp_valid = out_valid_reg && !rst;
+  assign m_l2rsp_valid = out_valid_reg;
   assign m_l2rsp_type = out_type_reg;
   assign m_l2rsp_addr = out_addr_reg;
   assign m_l2rsp_data = out_data_reg;

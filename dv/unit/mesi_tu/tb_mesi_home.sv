@@ -297,14 +297,33 @@ module tb_mesi_home
   logic                        fwd_credit_ok;
   logic                        rsp_credit_ok;
 
-  assign s_fwd_valid  = fwd_offer && s_fwd_tx_ready && s_fwd_rx_ready && fwd_credit_ok;
-  assign s_fwd_flit   = fwd_drive;
-  assign s_rsp_valid  = rsp_offer && s_rsp_tx_ready && s_rsp_rx_ready && rsp_credit_ok;
-  assign s_rsp_flit   = rsp_drive;
+  assign s_fwd_valid = fwd_offer && s_fwd_tx_ready && s_fwd_rx_ready && fwd_credit_ok;
+  assign s_fwd_flit  = fwd_drive;
+  assign s_rsp_valid = rsp_offer && s_rsp_tx_ready && s_rsp_rx_ready && rsp_credit_ok;
+  assign s_rsp_flit  = rsp_drive;
 
-  // Receivers from the unit
-  assign m_req_credit = req_credit_offer && m_req_tx_ready && m_req_rx_ready;
-  assign m_rsp_credit = out_credit_offer && m_rsp_tx_ready && m_rsp_rx_ready;
+  // Receivers from the unit. They see the unit's level one cycle late, as a
+  // receiver of the block does, so that no credit goes out before the unit
+  // counts its link up.
+  logic req_tx_seen;
+  logic rsp_tx_seen;
+  logic req_up;
+  logic out_up;
+
+  assign req_up       = m_req_rx_ready && req_tx_seen;
+  assign out_up       = m_rsp_rx_ready && rsp_tx_seen;
+  assign m_req_credit = req_credit_offer && req_up;
+  assign m_rsp_credit = out_credit_offer && out_up;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      req_tx_seen <= 1'b0;
+      rsp_tx_seen <= 1'b0;
+    end else begin
+      req_tx_seen <= m_req_tx_ready;
+      rsp_tx_seen <= m_rsp_tx_ready;
+    end
+  end
 
   // Advance one sender after its flit was taken, then offer the next flit
   function automatic void advance(ref packet_t queue[$], ref packet_t current, ref bit busy_flag,
@@ -375,7 +394,7 @@ module tb_mesi_home
       rsp_credit_ok <= (rsp_credits > 0);
 
       // Request plane credits
-      if (!(m_req_tx_ready && m_req_rx_ready)) begin
+      if (!req_up) begin
         req_owed = `BBL_REQ_POOL_CREDITS;
       end else begin
         req_owed = req_owed - int'(m_req_credit) + int'(m_req_valid);
@@ -384,7 +403,7 @@ module tb_mesi_home
       if (m_req_valid) take_request();
 
       // Response plane credits from the unit
-      if (!(m_rsp_tx_ready && m_rsp_rx_ready)) begin
+      if (!out_up) begin
         out_owed = `BBL_RSP_CREDITS;
       end else begin
         out_owed = out_owed - int'(m_rsp_credit) + int'(m_rsp_valid);
