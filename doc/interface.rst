@@ -47,9 +47,21 @@ Clock and reset
 ---------------
 
 Every module has one clock ``clk`` (384 MHz) and one synchronous, active-high
-reset ``rst``. All outputs that start a transfer (``valid`` on the links,
-``arvalid``, ``awvalid``, ``wvalid``, ``pready``) are low while ``rst`` is
-high, and no port accepts a transfer while its module is in reset.
+reset ``rst``. Every output of ``bbl_llc`` and ``bbl_mesi_tu`` is driven
+straight from a flop, so no output depends on an input in the same cycle and
+you can constrain every output path as a clock-to-output delay.
+
+Because those flops take the reset at a clock edge, the outputs still show
+the values of the cycle before in the first cycle that ``rst`` is high. From
+the second cycle of reset until reset ends, every output that starts a
+transfer (``valid`` on the links, ``arvalid``, ``awvalid``, ``wvalid``, the
+L2-side ``valid`` outputs) and every ready output (the link levels,
+``rready``, ``bready``, ``pready``, the L2-side ``ready`` outputs) is low, so
+no port accepts a transfer while the logic behind it is in reset. A transfer
+that completes in the first cycle of reset is lost in the reset. A credit
+pulse of ``bbl_llc`` can still leave in the second cycle of its reset, and
+the sender clears it with the rest of its credits when it sees ``rx_ready``
+low.
 
 Links
 -----
@@ -67,15 +79,41 @@ signal          driven by   meaning
 ``rx_ready``    receiver    level, the receiver is out of reset and accepting
 ==============  ==========  ==================================================
 
-Both levels are driven from flops that are low in reset and rise in the first
-cycle after reset ends. The link is up in a cycle when both levels are high.
-While the link is down, the sender holds its credit counters at zero and sends
-nothing, and the receiver counts as owed every free place in its buffer. Once
-the link is up, the receiver returns its owed credits at one per cycle per
-pool, and afterwards one credit for every place it frees. The sender may send
-a flit in any cycle when the link is up and it holds a credit for the flit's
-pool. A receiver always samples ``valid`` in the cycle it is driven, so there
-is no other handshake.
+Both levels are low from the second cycle of reset and rise in the first
+cycle after reset ends (the second cycle for ``bbl_llc``, whose slices take a
+registered copy of ``rst``). Each end registers the other end's level before
+using it, and counts the link as up in a cycle when its own level was high in
+that cycle and the one before and the other end's level was high in the cycle
+before. While an end counts the link down, the sender holds its credit
+counters at zero and sends nothing, and the receiver counts as owed every
+free place in its buffer. Once the link is up, the receiver returns its owed
+credits at one per cycle per pool, and afterwards one credit for every place
+it frees, in the cycle it frees it. A credit pulse leaves from a flop in the
+cycle after the receiver decides it. The sender may spend a credit in the
+cycle its pulse arrives, and the flit then leaves from a flop in the next
+cycle. A receiver always samples ``valid`` in the cycle it is driven, so
+there is no other handshake.
+
+Because the sender sees ``rx_ready`` one cycle late and its flit leaves one
+cycle after it is sent, a flit can still arrive in the cycle ``rx_ready``
+falls and in the cycle after. The receiver takes such a flit into the place
+that it reserved for it, or drops it if it is in reset. No flit arrives
+while ``tx_ready`` is low. When both ends leave reset together, the link
+starts as below, counted from the first cycle with ``rst`` low.
+
+=====  ==========================================================
+cycle  event
+=====  ==========================================================
+0      ``rst`` is low
+1      ``tx_ready`` and ``rx_ready`` rise
+2      both ends count the link up, and the receiver decides its
+       first credit
+3      the first ``credit`` pulse reaches the sender, which may
+       spend it
+4      the first flit is on ``valid``
+=====  ==========================================================
+
+When one end is ``bbl_llc``, every event from cycle 1 on is one cycle later.
 
 Because both ends clear their credit state whenever either level is low,
 either end can be reset alone, and a sender that is reset alone gets its
@@ -315,7 +353,10 @@ bit set.
 
 The L2 answers every forward, in the order the forwards were given, and
 applies a response before a forward that it takes in the same cycle. The L2
-keeps M data until the answer to a FwdGetM or FwdInv is taken. The request
+keeps M data until the answer to a FwdGetM or FwdInv is taken. The unit
+raises ``s_l2req_ready`` only when its request register will be empty, and
+``s_l2ans_ready`` only for an answer queue head that stays, so it takes at
+most one L2 request and one answer every second cycle. The request
 injection link of an agent has one pool and no ``pool`` signal, and the router
 sets the pool at the slice from the agent's class.
 
@@ -402,7 +443,11 @@ Registers of ``bbl_llc``
 ------------------------
 
 The APB4 slave takes 32-bit accesses at word-aligned byte offsets, with zero
-wait states. ``pstrb`` is honoured on writable registers. An access to an
+wait states. A read returns the register as it stood in the cycle before
+the access completed, because ``prdata`` and ``pslverr`` are registered. ``pready``
+rises in the second cycle after reset ends, so an access whose setup phase is
+the first cycle after reset completes without a wait state. ``pstrb`` is
+honoured on writable registers. An access to an
 unmapped offset completes with ``pslverr`` and reads as zero. Global registers
 apply to all four slices. Weights, quotas and way masks may change at any
 time and apply from the next arbitration or allocation. The class map may
@@ -467,8 +512,8 @@ operations of the slice itself. A quota above 28 acts as 28.
 A way mask of zero acts as all ones. A class fills only ways in its mask. A
 line in any way can hit for any class.
 
-``irq`` is ``CTRL.IRQ_EN`` and any bit of ``IRQ_STATUS``. Bit *s* of
-``IRQ_STATUS`` is set while slice *s* has a bit of its ``IRQ_CAUSE`` set that
+``irq`` is ``CTRL.IRQ_EN`` and any bit of ``IRQ_STATUS``, one cycle later.
+Bit *s* of ``IRQ_STATUS`` is set while slice *s* has a bit of its ``IRQ_CAUSE`` set that
 ``IRQ_ENABLE`` enables, so you clear an interrupt by writing 1 to the cause
 bit in the slice's ``IRQ_CAUSE``. The causes are CORRECTED (bit 0, a
 corrected data, tag or directory error), UNCORRECTABLE (bit 1, an
@@ -1089,7 +1134,9 @@ unit has raised ``quiesce_ack`` in answer to ``quiesce_req``. While
 datapath. Once nothing is outstanding (an open write-back still needs its
 FwdWBAck from the forward link) it keeps its forward ``rx_ready`` low, so new
 forwards wait in the NoC, finishes every forward it has accepted, and raises
-``quiesce_ack``. After
+``quiesce_ack``. The ack comes at least three cycles after ``rx_ready``
+falls, so a forward that lands in the two cycles after the fall is finished
+first. After
 reset it acknowledges every FwdInv, including one for a line it does not hold,
 and nacks FwdReqV and FwdWTfwd for words it does not own. Its links come up
 again as described under Links.
