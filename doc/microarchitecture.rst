@@ -1100,17 +1100,21 @@ Synthesis
 ~~~~~~~~~
 
 ``syn/unit_timing.sh bbl_acc_cache`` synthesizes the default build alone,
-with every ``bbl_ram_1r1w`` as register-file macros, and times it at the
-slow corner with only data pins timed. A macro counts as one cell.
+with the ASAP7 macros selected, and times it at the slow corner with only
+data pins timed. A macro counts as one cell. The area is the sum of the cell
+and macro areas that Yosys reports, without halos or placement.
 
-=================  ======  =====  ======================================  ============
-build              cells   flops  macros                                  setup slack
-=================  ======  =====  ======================================  ============
-``PRED_EN`` 1      63,238  7,126  18 x 128x64, 6 x 64x64, 94 x 32x46       +168 ps
-=================  ======  =====  ======================================  ============
+=================  =======  ======  ======================  ==========  ============
+build              cells    flops   macros                  area (um2)  setup slack
+=================  =======  ======  ======================  ==========  ============
+``PRED_EN`` 1      162,685  28,797  18 x 128x64, 6 x 64x64  28,966      +595 ps
+=================  =======  ======  ======================  ==========  ============
 
-Each of the 94 small register files holds eight entries or fewer, so the
-macros take 14,080 of the block's 21,900 square microns.
+The arrays of eight entries or fewer would otherwise take 94 32x46 register
+files. Each of them is 102 square microns and takes about 349 square microns
+of floor with a 4 um halo. Note that a ``bbl_ram_fifo`` built in flops keeps
+the wrapper's read register and its bypass register, so the response job,
+forward and forward injection queues carry 3,150 bits of such registers.
 
 Translation unit (``bbl_mesi_tu``)
 ----------------------------------
