@@ -9,7 +9,7 @@ module bbl_acc_array_sva #(
     parameter STATE_W = 4 * `BBL_WORDS
 ) (
     input logic                    clk,
-    input logic                    rst,
+    input logic                    rst_in,
     input logic                    rd_en,
     input logic                    data_rd_en,
     input logic                    data_wr_en,
@@ -20,6 +20,20 @@ module bbl_acc_array_sva #(
     input logic [       SET_W-1:0] touch_set,
     input logic [       WAY_W-1:0] touch_way
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam SETS = 1 << SET_W;
 
@@ -74,7 +88,7 @@ bind bbl_acc_array bbl_acc_array_sva #(
     .STATE_W(STATE_W)
 ) array_sva (
     .clk       (clk),
-    .rst       (rst),
+    .rst_in    (rst),
     .rd_en     (rd_en),
     .data_rd_en(data_rd_en),
     .data_wr_en(data_wr_en),

@@ -6,7 +6,7 @@ module bbl_acc_cache_sva #(
     parameter int PRED_EN = 1
 ) (
     input logic                        clk,
-    input logic                        rst,
+    input logic                        rst_in,
     input logic [    `BBL_AGENT_W-1:0] agent_id,
     input logic                        m_req_valid,
     input logic [ `BBL_REQ_FLIT_W-1:0] m_req_flit,
@@ -38,6 +38,20 @@ module bbl_acc_cache_sva #(
     input logic [                 1:0] fwdq_count
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   logic [ `BBL_NODE_W-1:0] fwd_src;
   logic [ `BBL_NODE_W-1:0] fwd_dst;
   logic [`BBL_AGENT_W-1:0] fwd_req;
@@ -50,7 +64,8 @@ module bbl_acc_cache_sva #(
 
   // Nothing starts or is accepted in reset
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_fwd_valid &&
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      rst_in |-> !m_req_valid && !m_rsp_valid && !m_fwd_valid &&
                    !s_dp_ready && !s_apb_pready && !s_fwd_rx_ready && !s_rsp_rx_ready);
 
   // A predicted forward goes from this agent to another agent, under an MSHR tag
@@ -111,7 +126,7 @@ bind bbl_acc_cache bbl_acc_cache_sva #(
     .PRED_EN(PRED_EN)
 ) cache_sva (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .agent_id      (agent_id),
     .m_req_valid   (m_req_valid),
     .m_req_flit    (m_req_flit),

@@ -5,7 +5,7 @@ module bbl_acc_dpq_sva #(
     parameter IDX_W   = 3
 ) (
     input logic             clk,
-    input logic             rst,
+    input logic             rst_in,
     input logic [  IDX_W:0] head_reg,
     input logic [  IDX_W:0] issue_reg,
     input logic [  IDX_W:0] tail_reg,
@@ -19,6 +19,20 @@ module bbl_acc_dpq_sva #(
     input logic [IDX_W-1:0] complete_idx,
     input logic             m_dp_valid
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic [IDX_W:0] used;
   logic [IDX_W:0] issued;
@@ -58,7 +72,7 @@ bind bbl_acc_dpq bbl_acc_dpq_sva #(
     .IDX_W  (IDX_W)
 ) dpq_sva (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .head_reg      (head_reg),
     .issue_reg     (issue_reg),
     .tail_reg      (tail_reg),

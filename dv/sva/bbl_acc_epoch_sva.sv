@@ -4,7 +4,7 @@ module bbl_acc_epoch_sva #(
     parameter EPOCH_W = 3
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic [EPOCH_W-1:0] epoch_reg,
     input logic               acquire_grant,
     input logic               flip,
@@ -13,6 +13,20 @@ module bbl_acc_epoch_sva #(
     input logic               walk_take,
     input logic               walk_valid
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // The epoch moves by one step, only on a granted acquire
   epoch_steps :
@@ -38,7 +52,7 @@ bind bbl_acc_epoch bbl_acc_epoch_sva #(
     .EPOCH_W(EPOCH_W)
 ) epoch_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst_in       (rst),
     .epoch_reg    (epoch_reg),
     .acquire_grant(acquire_grant),
     .flip         (flip),

@@ -4,7 +4,7 @@ module bbl_acc_flush_sva #(
     parameter SET_W = 6
 ) (
     input logic       clk,
-    input logic       rst,
+    input logic       rst_in,
     input logic       start,
     input logic       busy,
     input logic [1:0] state_reg,
@@ -15,6 +15,20 @@ module bbl_acc_flush_sva #(
     input logic       wb_empty,
     input logic       pipe_empty
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_WALK = 2'd2;
@@ -47,7 +61,7 @@ bind bbl_acc_flush bbl_acc_flush_sva #(
     .SET_W(SET_W)
 ) flush_sva (
     .clk         (clk),
-    .rst         (rst),
+    .rst_in      (rst),
     .start       (start),
     .busy        (busy),
     .state_reg   (state_reg),

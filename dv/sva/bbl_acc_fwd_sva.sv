@@ -5,7 +5,7 @@ module bbl_acc_fwd_sva #(
     parameter COUNT_W = 3
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic               fwd_valid,
     input logic               pop,
     input logic [COUNT_W-1:0] count,
@@ -16,6 +16,20 @@ module bbl_acc_fwd_sva #(
     input logic               result_accept,
     input logic               result_defer
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Credits keep the queue from overrunning
   room_on_arrival :
@@ -45,7 +59,7 @@ bind bbl_acc_fwd bbl_acc_fwd_sva #(
     .COUNT_W(COUNT_W)
 ) fwd_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst_in       (rst),
     .fwd_valid    (fwd_valid),
     .pop          (pop),
     .count        (count),

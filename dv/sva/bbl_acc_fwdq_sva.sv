@@ -4,7 +4,7 @@
 
 module bbl_acc_fwdq_sva (
     input logic                        clk,
-    input logic                        rst,
+    input logic                        rst_in,
     input logic                        push_valid,
     input logic                        push_ready,
     input logic                        head_valid,
@@ -15,6 +15,20 @@ module bbl_acc_fwdq_sva (
     input logic                        m_fwd_valid,
     input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic [`BBL_MSG_W-1:0] flit_type;
   logic [`BBL_TXN_W-1:0] flit_htxn;
@@ -27,7 +41,7 @@ module bbl_acc_fwdq_sva (
   assert property (@(posedge clk) disable iff (rst) push_valid |-> push_ready);
 
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_fwd_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !m_fwd_valid);
 
   // Only predicted valid-reads and write-throughs leave, with no home tag
   predicted_types :
@@ -53,7 +67,7 @@ endmodule
 
 bind bbl_acc_fwdq bbl_acc_fwdq_sva fwdq_sva (
     .clk         (clk),
-    .rst         (rst),
+    .rst_in      (rst),
     .push_valid  (push_valid),
     .push_ready  (push_ready),
     .head_valid  (head_valid),

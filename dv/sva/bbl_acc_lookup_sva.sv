@@ -4,7 +4,7 @@ module bbl_acc_lookup_sva #(
     parameter WAYS = 4
 ) (
     input logic            clk,
-    input logic            rst,
+    input logic            rst_in,
     input logic            p1_valid,
     input logic [     2:0] p1_kind,
     input logic [WAYS-1:0] hit_ways,
@@ -17,6 +17,20 @@ module bbl_acc_lookup_sva #(
     input logic            alloc_en,
     input logic            store_en
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam logic [2:0] KIND_WALK = 3'd4;
 
@@ -42,7 +56,7 @@ bind bbl_acc_lookup bbl_acc_lookup_sva #(
     .WAYS(WAYS)
 ) lookup_sva (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .p1_valid      (p1_valid),
     .p1_kind       (p1_kind),
     .hit_ways      (hit_ways),

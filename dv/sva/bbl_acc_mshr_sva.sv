@@ -5,7 +5,7 @@ module bbl_acc_mshr_sva #(
     parameter IDX_W   = 3
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic [ENTRIES-1:0] valid_reg,
     input logic [       33:0] line_reg          [ENTRIES],
     input logic [       15:0] req_reg           [ENTRIES],
@@ -33,6 +33,20 @@ module bbl_acc_mshr_sva #(
     input logic               install_reject,
     input logic [  IDX_W-1:0] install_result_idx
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Allocation takes a free entry and never a second one for a line
   alloc_free :
@@ -91,7 +105,7 @@ bind bbl_acc_mshr bbl_acc_mshr_sva #(
     .IDX_W  (IDX_W)
 ) mshr_sva (
     .clk               (clk),
-    .rst               (rst),
+    .rst_in            (rst),
     .valid_reg         (valid_reg),
     .line_reg          (line_reg),
     .req_reg           (req_reg),

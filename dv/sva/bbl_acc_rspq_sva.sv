@@ -2,7 +2,7 @@
 
 module bbl_acc_rspq_sva (
     input logic       clk,
-    input logic       rst,
+    input logic       rst_in,
     input logic       job_valid,
     input logic       job_ready,
     input logic       m_rsp_valid,
@@ -10,6 +10,20 @@ module bbl_acc_rspq_sva (
     input logic [3:0] needed,
     input logic       head_valid
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Jobs are pushed only with room reserved
   job_fits :
@@ -25,7 +39,7 @@ endmodule
 
 bind bbl_acc_rspq bbl_acc_rspq_sva rspq_sva (
     .clk        (clk),
-    .rst        (rst),
+    .rst_in     (rst),
     .job_valid  (job_valid),
     .job_ready  (job_ready),
     .m_rsp_valid(m_rsp_valid),

@@ -5,7 +5,7 @@ module bbl_acc_wb_sva #(
     parameter IDX_W   = 2
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic [ENTRIES-1:0] valid_reg,
     input logic               alloc_en,
     input logic [  IDX_W-1:0] alloc_idx,
@@ -14,6 +14,20 @@ module bbl_acc_wb_sva #(
     input logic               fail_en,
     input logic [  IDX_W-1:0] fail_idx
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // A copy is made in a free entry and acknowledged once
   alloc_free :
@@ -34,7 +48,7 @@ bind bbl_acc_wb bbl_acc_wb_sva #(
     .IDX_W  (IDX_W)
 ) wb_sva (
     .clk      (clk),
-    .rst      (rst),
+    .rst_in   (rst),
     .valid_reg(valid_reg),
     .alloc_en (alloc_en),
     .alloc_idx(alloc_idx),

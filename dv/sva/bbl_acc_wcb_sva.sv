@@ -5,7 +5,7 @@ module bbl_acc_wcb_sva #(
     parameter IDX_W   = 3
 ) (
     input logic             clk,
-    input logic             rst,
+    input logic             rst_in,
     input logic [      1:0] state_reg   [ENTRIES],
     input logic [     33:0] line_reg    [ENTRIES],
     input logic             store_en,
@@ -18,6 +18,20 @@ module bbl_acc_wcb_sva #(
     input logic             release_en,
     input logic [IDX_W-1:0] release_idx
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam logic [1:0] ST_FREE = 2'd0;
   localparam logic [1:0] ST_OPEN = 2'd1;
@@ -62,7 +76,7 @@ bind bbl_acc_wcb bbl_acc_wcb_sva #(
     .IDX_W  (IDX_W)
 ) wcb_sva (
     .clk         (clk),
-    .rst         (rst),
+    .rst_in      (rst),
     .state_reg   (state_reg),
     .line_reg    (line_reg),
     .store_en    (store_en),

@@ -7,7 +7,7 @@ module bbl_credit_rx_sva #(
     parameter COUNT_W = 3
 ) (
     input logic              clk,
-    input logic              rst,
+    input logic              rst_in,
     input logic              s_valid,
     input logic [POOL_W-1:0] s_pool,
     input logic              s_tx_ready,
@@ -17,9 +17,24 @@ module bbl_credit_rx_sva #(
     input logic              link_up
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   // Flits arrive only on a live link
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_rx_ready && s_credit == 0);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      rst_in |-> !s_rx_ready && s_credit == 0);
 
   arrive_needs_link :
   assert property (@(posedge clk) disable iff (rst) s_valid |-> link_up);
@@ -74,7 +89,7 @@ bind bbl_credit_rx bbl_credit_rx_sva #(
     .COUNT_W(COUNT_W)
 ) credit_rx_sva (
     .clk        (clk),
-    .rst        (rst),
+    .rst_in     (rst),
     .s_valid    (s_valid),
     .s_pool     (s_pool),
     .s_tx_ready (s_tx_ready),

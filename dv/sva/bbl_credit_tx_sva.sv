@@ -7,7 +7,7 @@ module bbl_credit_tx_sva #(
     parameter CREDIT_W = 3
 ) (
     input logic                      clk,
-    input logic                      rst,
+    input logic                      rst_in,
     input logic                      s_valid,
     input logic [        POOL_W-1:0] s_pool,
     input logic                      m_valid,
@@ -18,9 +18,23 @@ module bbl_credit_tx_sva #(
     input logic [POOLS*CREDIT_W-1:0] credits
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   // Nothing leaves in reset or while the link is down
   quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_valid && !m_tx_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !m_valid && !m_tx_ready);
 
   send_needs_link :
   assert property (@(posedge clk) disable iff (rst) m_valid |-> link_up && s_valid);
@@ -61,7 +75,7 @@ bind bbl_credit_tx bbl_credit_tx_sva #(
     .CREDIT_W(CREDIT_W)
 ) credit_tx_sva (
     .clk       (clk),
-    .rst       (rst),
+    .rst_in    (rst),
     .s_valid   (s_valid),
     .s_pool    (s_pool),
     .m_valid   (m_valid),

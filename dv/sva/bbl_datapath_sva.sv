@@ -4,7 +4,7 @@
 
 module bbl_datapath_sva (
     input logic                   clk,
-    input logic                   rst,
+    input logic                   rst_in,
     input logic                   s4_data_en,
     input logic                   s4_data_we,
     input logic                   s4_rsp_valid,
@@ -21,6 +21,20 @@ module bbl_datapath_sva (
     input logic                   ecc_ce_pulse,
     input logic                   ecc_ue_pulse
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic data_type;
 
@@ -65,7 +79,7 @@ endmodule
 
 bind bbl_datapath bbl_datapath_sva datapath_sva (
     .clk              (clk),
-    .rst              (rst),
+    .rst_in           (rst),
     .s4_data_en       (s4_data_en),
     .s4_data_we       (s4_data_we),
     .s4_rsp_valid     (s4_rsp_valid),

@@ -10,7 +10,7 @@ module bbl_dir_pipe_sva #(
     parameter ACC_EN = 1
 ) (
     input logic             clk,
-    input logic             rst,
+    input logic             rst_in,
     input logic             s0_valid,
     input logic [SET_W-1:0] s0_set,
     input logic             s1_valid,
@@ -62,6 +62,20 @@ module bbl_dir_pipe_sva #(
     input logic             tag_event,
     input logic             dir_event
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Stages advance every cycle
   s1_follows :
@@ -198,7 +212,7 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .ACC_EN(ACC_EN)
 ) dir_pipe_sva (
     .clk               (clk),
-    .rst               (rst),
+    .rst_in            (rst),
     .s0_valid          (s0_valid),
     .s0_set            (s0_set),
     .s1_valid          (s1_valid_reg),

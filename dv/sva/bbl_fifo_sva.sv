@@ -6,13 +6,27 @@ module bbl_fifo_sva #(
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic               s_valid,
     input logic               s_ready,
     input logic               m_valid,
     input logic               m_ready,
     input logic [COUNT_W-1:0] count
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic push;
   logic pop;
@@ -52,7 +66,7 @@ bind bbl_fifo bbl_fifo_sva #(
     .COUNT_W(COUNT_W)
 ) fifo_sva (
     .clk    (clk),
-    .rst    (rst),
+    .rst_in (rst),
     .s_valid(s_valid),
     .s_ready(s_ready),
     .m_valid(m_valid),

@@ -7,7 +7,7 @@ module bbl_fwd_engine_sva #(
     parameter int PRED_EN = 1
 ) (
     input logic                        clk,
-    input logic                        rst,
+    input logic                        rst_in,
     input logic [    `BBL_SLICE_W-1:0] slice_id,
     input logic                        fwd_job_valid,
     input logic [                 1:0] fwd_job_kind,
@@ -24,6 +24,20 @@ module bbl_fwd_engine_sva #(
     input logic [           PTR_W-1:0] queue_wr_ptr,
     input logic [           PTR_W-1:0] queue_rd_ptr
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic [`BBL_MSG_W-1:0] flit_type;
   logic [`BBL_NODE_W-1:0] flit_src;
@@ -95,7 +109,7 @@ bind bbl_fwd_engine bbl_fwd_engine_sva #(
     .PRED_EN(PRED_EN)
 ) fwd_engine_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst_in       (rst),
     .slice_id     (slice_id),
     .fwd_job_valid(fwd_job_valid),
     .fwd_job_kind (fwd_job_kind),

@@ -13,7 +13,7 @@ module bbl_ingress_sva #(
     parameter WB_W           = 4
 ) (
     input logic                          clk,
-    input logic                          rst,
+    input logic                          rst_in,
     input logic [            HELD_W-1:0] held_cpu,
     input logic [            HELD_W-1:0] held_cu,
     input logic [            HELD_W-1:0] held_acc,
@@ -49,6 +49,20 @@ module bbl_ingress_sva #(
     input logic                          s0_class,
     input logic                          s0_set_agrees
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam QUOTA_CAP = `BBL_TSB_ENTRIES - `BBL_TSB_RESERVED;
 
@@ -143,7 +157,7 @@ bind bbl_ingress bbl_ingress_sva #(
     .WB_W          (WB_W)
 ) ingress_sva (
     .clk(clk),
-    .rst(rst),
+    .rst_in(rst),
     .held_cpu(held_reg[0]),
     .held_cu(held_reg[1]),
     .held_acc(held_reg[2]),

@@ -9,7 +9,7 @@ module bbl_maint_walk_sva #(
     parameter int SLOT_W   = $clog2(WB_SLOTS)
 ) (
     input logic                clk,
-    input logic                rst,
+    input logic                rst_in,
     input logic                maint_start,
     input logic                maint_busy,
     input logic                maint_done,
@@ -24,6 +24,20 @@ module bbl_maint_walk_sva #(
     input logic [WB_SLOTS-1:0] wb_slot_live,
     input logic [WB_SLOTS-1:0] slots
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic [WB_SLOTS-1:0] alloc_slot;
 
@@ -74,7 +88,7 @@ bind bbl_maint_walk bbl_maint_walk_sva #(
     .SLOT_W  (SLOT_W)
 ) maint_walk_sva (
     .clk         (clk),
-    .rst         (rst),
+    .rst_in      (rst),
     .maint_start (maint_start),
     .maint_busy  (maint_busy),
     .maint_done  (maint_done),

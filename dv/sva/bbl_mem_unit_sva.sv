@@ -7,7 +7,7 @@ module bbl_mem_unit_sva #(
     parameter WB_SLOT_W = $clog2(WB_SLOTS)
 ) (
     input logic clk,
-    input logic rst,
+    input logic rst_in,
 
     input logic                        mem_rd_valid,
     input logic                        fetch_ready,
@@ -64,6 +64,20 @@ module bbl_mem_unit_sva #(
     input logic                         m_axi_rvalid,
     input logic                         m_axi_rready
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam READS = `BBL_AXI_READS;
   localparam WRITES = `BBL_AXI_WRITES;
@@ -133,8 +147,8 @@ module bbl_mem_unit_sva #(
 
   // Quiet in reset
   reset_quiet_a :
-  assert property (@(posedge clk)
-      rst |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      rst_in |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
   // Valid held until ready, payload stable
   ar_stable_a :
@@ -234,7 +248,7 @@ bind bbl_mem_unit bbl_mem_unit_sva #(
     .WB_SLOT_W(WB_SLOT_W)
 ) u_bbl_mem_unit_sva (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .mem_rd_valid  (mem_rd_valid),
     .fetch_ready   (fetch_ready),
     .wb_alloc_idx  (wb_alloc_idx),

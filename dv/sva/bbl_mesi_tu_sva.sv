@@ -10,7 +10,7 @@ module bbl_mesi_tu_sva #(
     parameter int DEFER_W = `BBL_MSG_W + `BBL_MASK_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W
 ) (
     input logic                                clk,
-    input logic                                rst,
+    input logic                                rst_in,
     input logic                                m_req_valid,
     input logic [         `BBL_REQ_FLIT_W-1:0] m_req_flit,
     input logic                                m_req_tx_ready,
@@ -63,6 +63,20 @@ module bbl_mesi_tu_sva #(
     input logic                                answers_pending
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_WAIT = 3'd1;
   localparam logic [2:0] ST_WB = 3'd5;
@@ -112,7 +126,8 @@ module bbl_mesi_tu_sva #(
 
   // Quiet in reset
   reset_quiet :
-  assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      rst_in |-> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
       !m_l2fwd_valid && !s_l2req_ready && !s_l2ans_ready && !quiesce_ack && !m_req_tx_ready &&
       !m_rsp_tx_ready && !s_fwd_rx_ready && !s_rsp_rx_ready);
 
@@ -296,7 +311,7 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .RSP_CREDIT_W(RSP_CREDIT_W)
 ) u_sva (
     .clk            (clk),
-    .rst            (rst),
+    .rst_in         (rst),
     .m_req_valid    (m_req_valid),
     .m_req_flit     (m_req_flit),
     .m_req_tx_ready (m_req_tx_ready),

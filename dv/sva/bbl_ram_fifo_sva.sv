@@ -7,7 +7,7 @@ module bbl_ram_fifo_sva #(
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
-    input logic               rst,
+    input logic               rst_in,
     input logic               s_valid,
     input logic               s_ready,
     input logic               m_valid,
@@ -16,6 +16,20 @@ module bbl_ram_fifo_sva #(
     input logic [COUNT_W-1:0] count,
     input logic               head_late
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   logic push;
   logic pop;
@@ -66,7 +80,7 @@ bind bbl_ram_fifo bbl_ram_fifo_sva #(
     .COUNT_W(COUNT_W)
 ) ram_fifo_sva (
     .clk      (clk),
-    .rst      (rst),
+    .rst_in   (rst),
     .s_valid  (s_valid),
     .s_ready  (s_ready),
     .m_valid  (m_valid),

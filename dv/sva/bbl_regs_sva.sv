@@ -6,7 +6,7 @@ module bbl_regs_sva #(
     parameter SLICES = `BBL_SLICES
 ) (
     input logic                         clk,
-    input logic                         rst,
+    input logic                         rst_in,
     input logic                         s_apb_psel,
     input logic                         s_apb_penable,
     input logic                         s_apb_pwrite,
@@ -28,6 +28,20 @@ module bbl_regs_sva #(
     input logic                         clear_reg
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   logic inject_write;
 
   assign inject_write = write && (s_apb_paddr == `BBL_REG_ERR_INJECT);
@@ -48,7 +62,7 @@ module bbl_regs_sva #(
 
   // Completer side
   ready_low_in_reset_a :
-  assert property (@(posedge clk) rst |-> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !s_apb_pready);
   zero_wait_a :
   assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |-> s_apb_pready);
   error_in_access_a :
@@ -100,11 +114,25 @@ module bbl_class_counters_sva #(
     parameter COUNT_W  = 32
 ) (
     input logic                        clk,
-    input logic                        rst,
+    input logic                        rst_in,
     input logic                        freeze,
     input logic                        clear,
     input logic [COUNTERS*COUNT_W-1:0] count_flat
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Keep the previous cycle, because $past inside a generate loop is not
   // reliable in the simulator in use
@@ -144,7 +172,7 @@ bind bbl_regs bbl_regs_sva #(
     .SLICES(SLICES)
 ) u_bbl_regs_sva (
     .clk             (clk),
-    .rst             (rst),
+    .rst_in          (rst),
     .s_apb_psel      (s_apb_psel),
     .s_apb_penable   (s_apb_penable),
     .s_apb_pwrite    (s_apb_pwrite),
@@ -171,7 +199,7 @@ bind bbl_class_counters bbl_class_counters_sva #(
     .COUNT_W (COUNT_W)
 ) u_bbl_class_counters_sva (
     .clk       (clk),
-    .rst       (rst),
+    .rst_in    (rst),
     .freeze    (freeze),
     .clear     (clear),
     .count_flat(count_flat)

@@ -6,7 +6,7 @@ module bbl_rsp_links_sva #(
     parameter RSP_FIFO_DEPTH = 16
 ) (
     input logic       clk,
-    input logic       rst,
+    input logic       rst_in,
     input logic       s_valid,
     input logic       s_link,
     input logic       s_two,
@@ -14,6 +14,20 @@ module bbl_rsp_links_sva #(
     input logic [1:0] row_ready,
     input logic [1:0] late
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // The links share one late copy, so at most one reads it in a cycle
   one_late_copy :
@@ -55,7 +69,7 @@ bind bbl_rsp_links bbl_rsp_links_sva #(
     .RSP_FIFO_DEPTH(RSP_FIFO_DEPTH)
 ) rsp_links_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst_in       (rst),
     .s_valid      (s_valid),
     .s_link       (s_link),
     .s_two        (s_two),

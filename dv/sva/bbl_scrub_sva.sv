@@ -4,7 +4,7 @@
 
 module bbl_scrub_sva (
     input logic clk,
-    input logic rst,
+    input logic rst_in,
     input logic s_op_valid,
     input logic s_op_ready,
     input logic m_op_valid,
@@ -17,6 +17,20 @@ module bbl_scrub_sva (
     input logic req_valid,
     input logic queue_ready
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // One scrub in the pipeline, and it ends only once
   offer_when_idle :
@@ -51,7 +65,7 @@ endmodule
 
 bind bbl_scrub bbl_scrub_sva scrub_sva (
     .clk        (clk),
-    .rst        (rst),
+    .rst_in     (rst),
     .s_op_valid (s_op_valid),
     .s_op_ready (s_op_ready),
     .m_op_valid (m_op_valid),

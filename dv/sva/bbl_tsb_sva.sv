@@ -15,7 +15,7 @@ module bbl_tsb_sva #(
     parameter int WB_SLOT_W = 3
 ) (
     input logic                                      clk,
-    input logic                                      rst,
+    input logic                                      rst_in,
     input logic [                     ENTRIES*3-1:0] state_reg,
     input logic [                       ENTRIES-1:0] offered_reg,
     input logic [               ENTRIES*COUNT_W-1:0] count_reg,
@@ -96,6 +96,20 @@ module bbl_tsb_sva #(
     input logic [                   `BBL_MASK_W-1:0] s4_tsb_write_mask,
     input logic                                      s4_tsb_rvk_class_cpu
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_OWNER = 3'd1;
@@ -467,7 +481,7 @@ bind bbl_tsb bbl_tsb_sva #(
     .WB_SLOT_W(WB_SLOT_W)
 ) tsb_sva (
     .clk                 (clk),
-    .rst                 (rst),
+    .rst_in              (rst),
     .state_reg           (state_reg),
     .offered_reg         (offered_reg),
     .count_reg           (count_reg),
