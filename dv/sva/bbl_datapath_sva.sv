@@ -42,10 +42,11 @@ module bbl_datapath_sva (
       s4_rsp_type == `BBL_RSP_ODATA || s4_rsp_type == `BBL_RSP_WTDATA ||
       s4_rsp_type == `BBL_RSP_RVK_O;
 
-  // Array data is used only in the cycle after a read of its bank
+  // Array data is used only in the cycle after a read of its bank. RspO and
+  // RspWT carry no data, so their source flag means nothing.
   array_response_reads :
   assert property (@(posedge clk) disable iff (rst)
-      s4_rsp_valid && s4_rsp_src_array |-> s4_data_en &&
+      s4_rsp_valid && data_type && s4_rsp_src_array |-> s4_data_en &&
       (!s4_data_we || (s4_rsp_mask & ~s4_rsp_line_words & s4_data_wmask) == 0));
 
   // The ALU result meets the write pass, four cycles after the read
