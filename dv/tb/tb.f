@@ -3,6 +3,8 @@
 -f rtl/bbl_llc.f
 -f rtl/bbl_mesi_tu.f
 -f rtl/bbl_acc_cache.f
+-f dv/tb/macros.f
+-f dv/tb/sva.f
 dv/tb/bbl_tb_pkg.sv
 dv/tb/bbl_ref_model.sv
 dv/tb/bbl_tb_link.sv
