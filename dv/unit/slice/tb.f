@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+BBL_ASAP7_MACROS
 rtl/common/bbl_fifo.v
 rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
@@ -44,5 +45,11 @@ dv/sva/bbl_tsb_sva.sv
 dv/sva/bbl_maint_walk_sva.sv
 dv/sva/bbl_fwd_engine_sva.sv
 dv/sva/bbl_mem_unit_sva.sv
+dv/sva/bbl_datapath_sva.sv
+dv/sva/bbl_rsp_links_sva.sv
+dv/unit/common/fakeram7_2048x39.sv
+dv/unit/common/fakeregfile_128x64.sv
+dv/unit/common/fakeregfile_64x64.sv
+dv/unit/common/fakeregfile_32x46.sv
 dv/unit/slice/slice_axi_mem.sv
 dv/unit/slice/tb_slice.sv

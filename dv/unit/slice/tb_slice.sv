@@ -1441,9 +1441,60 @@ module tb_slice #(
   localparam TAG_W = LINE_A_W - `BBL_SLICE_W - SET_W;
   localparam TAG_ENTRY_W = TAG_W + 1 + $clog2(TAG_W + 1 + $clog2(TAG_W + 1) + 1) + 1;
 
+  // The arrays are register file macros: a tag row of the 16 sets spans the
+  // 46-bit columns of one 32x46 file, and the 256 directory entries fill two
+  // stacked 128x64 files. Each column function covers its own bits and hands
+  // the rest to the column below, because a generate index must be constant.
+  localparam TAG_TILE_W = 46;
+  localparam TAG_COLS = (16 * TAG_ENTRY_W + TAG_TILE_W - 1) / TAG_TILE_W;
+  localparam DIR_TILE_D = 128;
+  localparam DIR_ROWS = (SETS * 16 + DIR_TILE_D - 1) / DIR_TILE_D;
+
+  for (genvar col = 0; col < TAG_COLS; col++) begin : tag_col_gen
+    localparam LOWER = (col > 0) ? col - 1 : 0;
+
+    function automatic logic [(col+1)*TAG_TILE_W-1:0] peek(int set);
+      logic [TAG_TILE_W-1:0] word;
+      word = dut.dir_pipe.tag_array.tag_ram.macro_gen.row_gen[0].col_gen[col].rf32_gen.macro.mem[set];
+      if (col == 0) return word;
+      return {word, tag_col_gen[LOWER].peek(set)[(LOWER+1)*TAG_TILE_W-1:0]};
+    endfunction
+
+    function automatic void flip(int set, int bit_index);
+      if (bit_index / TAG_TILE_W == col) begin
+        dut.dir_pipe.tag_array.tag_ram.macro_gen.row_gen[0].col_gen[col].rf32_gen.macro
+            .mem[set][bit_index%TAG_TILE_W] ^= 1'b1;
+      end else if (col > 0) begin
+        tag_col_gen[LOWER].flip(set, bit_index);
+      end
+    endfunction
+  end
+
+  for (genvar row = 0; row < DIR_ROWS; row++) begin : dir_row_gen
+    localparam LOWER = (row > 0) ? row - 1 : 0;
+
+    function automatic void flip(int index, int bit_index);
+      if (index / DIR_TILE_D == row) begin
+        dut.dir_pipe.dir_array.dir_ram.macro_gen.row_gen[row].col_gen[0].rf128_gen.macro
+            .mem[index%DIR_TILE_D][bit_index] ^= 1'b1;
+      end else if (row > 0) begin
+        dir_row_gen[LOWER].flip(index, bit_index);
+      end
+    endfunction
+  end
+
+  // Flip one bit of a tag row or of a directory entry
+  function automatic void flip_tag(int set, int bit_index);
+    tag_col_gen[TAG_COLS-1].flip(set, bit_index);
+  endfunction
+
+  function automatic void flip_dir(int index, int bit_index);
+    dir_row_gen[DIR_ROWS-1].flip(index, bit_index);
+  endfunction
+
   function automatic int find_way(line_t line);
     logic [16*TAG_ENTRY_W-1:0] entries;
-    entries = dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[line[`BBL_SLICE_W+:SET_W]];
+    entries = tag_col_gen[TAG_COLS-1].peek(line[`BBL_SLICE_W+:SET_W]);
     for (int way = 0; way < 16; way++) begin
       if (entries[way*TAG_ENTRY_W+TAG_W] &&
           (entries[way*TAG_ENTRY_W+:TAG_W] == line[LINE_A_W-1:`BBL_SLICE_W+SET_W])) begin
@@ -1470,8 +1521,8 @@ module tb_slice #(
     other = (way + 3) % 16;
     expect_ecc = 1'b1;
     tag_count = tag_ce_seen;
-    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[set][way*TAG_ENTRY_W+2] ^= 1'b1;
-    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[set][other*TAG_ENTRY_W+TAG_W] ^= 1'b1;
+    flip_tag(set, way*TAG_ENTRY_W+2);
+    flip_tag(set, other*TAG_ENTRY_W+TAG_W);
     expect_read(5, `BBL_REQ_V, line, 16'hFFFF, "read through two tag errors");
     check(tag_ce_seen == tag_count + 2, $sformatf(
           "two tag corrections (saw %0d)", tag_ce_seen - tag_count));
@@ -1481,7 +1532,7 @@ module tb_slice #(
     check(find_way(line) == way, "line stays in its way");
 
     dir_count = dir_ce_seen;
-    dut.dir_pipe.dir_array.dir_ram.flop_gen.mem[set*16+way][5] ^= 1'b1;
+    flip_dir(set*16+way, 5);
     expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "ReqS through a directory error");
     check(dir_ce_seen == dir_count + 1, "one directory correction");
     dir_count = dir_ce_seen;
@@ -3222,9 +3273,9 @@ module tb_slice #(
     expect_maint = 1'b1;
     ce_before = tag_ce_seen;
     ue_before = tag_ue_seen;
-    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_a*TAG_ENTRY_W+2] ^= 1'b1;
-    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_b*TAG_ENTRY_W+0] ^= 1'b1;
-    dut.dir_pipe.tag_array.tag_ram.flop_gen.mem[13][way_b*TAG_ENTRY_W+1] ^= 1'b1;
+    flip_tag(13, way_a*TAG_ENTRY_W+2);
+    flip_tag(13, way_b*TAG_ENTRY_W+0);
+    flip_tag(13, way_b*TAG_ENTRY_W+1);
     expect_read(5, `BBL_REQ_V, line_a, 16'hFFFF, "read through both tag errors");
     wait_quiet();
     check(tag_ce_seen == ce_before + 1 && tag_ue_seen == ue_before + 1, $sformatf(
