@@ -4,7 +4,7 @@
 
 module bbl_acc_rspq_sva (
     input logic                        clk,
-    input logic                        rst,
+    input logic                        rst_in,
     input logic                        job_valid,
     input logic                        job_ready,
     input logic                        m_rsp_valid,
@@ -15,6 +15,20 @@ module bbl_acc_rspq_sva (
     input logic                        send_valid_reg,
     input logic [`BBL_HALF_FLIT_W-1:0] m_rsp_flit
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Jobs are pushed only with room reserved
   job_fits :
@@ -38,7 +52,7 @@ endmodule
 
 bind bbl_acc_rspq bbl_acc_rspq_sva rspq_sva (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .job_valid     (job_valid),
     .job_ready     (job_ready),
     .m_rsp_valid   (m_rsp_valid),

@@ -4,7 +4,7 @@
 
 module bbl_datapath_sva (
     input logic                   clk,
-    input logic                   rst,
+    input logic                   rst_in,
     input logic                   s4_data_en,
     input logic                   s4_data_we,
     input logic                   s4_rsp_valid,
@@ -22,16 +22,31 @@ module bbl_datapath_sva (
     input logic                   ecc_ue_pulse
 );
 
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
+
   logic data_type;
 
   assign data_type = s4_rsp_type == `BBL_RSP_V || s4_rsp_type == `BBL_RSP_S ||
       s4_rsp_type == `BBL_RSP_ODATA || s4_rsp_type == `BBL_RSP_WTDATA ||
       s4_rsp_type == `BBL_RSP_RVK_O;
 
-  // Array data is used only in the cycle after a read of its bank
+  // Array data is used only in the cycle after a read of its bank. RspO and
+  // RspWT carry no data, so their source flag means nothing.
   array_response_reads :
   assert property (@(posedge clk) disable iff (rst)
-      s4_rsp_valid && s4_rsp_src_array |-> s4_data_en &&
+      s4_rsp_valid && data_type && s4_rsp_src_array |-> s4_data_en &&
       (!s4_data_we || (s4_rsp_mask & ~s4_rsp_line_words & s4_data_wmask) == 0));
 
   // The ALU result meets the write pass, four cycles after the read
@@ -65,7 +80,7 @@ endmodule
 
 bind bbl_datapath bbl_datapath_sva datapath_sva (
     .clk              (clk),
-    .rst              (rst),
+    .rst_in           (rst),
     .s4_data_en       (s4_data_en),
     .s4_data_we       (s4_data_we),
     .s4_rsp_valid     (s4_rsp_valid),
