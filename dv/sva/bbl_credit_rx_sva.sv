@@ -47,8 +47,10 @@ module bbl_credit_rx_sva #(
   assert property (@(posedge clk) disable iff (rst) s_valid |-> s_pool < POOLS);
 
   // Shadow the buffer and the credits the sender may hold. A flit that lands
-  // on a live link must find a credit, and held credits plus entries in use
-  // must never pass DEPTH, so the buffer cannot overrun.
+  // on a live link must find a credit, held or returned in the same cycle,
+  // because the sender may spend a credit in the cycle it arrives. Held
+  // credits plus entries in use must never pass DEPTH, so the buffer cannot
+  // overrun.
   genvar pool;
   generate
     for (pool = 0; pool < POOLS; pool = pool + 1) begin : pool_gen
@@ -67,13 +69,14 @@ module bbl_credit_rx_sva #(
           if (!link_up) begin
             held_reg <= '0;
           end else begin
-            held_reg <= held_reg + s_credit[pool] - (arrive && held_reg != 0);
+            held_reg <= held_reg + s_credit[pool] - (arrive && (held_reg != 0 || s_credit[pool]));
           end
         end
       end
 
       arrive_needs_credit :
-      assert property (@(posedge clk) disable iff (rst) arrive && link_up |-> held_reg != 0);
+      assert property (@(posedge clk) disable iff (rst)
+          arrive && link_up |-> held_reg != 0 || s_credit[pool]);
 
       free_needs_entry :
       assert property (@(posedge clk) disable iff (rst)
