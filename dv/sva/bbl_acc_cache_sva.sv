@@ -64,10 +64,12 @@ module bbl_acc_cache_sva #(
   assign fwd_req = m_fwd_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB];
   assign fwd_txn = m_fwd_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
 
-  // Nothing starts or is accepted in reset
+  // Nothing is accepted in reset, and no flit leaves after its first cycle
   quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !m_req_valid && !m_rsp_valid && !m_fwd_valid &&
-                   !s_dp_ready && !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !s_dp_ready && !s_apb_pready);
+
+  quiet_after_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_req_valid && !m_rsp_valid && !m_fwd_valid);
 
   // The link receivers drive their levels from flops, which fall a cycle later
   levels_low_after_reset :
@@ -127,7 +129,8 @@ module bbl_acc_cache_sva #(
 
   // The registered rx_ready is the link's own, closed by the quiesce stop
   rx_ready_follows_link :
-  assert property (@(posedge clk) s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
 
 endmodule
 

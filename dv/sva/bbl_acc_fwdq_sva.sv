@@ -15,8 +15,7 @@ module bbl_acc_fwdq_sva (
     input logic                        m_fwd_valid,
     input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
     input logic                        load,
-    input logic [`BBL_HALF_FLIT_W-1:0] flit,
-    input logic                        send_valid_reg
+    input logic [`BBL_HALF_FLIT_W-1:0] flit
 );
 
   // Treat the time before the first reset as reset, because a registered
@@ -43,8 +42,8 @@ module bbl_acc_fwdq_sva (
   push_fits :
   assert property (@(posedge clk) disable iff (rst) push_valid |-> push_ready);
 
-  quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !m_fwd_valid);
+  quiet_after_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_fwd_valid);
 
   // Only predicted valid-reads and write-throughs leave, with no home tag
   predicted_types :
@@ -61,13 +60,12 @@ module bbl_acc_fwdq_sva (
   assert property (@(posedge clk) disable iff (rst) load &&
                    flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] == `BBL_FWD_REQ_V |-> head_pop);
 
-  // The send stage holds its flit until the link takes it
-  stage_holds :
-  assert property (@(posedge clk) disable iff (rst) send_valid_reg && !m_fwd_valid |=>
-                   send_valid_reg && $stable(m_fwd_flit));
+  // A flit leaves in the cycle after its credit was spent, and only then
+  sent_after_load :
+  assert property (@(posedge clk) disable iff (rst) load |=> m_fwd_valid);
 
-  sent_from_stage :
-  assert property (@(posedge clk) disable iff (rst) m_fwd_valid |-> send_valid_reg);
+  no_flit_without_load :
+  assert property (@(posedge clk) disable iff (rst) !load |=> !m_fwd_valid);
 
   // The high half of a two-flit forward follows its low half
   halves_together :
@@ -93,6 +91,5 @@ bind bbl_acc_fwdq bbl_acc_fwdq_sva fwdq_sva (
     .m_fwd_valid   (m_fwd_valid),
     .m_fwd_flit    (m_fwd_flit),
     .load          (load),
-    .flit          (flit),
-    .send_valid_reg(send_valid_reg)
+    .flit          (flit)
 );

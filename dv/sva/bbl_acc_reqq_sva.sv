@@ -4,23 +4,37 @@
 
 module bbl_acc_reqq_sva (
     input logic                       clk,
-    input logic                       rst,
+    input logic                       rst_in,
     input logic                       s_valid,
     input logic                       s_ready,
     input logic                       head_pop,
     input logic                       fetch_valid_reg,
     input logic                       fetch_move,
-    input logic                       send_valid_reg,
+    input logic                       load,
     input logic                       m_req_valid,
     input logic [`BBL_REQ_FLIT_W-1:0] m_req_flit
 );
+
+  // Treat the time before the first reset as reset, because a registered
+  // reset keeps its power-up value until the first clock edge. The flop that
+  // records the first reset starts at zero and is never cleared.
+  logic reset_seen_reg = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign rst = rst_in || !reset_seen_reg;
 
   // Headers are pushed only with room reserved in P1
   push_fits :
   assert property (@(posedge clk) disable iff (rst) s_valid |-> s_ready);
 
-  quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_req_valid);
+  quiet_after_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_req_valid);
 
   // The fetch stage keeps its header until the send stage takes it
   fetch_filled :
@@ -30,27 +44,24 @@ module bbl_acc_reqq_sva (
   assert property (@(posedge clk) disable iff (rst) fetch_valid_reg && !fetch_move |=>
                    fetch_valid_reg);
 
-  // The send stage holds its flit until the link takes it
-  stage_holds :
-  assert property (@(posedge clk) disable iff (rst) send_valid_reg && !m_req_valid |=>
-                   send_valid_reg && $stable(
-      m_req_flit
-  ));
+  // A flit leaves in the cycle after its credit was spent, and only then
+  sent_after_load :
+  assert property (@(posedge clk) disable iff (rst) load |=> m_req_valid);
 
-  sent_from_stage :
-  assert property (@(posedge clk) disable iff (rst) m_req_valid |-> send_valid_reg);
+  no_flit_without_load :
+  assert property (@(posedge clk) disable iff (rst) !load |=> !m_req_valid);
 
 endmodule
 
 bind bbl_acc_reqq bbl_acc_reqq_sva reqq_sva (
     .clk            (clk),
-    .rst            (rst),
+    .rst_in         (rst),
     .s_valid        (s_valid),
     .s_ready        (s_ready),
     .head_pop       (head_pop),
     .fetch_valid_reg(fetch_valid_reg),
     .fetch_move     (fetch_move),
-    .send_valid_reg (send_valid_reg),
+    .load           (load),
     .m_req_valid    (m_req_valid),
     .m_req_flit     (m_req_flit)
 );

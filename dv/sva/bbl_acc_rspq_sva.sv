@@ -11,9 +11,7 @@ module bbl_acc_rspq_sva (
     input logic [                 3:0] current,
     input logic [                 3:0] needed,
     input logic                        head_valid,
-    input logic                        load,
-    input logic                        send_valid_reg,
-    input logic [`BBL_HALF_FLIT_W-1:0] m_rsp_flit
+    input logic                        load
 );
 
   // Treat the time before the first reset as reset, because a registered
@@ -40,13 +38,12 @@ module bbl_acc_rspq_sva (
       current
   ) && (current & needed) == current);
 
-  // The send stage holds its flit until the link takes it
-  stage_holds :
-  assert property (@(posedge clk) disable iff (rst) send_valid_reg && !m_rsp_valid |=>
-                   send_valid_reg && $stable(m_rsp_flit));
+  // A flit leaves in the cycle after its credit was spent, and only then
+  sent_after_load :
+  assert property (@(posedge clk) disable iff (rst) load |=> m_rsp_valid);
 
-  sent_from_stage :
-  assert property (@(posedge clk) disable iff (rst) m_rsp_valid |-> send_valid_reg);
+  no_flit_without_load :
+  assert property (@(posedge clk) disable iff (rst) !load |=> !m_rsp_valid);
 
 endmodule
 
@@ -59,7 +56,5 @@ bind bbl_acc_rspq bbl_acc_rspq_sva rspq_sva (
     .current       (current),
     .needed        (needed),
     .head_valid    (head_valid),
-    .load          (load),
-    .send_valid_reg(send_valid_reg),
-    .m_rsp_flit    (m_rsp_flit)
+    .load          (load)
 );

@@ -372,6 +372,7 @@ module bbl_acc_cache #(
   wire                        fwd_empty;
   wire                        fwd_tx_gated;
   reg                         fwd_stop_reg;
+  wire                        fwd_stop_next;
   reg                         quiesce_ack_reg;
 
   // Responses in and out
@@ -1048,9 +1049,10 @@ module bbl_acc_cache #(
   );
 
   // Drive rx_ready from a flop that follows the link's own rx_ready and the
-  // quiesce stop together; the link is ready from the first cycle after reset
-  assign fwd_tx_gated   = s_fwd_tx_ready && !fwd_stop_reg;
-  assign s_fwd_rx_ready = fwd_open_reg && !rst;
+  // quiesce stop together. The link counts down in the cycle the stop is
+  // decided, because the sender still sees rx_ready high in the next one.
+  assign fwd_tx_gated   = s_fwd_tx_ready && !fwd_stop_next && !fwd_stop_reg;
+  assign s_fwd_rx_ready = fwd_open_reg;
 
   // Response ejection: every flit is taken the cycle after it arrives
   bbl_credit_rx #(
@@ -1219,6 +1221,7 @@ module bbl_acc_cache #(
   assign quiet = dpq_empty && !issue_busy && !p2_valid && mshr_empty && wb_empty &&
                  reqq_empty && fwdq_empty && !init_busy && !flush_busy;
   assign idle = quiet && fwd_empty && rspq_empty && !rsp_valid_reg;
+  assign fwd_stop_next = quiesce_req && (fwd_stop_reg || quiet);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1227,8 +1230,8 @@ module bbl_acc_cache #(
       quiesce_ack_reg <= 1'b0;
       idle_reg        <= 1'b0;
     end else begin
-      fwd_stop_reg    <= quiesce_req && (fwd_stop_reg || quiet);
-      fwd_open_reg    <= !(quiesce_req && (fwd_stop_reg || quiet));
+      fwd_stop_reg    <= fwd_stop_next;
+      fwd_open_reg    <= !fwd_stop_next;
       quiesce_ack_reg <= quiesce_req && fwd_stop_reg && idle;
       idle_reg        <= idle;
     end

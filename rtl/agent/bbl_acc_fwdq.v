@@ -88,16 +88,13 @@ module bbl_acc_fwdq #(
     end
   end
 
-  // Hold the flit in the send stage, so the link sees only flops
-  assign load = head_valid && (!send_valid_reg || m_fwd_valid);
-
+  // Spend the credit when the send stage is loaded, so the port is driven
+  // straight from the stage's flops and each flit leaves one cycle later
   always @(posedge clk) begin
     if (rst) begin
       send_valid_reg <= 1'b0;
-    end else if (load) begin
-      send_valid_reg <= 1'b1;
-    end else if (m_fwd_valid) begin
-      send_valid_reg <= 1'b0;
+    end else begin
+      send_valid_reg <= load;
     end
   end
 
@@ -107,7 +104,8 @@ module bbl_acc_fwdq #(
     end
   end
 
-  assign m_fwd_flit = send_flit_reg;
+  assign m_fwd_valid = send_valid_reg;
+  assign m_fwd_flit  = send_flit_reg;
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -115,10 +113,10 @@ module bbl_acc_fwdq #(
   ) link (
       .clk       (clk),
       .rst       (rst),
-      .s_valid   (send_valid_reg),
+      .s_valid   (head_valid),
       .s_pool    (1'b0),
       .s_ready   (send_ready),
-      .m_valid   (m_fwd_valid),
+      .m_valid   (load),
       .m_tx_ready(m_fwd_tx_ready),
       .m_credit  (m_fwd_credit),
       .m_rx_ready(m_fwd_rx_ready),

@@ -55,9 +55,11 @@ module bbl_acc_reqq #(
   reg     [           HDR_W-1:0] fetch_hdr_reg;
   wire                           fetch_move;
   wire    [           IDX_W-1:0] read_idx;
+  wire                           direct_want;
+  wire                           load_want;
+  wire                           load;
   reg                            send_valid_reg;
   reg     [ `BBL_REQ_FLIT_W-1:0] send_flit_reg;
-  wire                           send_free;
 
   wire    [      `BBL_MSG_W-1:0] fetch_type;
   wire    [`BBL_LINE_ADDR_W-1:0] fetch_line;
@@ -70,9 +72,9 @@ module bbl_acc_reqq #(
   reg     [     `BBL_MASK_W-1:0] flit_poison;
   reg     [ `BBL_REQ_FLIT_W-1:0] flit;
   reg     [ `BBL_REQ_FLIT_W-1:0] direct_flit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Link state, counts and readiness are seen only by the checkers
   wire                           send_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Link state and counts are seen only by the checkers
   wire                           link_up;
   wire    [        CREDIT_W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -80,8 +82,9 @@ module bbl_acc_reqq #(
   integer                        word;
 
   // Take a request from P2 straight to the send stage, with the data P2 read,
-  // when nothing waits ahead of it; otherwise queue its header
-  assign direct = s_valid && !head_valid && !fetch_valid_reg && send_free;
+  // when nothing waits ahead of it and a credit is free; otherwise queue its header
+  assign direct_want = s_valid && !head_valid && !fetch_valid_reg;
+  assign direct = direct_want && send_ready;
   assign push = s_valid && !direct;
 
   bbl_fifo #(
@@ -100,8 +103,7 @@ module bbl_acc_reqq #(
   );
 
   // Move the head into the fetch stage, which reads the buffer row of its data
-  assign send_free = !send_valid_reg || m_req_valid;
-  assign fetch_move = fetch_valid_reg && send_free;
+  assign fetch_move = fetch_valid_reg && send_ready;
   assign head_pop = head_valid && (!fetch_valid_reg || fetch_move);
   assign head_buffer = head_hdr[IDX_W-1:0];
   assign {fetch_type, fetch_line, fetch_mask, fetch_txn, fetch_src, fetch_buffer} = fetch_hdr_reg;
@@ -173,14 +175,15 @@ module bbl_acc_reqq #(
     direct_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = s_poison;
   end
 
-  // Hold the flit in the send stage, so the link sees only flops
+  // Spend the credit when the send stage is loaded, so the port is driven
+  // straight from the stage's flops and each flit leaves one cycle later
+  assign load_want = fetch_valid_reg || direct_want;
+
   always @(posedge clk) begin
     if (rst) begin
       send_valid_reg <= 1'b0;
-    end else if (fetch_move || direct) begin
-      send_valid_reg <= 1'b1;
-    end else if (m_req_valid) begin
-      send_valid_reg <= 1'b0;
+    end else begin
+      send_valid_reg <= load;
     end
   end
 
@@ -192,7 +195,8 @@ module bbl_acc_reqq #(
     end
   end
 
-  assign m_req_flit = send_flit_reg;
+  assign m_req_valid = send_valid_reg;
+  assign m_req_flit  = send_flit_reg;
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -200,10 +204,10 @@ module bbl_acc_reqq #(
   ) link (
       .clk       (clk),
       .rst       (rst),
-      .s_valid   (send_valid_reg),
+      .s_valid   (load_want),
       .s_pool    (1'b0),
       .s_ready   (send_ready),
-      .m_valid   (m_req_valid),
+      .m_valid   (load),
       .m_tx_ready(m_req_tx_ready),
       .m_credit  (m_req_credit),
       .m_rx_ready(m_req_rx_ready),

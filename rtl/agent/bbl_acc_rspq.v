@@ -71,6 +71,7 @@ module bbl_acc_rspq #(
   reg     [`BBL_HALF_FLIT_W-1:0] flit;
   reg                            send_valid_reg;
   reg     [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
+  wire                           load_want;
   wire                           load;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link state, counts and readiness are seen only by the checkers
@@ -185,16 +186,15 @@ module bbl_acc_rspq #(
     flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] = poison;
   end
 
-  // Hold the flit in the send stage, so the link sees only flops
-  assign load = head_valid && (current != 4'b0000) && (!send_valid_reg || m_rsp_valid);
+  // Spend the credit when the send stage is loaded, so the port is driven
+  // straight from the stage's flops and each flit leaves one cycle later
+  assign load_want = head_valid && (current != 4'b0000);
 
   always @(posedge clk) begin
     if (rst) begin
       send_valid_reg <= 1'b0;
-    end else if (load) begin
-      send_valid_reg <= 1'b1;
-    end else if (m_rsp_valid) begin
-      send_valid_reg <= 1'b0;
+    end else begin
+      send_valid_reg <= load;
     end
   end
 
@@ -204,7 +204,8 @@ module bbl_acc_rspq #(
     end
   end
 
-  assign m_rsp_flit = send_flit_reg;
+  assign m_rsp_valid = send_valid_reg;
+  assign m_rsp_flit  = send_flit_reg;
 
   bbl_credit_tx #(
       .POOLS  (1),
@@ -212,10 +213,10 @@ module bbl_acc_rspq #(
   ) link (
       .clk       (clk),
       .rst       (rst),
-      .s_valid   (send_valid_reg),
+      .s_valid   (load_want),
       .s_pool    (1'b0),
       .s_ready   (send_ready),
-      .m_valid   (m_rsp_valid),
+      .m_valid   (load),
       .m_tx_ready(m_rsp_tx_ready),
       .m_credit  (m_rsp_credit),
       .m_rx_ready(m_rsp_rx_ready),
