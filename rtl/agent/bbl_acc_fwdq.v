@@ -25,27 +25,27 @@ module bbl_acc_fwdq #(
   localparam CREDIT_W = $clog2(CREDITS + 1);
   localparam HALF_POISON_W = `BBL_HALF_WORDS;
 
-  wire [`BBL_REQ_FLIT_W-1:0] head_flit;
-  wire                       head_valid;
-  wire                       head_pop;
-  wire [     `BBL_MSG_W-1:0] head_type;
-  wire [    `BBL_MASK_W-1:0] head_mask;
-  wire                       head_data;
-  wire                       need_low;
-  wire                       need_high;
-  reg                        low_sent_reg;
-  wire                       half;
-  wire                       last;
+  wire [ `BBL_REQ_FLIT_W-1:0] head_flit;
+  wire                        head_valid;
+  wire                        head_pop;
+  wire [      `BBL_MSG_W-1:0] head_type;
+  wire [     `BBL_MASK_W-1:0] head_mask;
+  wire                        head_data;
+  wire                        need_low;
+  wire                        need_high;
+  reg                         low_sent_reg;
+  wire                        half;
+  wire                        last;
   reg  [`BBL_HALF_FLIT_W-1:0] flit;
   reg                         send_valid_reg;
   reg  [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
   wire                        load;
   /* verilator lint_off UNUSEDSIGNAL */
   // Link state and readiness are seen only by the checkers
-  wire                       push_ready;
-  wire                       send_ready;
-  wire                       link_up;
-  wire [       CREDIT_W-1:0] credits;
+  wire                        push_ready;
+  wire                        send_ready;
+  wire                        link_up;
+  wire [        CREDIT_W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bbl_ram_fifo #(
