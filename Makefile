@@ -146,16 +146,26 @@ define step_passed
 	@echo pass > $(LOG_DIR)/step_$(1).verdict
 endef
 
+# Compile a testbench as a few large units rather than hundreds of small ones,
+# because every unit parses the whole model header again
+OUTPUT_GROUPS_tb_sys := 16
+OUTPUT_GROUPS_tb_slice := 32
+output_groups = --output-groups $(or $(OUTPUT_GROUPS_$(1)),8)
+
 # Verilate a testbench into $(1) from list $(2) with top $(3) and flags $(4), then
-# compile it in the caller's job slots
+# compile it in the caller's job slots. The fast precompiled header is built
+# first. Its slow twin, the same command at -O0, is then a cache hit with the
+# same bytes, where two fresh ones would differ, and every object hashes the
+# header it includes, so a mutant copy only hits the cache with these bytes.
 define build_tb
 	@mkdir -p $(1)
-	@date +%s > $(1)/build.start
-	@$(VERILATOR) $(VFLAGS_TEST) $(4) -f $(2) --top-module $(3) -Mdir $(1) -o V$(3) \
-	  > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
-	+@$(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(1) -f V$(3).mk $(OPT_TEST) \
-	  >> $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
-	@echo "built: $(1) in $$(( $$(date +%s) - $$(cat $(1)/build.start) )) s"
+	+@TIMEFORMAT='built: $(1) in %0R s (%0U s of CPU)'; time { \
+	  $(VERILATOR) $(VFLAGS_TEST) $(call output_groups,$(3)) $(4) -f $(2) --top-module $(3) -Mdir $(1) \
+	    -o V$(3) > $(1)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(1) -f V$(3).mk $(OPT_TEST) V$(3)__pch.h.fast.gch \
+	    >> $(1)/build.log 2>&1 && \
+	  $(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(1) -f V$(3).mk $(OPT_TEST) \
+	    >> $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }; }
 endef
 
 # make test runs the build that OPTIONS names; the default build keeps its folders in $(BUILD)

@@ -291,7 +291,7 @@ judge_one() {
       make -s BUILD=build "$(test_target "$test")" > mutant.log 2>&1 &&
       LOG_DIR=logs STOP_AT_FAILURE=1 TEST_TIMEOUT=$mutant_timeout \
       scripts/run_test.sh "$test" "$(test_binary "$test")" +seed=1 >> mutant.log 2>&1) || status=1
-    built=$(sed -n 's/^built: .* in \([0-9]*\) s$/\1/p' "$dir/mutant.log" | tail -1)
+    built=$(sed -n 's/^built: .* in \([0-9]*\) s (.*/\1/p' "$dir/mutant.log" | tail -1)
   fi
   local log=$dir/logs/${test//\//_}.log
   [ -f "$log" ] && cp "$log" "$dir/test.log"
