@@ -159,13 +159,14 @@ output_groups = --output-groups $(or $(OUTPUT_GROUPS_$(1)),8)
 # header it includes, so a mutant copy only hits the cache with these bytes.
 define build_tb
 	@mkdir -p $(1)
-	+@TIMEFORMAT='built: $(1) in %0R s (%0U s of CPU)'; time { \
+	+@TIMEFORMAT='built: $(1) in %0R s (%0U s of CPU)'; if { time { \
 	  $(VERILATOR) $(VFLAGS_TEST) $(call output_groups,$(3)) $(4) -f $(2) --top-module $(3) -Mdir $(1) \
 	    -o V$(3) > $(1)/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory -C $(1) -f V$(3).mk $(OPT_TEST) V$(3)__pch.h.fast.gch \
 	    >> $(1)/build.log 2>&1 && \
 	  $(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(1) -f V$(3).mk $(OPT_TEST) \
-	    >> $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }; }
+	    >> $(1)/build.log 2>&1; }; } 2> $(1)/build.time; then cat $(1)/build.time; \
+	else tail -40 $(1)/build.log; exit 1; fi
 endef
 
 # make test runs the build that OPTIONS names; the default build keeps its folders in $(BUILD)
@@ -288,12 +289,10 @@ formal-ci:
 model:
 	@$(MAKE) -f model/model.mk model
 
-# The rows of one unit test share one copy, built once after the product's own
-# build of that test, so the compiler cache is warm. A row waits for its group.
-# A test of another build (off/unit/slice) waits for that build's opt-unit target.
+# The rows of one unit test share one copy, and a row waits for its group. The
+# copy waits for nothing, because its select changes the C++ class headers, so
+# it shares no object with the product's build of that test.
 MUTANT_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(row)))))
-mutant_test = $(if $(filter unit/%,$(1)),test-$(subst /,-,$(1)),opt-unit/$(subst /unit/,/,$(1)))
-$(foreach test,$(MUTANT_TESTS),$(eval mutant-group/$(test): $(call mutant_test,$(test))))
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(word 1,$(subst :, ,$(row))): \
 	mutant-group/$(word 2,$(subst :, ,$(row)))))
 
@@ -302,6 +301,15 @@ mutant-group/%:
 
 mutant-%:
 	+@scripts/mutants.sh one $*
+
+# Each proof of dv/mutants/equivalent.tsv runs on a copy of its own, needing
+# no build, and its row waits for it
+MUTANTS_EQUIVALENT := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.tsv)
+MUTANT_PROOFS := $(addprefix mutant-proof-,$(filter $(MUTANTS_ALL),$(MUTANTS_EQUIVALENT)))
+$(foreach id,$(filter $(MUTANTS_ALL),$(MUTANTS_EQUIVALENT)),$(eval mutant-$(id): mutant-proof-$(id)))
+
+mutant-proof-%:
+	@scripts/mutants.sh prove $*
 
 # Start the rows that run their whole test, and then a proof, ahead of the others
 MUTANTS_PROVED := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' dv/mutants/equivalent.tsv dv/mutants/waived.tsv) \
@@ -444,13 +452,24 @@ ci:
 	+@status=0; $(MAKE) -k --no-print-directory ci-checks || status=1; \
 	scripts/summary.sh $(CI_CHECKS) || status=1; exit $$status
 
-# Start the long serial chains first: the two system testbench builds, the unit
-# builds that the mutant copies wait for and the proof. The system tests follow
-# their builds, and the off build's units, the mutant copies and their rows,
-# lint and elab fill the job slots around them.
+# Start the longest jobs first, so that both cores stay busy to the end: the
+# longest proof, the two system testbench builds and the shared copy of the
+# slice (M79 builds its own copy after it), then the other proofs, the unit
+# builds and the other copies. The system tests that run for minutes go ahead
+# of the mutant rows, and the other system tests, lint and elab, which are
+# many short jobs, fill the job slots last.
 # Every target is secondary, and make 4.4 starts a missing secondary target
-# only after the explicit ones, so the off build is named here to keep it first
-.NOTINTERMEDIATE: opt-sys-build/off
+# made by a pattern rule only after the explicit ones, so the pattern targets
+# that must start early are named here.
+SYS_LONG := reader_progress flush_under_traffic quota_flood class_share mixed_soak
+long_tests = $(filter $(addsuffix -%,$(SYS_LONG)),$(1))
+CI_FIRST := $(firstword $(MUTANT_PROOFS)) sys-build opt-sys-build/off mutant-group/unit/slice \
+	$(wordlist 2,$(words $(MUTANT_PROOFS)),$(MUTANT_PROOFS))
+CI_LONG_TESTS := $(addprefix sys-,$(call long_tests,$(SYS_TESTS))) \
+	$(addprefix opt-sys/off/,$(call long_tests,$(call sys_tests,off)))
+.NOTINTERMEDIATE: $(filter-out sys-build,$(CI_FIRST)) $(addprefix mutant-group/,$(MUTANT_TESTS)) \
+	$(CI_LONG_TESTS)
 
-ci-checks: sys-build opt-sys-build/off test-units formal-ci test-sys opt-test-sys/off \
-	opt-test-units/off mutants lint elab
+ci-checks: $(CI_FIRST) test-units opt-test-units/off formal-ci \
+	$(filter-out $(CI_FIRST),$(addprefix mutant-group/,$(MUTANT_TESTS))) \
+	$(CI_LONG_TESTS) mutants test-sys opt-test-sys/off lint elab

@@ -253,6 +253,43 @@ record() {
   printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$by" "$took" > "$dir/verdict"
 }
 
+# Prove one row of dv/mutants/equivalent.tsv in a copy of its own, apart
+# from its test run, so that a long proof can start before any testbench is
+# built. The row's verdict counts the proof only when its test also passes.
+prove_one() {
+  local id=$1 file dir proof register guard start=$SECONDS
+  dir=$work/proof-$id
+  file=$(row_field "$id" 3)
+  IFS=$'\t' read -r _ proof register guard < <(awk -F'\t' -v i="$id" '$1 == i' dv/mutants/equivalent.tsv)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  dir=$(cd "$dir" && pwd)
+  [ -n "$proof" ] || { echo "prove: $id is not in dv/mutants/equivalent.tsv"; return 1; }
+
+  # Put the row alone into a copy of the sources
+  cp -r rtl formal "$dir/"
+  if ! python3 scripts/mutants_apply.py one "$dir" "$id" > "$dir/apply.log"; then
+    echo "prove: $id, its line is no longer in $file" | tee "$dir/result"
+    return 0
+  fi
+
+  # Write the proof's name on success and nothing on failure
+  if [[ "$proof" == eqy* ]] && prove_equivalent "$id" "$dir" "$file"; then
+    echo eqy > "$dir/proved"
+  elif [ "$proof" = "from reset" ] && prove_from_reset "$id" "$dir" "$file" "$register" "$guard"; then
+    echo "$proved_by" > "$dir/proved"
+  elif [[ "$proof" == sby* ]] && prove_with_sby "$id" "$dir" "${proof#sby }"; then
+    echo "sby $(basename "${proof#sby }" .sby)" > "$dir/proved"
+  fi
+  echo $((SECONDS - start)) > "$dir/took"
+  if [ -f "$dir/proved" ]; then
+    echo "prove: $id proved by $(cat "$dir/proved") in $((SECONDS - start)) s" | tee "$dir/result"
+  else
+    echo "prove: $id not proved ($proof), $((SECONDS - start)) s" | tee "$dir/result"
+  fi
+  return 0
+}
+
 # Run one row: in its group's shared copy when the select carries it, else in
 # a copy of its own
 judge_one() {
@@ -305,16 +342,15 @@ judge_one() {
   if [ -z "$built" ]; then
     record "$dir" "$id" "no build" - "$took" "$file:$line, the testbench did not build, $took s"
   elif [ $status -eq 0 ] && grep -q "^pass: $test " "$dir/mutant.log"; then
-    local proof register guard
-    IFS=$'\t' read -r _ proof register guard < <(awk -F'\t' -v i="$id" '$1 == i' dv/mutants/equivalent.tsv)
-    if [[ "$proof" == eqy* ]] && prove_equivalent "$id" "$dir" "$file"; then
-      record "$dir" "$id" equivalent eqy $((SECONDS - start)) "$file:$line, proved by eqy, $((SECONDS - start)) s"
-    elif [ "$proof" = "from reset" ] && prove_from_reset "$id" "$dir" "$file" "$register" "$guard"; then
-      record "$dir" "$id" equivalent "$proved_by" $((SECONDS - start)) \
-        "$file:$line, proved from reset by $proved_by, $((SECONDS - start)) s"
-    elif [[ "$proof" == sby* ]] && prove_with_sby "$id" "$dir" "${proof#sby }"; then
-      record "$dir" "$id" equivalent "sby $(basename "${proof#sby }" .sby)" $((SECONDS - start)) \
-        "$file:$line, proved by ${proof#sby }, $((SECONDS - start)) s"
+    local proved=$work/proof-$id proved_by_name proof_took
+    proved_by_name=
+    grep -q "^$id"$'\t' dv/mutants/equivalent.tsv && proved_by_name=$(cat "$proved/proved" 2> /dev/null)
+    proof_took=$(cat "$proved/took" 2> /dev/null || echo 0)
+    [ -f "$proved/proof.log" ] && cp "$proved/proof.log" "$dir/proof.log"
+    if [ -n "$proved_by_name" ]; then
+      took=$((took + proof_took))
+      record "$dir" "$id" equivalent "$proved_by_name" "$took" \
+        "$file:$line, proved by $proved_by_name, $took s with the proof's $proof_took s"
     else
       record "$dir" "$id" SURVIVED "$test" $((SECONDS - start)) "$file:$line, $test, $((SECONDS - start)) s"
     fi
@@ -389,6 +425,7 @@ case "${1:-}" in
   list) list_rows "${2:-all}" ;;
   group) build_group "$2" ;;
   one) run_one "$2" ;;
+  prove) prove_one "$2" ;;
   report) report_rows ;;
-  *) echo "usage: $0 draw COUNT FILE[:FIRST-LAST]... | list all|tests | group TEST | one ID | report"; exit 2 ;;
+  *) echo "usage: $0 draw COUNT FILE[:FIRST-LAST]... | list all|tests | group TEST | one ID | prove ID | report"; exit 2 ;;
 esac
