@@ -1,60 +1,103 @@
-# ASAP7 layout of one slice through OpenROAD-flow-scripts
+# ASAP7 layout of the block, unit by unit, through OpenROAD-flow-scripts
 
 ifndef FLOW_HOME
 $(error FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts)
 endif
 
 SYN_DIR      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-WORK_HOME    ?= $(abspath $(SYN_DIR)/../build/pnr)
-PROFILE_HOME ?= $(abspath $(SYN_DIR)/../build/profile)
+BBL_ROOT     := $(abspath $(SYN_DIR)/..)
+PNR_HOME     ?= $(BBL_ROOT)/build/pnr
+PROFILE_HOME ?= $(BBL_ROOT)/build/profile
 PROFILE_MIN  ?= 300
-FLOW_ARGS     = -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK_HOME)
-REPORTS_DIR   = $(WORK_HOME)/reports/asap7/bbl_slice/base
-RESULTS_DIR   = $(WORK_HOME)/results/asap7/bbl_slice/base
+
+# Units laid out alone, smallest first within each block. Units under 1,000
+# cells (the credit links) are left to the whole block's floorplan timing.
+SLICE_UNITS = bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit bbl_dir_pipe \
+  bbl_datapath bbl_tsb
+ACC_UNITS   = bbl_acc_wb bbl_acc_fwdq bbl_acc_rspq bbl_acc_wcb bbl_acc_fwd bbl_acc_array \
+  bbl_acc_dpq bbl_acc_finish bbl_acc_mshr bbl_acc_lookup
+PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) bbl_mesi_tu
+FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache
+
+# One unit's folders
+UNIT        ?= bbl_slice
+WORK_HOME    = $(PNR_HOME)/$(UNIT)
+REPORTS_DIR  = $(WORK_HOME)/reports/asap7/$(UNIT)/base
+RESULTS_DIR  = $(WORK_HOME)/results/asap7/$(UNIT)/base
+BLOCK_PORTS  = $(WORK_HOME)/block_ports.tcl
+FLOW_ARGS    = -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK_HOME) \
+  UNIT=$(UNIT) BBL_BLOCK_PORTS=$(BLOCK_PORTS)
+
+# The block that holds a unit and its size there
+WHOLE_BLOCKS = bbl_slice bbl_acc_cache bbl_mesi_tu
+block_of = $(if $(filter $(1),$(WHOLE_BLOCKS)),,$(if $(filter bbl_acc_%,$(1)),bbl_acc_cache,bbl_slice))
+BLOCK       = $(call block_of,$(UNIT))
+BLOCK_ARGS  = $(if $(filter bbl_slice,$(BLOCK)),--file-list rtl/bbl_slice.f --param SETS=64,--file-list rtl/bbl_acc_cache.f)
 
 # ABC can hang on a long temporary path
 export TMPDIR := /tmp
 
-.PHONY: pnr synth-flow profile floorplan pnr-report clean
+.PHONY: pnr pnr-unit synth-flow profile floorplan floorplan-unit pnr-report block-ports clean
 
-# Run the whole flow
-pnr:
-	@mkdir -p $(WORK_HOME)
+# Lay out every unit, one flow run each (make -j3 runs three at a time)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
+
+# Lay out the unit that UNIT names
+pnr-unit: block-ports
+	@echo "pnr: $(UNIT) in $(WORK_HOME)"
 	$(MAKE) $(FLOW_ARGS)
+	@echo "pnr: $(UNIT) done"
+
+# List the unit's ports that meet block ports, for the port budgets
+block-ports:
+	@mkdir -p $(WORK_HOME)
+ifeq ($(BLOCK),)
+	@echo "# $(UNIT) is laid out as a whole block" > $(BLOCK_PORTS)
+else
+	@python3 $(SYN_DIR)/block_ports.py --block $(BLOCK) $(BLOCK_ARGS) --unit $(UNIT) --out $(BLOCK_PORTS)
+endif
 
 # Run the flow's synthesis step and count cells and flops
-synth-flow:
-	@mkdir -p $(WORK_HOME)
+synth-flow: block-ports
 	$(MAKE) $(FLOW_ARGS) synth
 	@awk '/cells$$/ && !total {total = $$1} $$NF ~ /^DFF|^SDF|^ASYNC_DFF/ {flops += $$1} \
 	  $$NF ~ /^fake/ {macros += $$1} \
 	  END {if (!total) {print "synth-flow: no cell count in synth_stat.txt"; exit 1} \
-	  print "synth-flow: " total " cells, " flops + 0 " flops, " macros + 0 " macros"}' \
+	  print "synth-flow: $(UNIT) " total " cells, " flops + 0 " flops, " macros + 0 " macros"}' \
 	  $(REPORTS_DIR)/synth_stat.txt
 
 # Synthesize with every module kept, then list cells and flops per instance.
 # The config is the layout's own with hierarchical synthesis switched on.
 profile:
-	@mkdir -p $(PROFILE_HOME)
+	@mkdir -p $(PROFILE_HOME)/$(UNIT)
 	@printf 'include %s\nexport SYNTH_HIERARCHICAL = 1\nexport SYNTH_MINIMUM_KEEP_SIZE = 0\n' \
-	  $(SYN_DIR)/config.mk > $(PROFILE_HOME)/config.mk
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PROFILE_HOME)/config.mk WORK_HOME=$(PROFILE_HOME) synth
+	  $(SYN_DIR)/config.mk > $(PROFILE_HOME)/$(UNIT)/config.mk
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(PROFILE_HOME)/$(UNIT)/config.mk \
+	  WORK_HOME=$(PROFILE_HOME)/$(UNIT) UNIT=$(UNIT) synth
 	@$(SYN_DIR)/profile_table.sh \
-	  $(PROFILE_HOME)/reports/asap7/bbl_slice/base/synth_stat.txt $(PROFILE_MIN)
+	  $(PROFILE_HOME)/$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt $(PROFILE_MIN)
 
-# Run synthesis and the floorplan step, then report the worst paths. Macro
-# placement, tap cells and power grid are left to pnr, because they change no
-# timing before placement and macro placement takes longer than the rest.
-floorplan:
-	@mkdir -p $(WORK_HOME)
+# Floorplan each whole block and report its worst paths, which include every
+# path between its units. Macro placement, tap cells and power grid are left
+# out, because they change no timing before placement.
+floorplan: $(addprefix floorplan-,$(FLOORPLAN_BLOCKS))
+
+floorplan-%:
+	@$(MAKE) --no-print-directory floorplan-unit UNIT=$*
+
+floorplan-unit: block-ports
 	$(MAKE) $(FLOW_ARGS) $(RESULTS_DIR)/2_1_floorplan.odb
 	@test -s $(REPORTS_DIR)/2_floorplan_paths.rpt || \
-	  { echo "floorplan: no path report written"; exit 1; }
+	  { echo "floorplan: no path report written for $(UNIT)"; exit 1; }
+	@echo "floorplan: $(UNIT)"
 	@sed -n '1,/^Startpoint/p' $(REPORTS_DIR)/2_floorplan_paths.rpt | head -40
 
-# Summarize the results of a layout run
+# Summarize the layout runs, one row per unit
 pnr-report:
-	@$(SYN_DIR)/pnr_report.sh $(WORK_HOME)
+	@$(SYN_DIR)/pnr_report.sh $(PNR_HOME) $(PNR_UNITS)
 
 clean:
-	rm -rf $(WORK_HOME) $(PROFILE_HOME)
+	rm -rf $(PNR_HOME) $(PROFILE_HOME)

@@ -1,16 +1,37 @@
-# One 64 KiB slice on ASAP7
+# Layout of one unit on ASAP7
 
 BBL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export PLATFORM         = asap7
-export DESIGN_NAME      = bbl_slice
-export DESIGN_NICKNAME  = bbl_slice
+ifndef UNIT
+$(error UNIT must name the module to lay out, for example UNIT=bbl_tsb)
+endif
 
-# Sources come from the slice file list
-export VERILOG_FILES         = $(addprefix $(BBL_ROOT)/,$(shell grep -v '^[+-]' $(BBL_ROOT)/rtl/bbl_slice.f))
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+# Slice units at the 64 KiB size (64 sets of 16 ways)
+PARAMS_bbl_slice      = SETS 64
+PARAMS_bbl_ingress    = SETS 64
+PARAMS_bbl_dir_pipe   = SETS 64
+PARAMS_bbl_tsb        = SET_W 6
+PARAMS_bbl_datapath   = SETS 64
+PARAMS_bbl_maint_walk = SETS 64
+
+# Pick the file list of the block that holds the unit
+ifeq ($(UNIT),bbl_mesi_tu)
+BBL_FILE_LIST = rtl/bbl_mesi_tu.f
+else ifneq ($(filter bbl_acc_%,$(UNIT)),)
+BBL_FILE_LIST = rtl/bbl_acc_cache.f
+else
+BBL_FILE_LIST = rtl/bbl_slice.f
+endif
+
+# Sources
+export VERILOG_FILES         = $(addprefix $(BBL_ROOT)/,$(shell grep -v '^[+-]' $(BBL_ROOT)/$(BBL_FILE_LIST)))
 export VERILOG_INCLUDE_DIRS  = $(BBL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DBBL_ASAP7_MACROS
-export VERILOG_TOP_PARAMS    = SETS 64
+export VERILOG_TOP_PARAMS    = $(PARAMS_$(UNIT))
 export SDC_FILE              = $(BBL_ROOT)/syn/constraint.sdc
 
 # Synthesis, flat
@@ -35,8 +56,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 4 4
 
 # Floorplan
-export CORE_UTILIZATION   = 35
-export PLACE_DENSITY      = 0.55
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.60
 export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
 
 # Slack per corner for pnr_report.sh

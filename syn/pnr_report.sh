@@ -1,142 +1,178 @@
 #!/usr/bin/env bash
-# Layout results of one slice
+# Layout results per unit
 
 set -uo pipefail
 
-root=$(cd "$(dirname "$0")/.." && pwd)
-work=${1:-$root/build/pnr}
-flow_dir=asap7/bbl_slice/base
-logs=$work/logs/$flow_dir
-reports=$work/reports/$flow_dir
-results=$work/results/$flow_dir
-steps="1_1_yosys_canonicalize 1_2_yosys 1_synth 2_1_floorplan 2_2_floorplan_macro
-  2_3_floorplan_tapcell 2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp
-  3_4_place_resized 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 5_3_fillcell 6_1_fill 6_report
-  6_1_merge"
+if [ $# -lt 2 ]; then
+  echo "usage: $0 PNR_HOME UNIT..." >&2
+  exit 1
+fi
+pnr_home=$1
+shift
+units=("$@")
 missing=()
 
-echo "pnr_report: reading $work"
+echo "pnr_report: reading ${#units[@]} units in $pnr_home"
 
-# Record a figure that could not be read
-miss() {
-  missing+=("$1")
-  printf '%-22s missing (%s)\n' "$2" "$1"
-}
-
-# Print one value of a metrics file
-metric() {
-  python3 - "$1" "$2" <<'PY'
+# Read a set of keys from a metrics file, printing "-" for an absent one
+metrics() {
+  python3 - "$@" <<'PY'
 import json, sys
-path, key = sys.argv[1], sys.argv[2]
+path, keys = sys.argv[1], sys.argv[2:]
 try:
     with open(path) as handle:
         data = json.load(handle)
 except (OSError, ValueError):
     sys.exit(1)
-if key not in data or data[key] in ("", "N/A", "ERR"):
-    sys.exit(1)
-print(data[key])
+values = []
+for key in keys:
+    value = data.get(key, "-")
+    if value in ("", "N/A", "ERR", None):
+        value = "-"
+    values.append(str(value))
+print(" ".join(values))
 PY
 }
 
-# Print a figure from a metrics file
-show_metric() {
-  local label=$1 file=$2 key=$3 unit=${4:-}
-  local value
-  if [ ! -f "$file" ]; then
-    miss "$(basename "$file")" "$label"
-  elif value=$(metric "$file" "$key"); then
-    printf '%-22s %s%s\n' "$label" "$value" "$unit"
+# Print a figure rounded, or "-"
+number() {
+  local value=$1 format=$2
+  if [[ "$value" =~ ^-?[0-9.]+([eE][-+]?[0-9]+)?$ ]]; then
+    printf "$format" "$value"
   else
-    miss "$key in $(basename "$file")" "$label"
+    printf '%s' "-"
   fi
 }
 
-# Slack per corner, written by syn/corner_report.tcl
-corners=$reports/6_corners.rpt
-show_slack() {
-  local label=$1 corner=$2 check=$3 field=$4
-  local value
-  if [ ! -f "$corners" ]; then
-    miss "6_corners.rpt" "$label"
-    return
-  fi
-  value=$(awk -v c="$corner" -v k="$check" -v f="$field" \
-    '$1 == "corner" && $2 == c && $3 == k {for (i = 4; i < NF; i++) if ($i == f) print $(i + 1)}' \
-    "$corners")
-  if [[ "$value" =~ ^-?[0-9.]+(e[-+]?[0-9]+)?$ ]]; then
-    printf '%-22s %s ps\n' "$label" "$value"
-  else
-    miss "$corner $check $field in 6_corners.rpt" "$label"
-  fi
-}
+# Write the results table
+printf '\n%-16s %9s %11s %9s %7s %6s %6s %10s %6s %6s %11s %5s %8s\n' \
+  unit "WNS WC" "TNS WC" "hold BC" cells flops macros "core um2" "std %" "mac %" \
+  "wire um" DRC antenna
+for unit in "${units[@]}"; do
+  work=$pnr_home/$unit
+  logs=$work/logs/asap7/$unit/base
+  reports=$work/reports/asap7/$unit/base
+  results=$work/results/asap7/$unit/base
 
-echo "== timing after routing"
-show_slack "setup WNS (WC)" WC setup wns
-show_slack "setup TNS (WC)" WC setup tns
-show_slack "hold WNS (BC)" BC hold wns
+  # Slack per corner, written by syn/corner_report.tcl
+  setup_wns=-
+  setup_tns=-
+  hold_wns=-
+  corners=$reports/6_corners.rpt
+  if [ -f "$corners" ]; then
+    read -r setup_wns setup_tns hold_wns < <(awk '
+      $1 == "corner" && $2 == "WC" && $3 == "setup" {wns = $5; tns = $7}
+      $1 == "corner" && $2 == "BC" && $3 == "hold" {hold = $5}
+      END {print (wns == "" ? "-" : wns), (tns == "" ? "-" : tns), (hold == "" ? "-" : hold)}' "$corners")
+  fi
+  for figure in setup_wns setup_tns hold_wns; do
+    [[ "${!figure}" =~ ^-?[0-9.]+$ ]] || missing+=("$unit: $figure in 6_corners.rpt")
+  done
 
-# Count cells, flops and macros of the final netlist, which leaves out fill
-# and tap cells
-echo "== cells"
-netlist=$results/6_final.v
-if [ -f "$netlist" ]; then
-  awk '
-    /^[ \t]*(module|endmodule|input|output|inout|wire|assign)([ \t(;]|$)/ {next}
-    /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[^ \t(]+[ \t]*\(/ {
-      cell = $1
-      if (cell ~ /^fake/) macros++
-      else {
-        cells++
-        if (cell ~ /^(DFF|SDF|ASYNC_DFF)/) flops++
+  # Count cells, flops and macros of the final netlist, without fill and taps
+  cells=-
+  flops=-
+  macros=-
+  if [ -f "$results/6_final.v" ]; then
+    read -r cells flops macros < <(awk '
+      /^[ \t]*(module|endmodule|input|output|inout|wire|assign)([ \t(;]|$)/ {next}
+      /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[^ \t(]+[ \t]*\(/ {
+        cell = $1
+        if (cell ~ /^(TAPCELL|FILLER|FILLERxp5|DECAP)/) next
+        if (cell ~ /^fake/) macros++
+        else {
+          cells++
+          if (cell ~ /^(DFF|SDF|ASYNC_DFF)/) flops++
+        }
       }
-    }
-    END {
-      printf "%-22s %d\n", "cells", cells
-      printf "%-22s %d\n", "flops", flops
-      printf "%-22s %d\n", "macros", macros
-      if (!cells) exit 1
-    }' "$netlist" || miss "instances in 6_final.v" "cells"
-else
-  miss "6_final.v" "cells, flops, macros"
-fi
+      END {print cells + 0, flops + 0, macros + 0}' "$results/6_final.v")
+    [ "$cells" -gt 0 ] || missing+=("$unit: instances in 6_final.v")
+  else
+    missing+=("$unit: 6_final.v")
+  fi
 
-echo "== area and routing"
-show_metric "core area" "$logs/6_report.json" finish__design__core__area " um^2"
-show_metric "utilization" "$logs/6_report.json" finish__design__instance__utilization
-show_metric "routed wirelength" "$logs/5_2_route.json" detailedroute__route__wirelength " um"
-show_metric "DRC violations" "$logs/5_2_route.json" detailedroute__route__drc_errors
-show_metric "antenna violations" "$logs/5_2_route.json" detailedroute__antenna__violating__nets " nets"
+  # Area, utilization, wire and violations
+  read -r core std_util macro_area < <(metrics "$logs/6_report.json" \
+    finish__design__core__area finish__design__instance__utilization__stdcell \
+    finish__design__instance__area__macros || echo "- - -")
+  read -r wire drc antenna < <(metrics "$logs/5_2_route.json" \
+    detailedroute__route__wirelength detailedroute__route__drc_errors \
+    detailedroute__antenna__violating__nets || echo "- - -")
+  for figure in core std_util macro_area wire drc antenna; do
+    [ "${!figure}" != "-" ] || missing+=("$unit: $figure")
+  done
+  macro_share=-
+  if [ "$core" != "-" ] && [ "$macro_area" != "-" ]; then
+    macro_share=$(echo "100 * $macro_area / $core" | bc -l)
+  fi
 
-# Time and peak memory of every step, from the GNU time line of its log
-echo "== steps"
-printf '%-24s %14s %12s\n' step time "peak memory"
-for step in $steps; do
-  log=$logs/$step.log
-  if [ -f "$logs/$step.tmp.log" ]; then
-    printf '%-24s %s\n' "$step" "running"
-    missing+=("$step.log (step still running)")
-    continue
-  fi
-  if [ ! -f "$log" ]; then
-    printf '%-24s %s\n' "$step" "no log"
-    missing+=("$step.log")
-    continue
-  fi
-  line=$(grep -h '^Elapsed time: .*Peak memory: [0-9]*KB' "$log" | tail -1)
-  if [ -z "$line" ]; then
-    printf '%-24s %s\n' "$step" "no time line"
-    missing+=("time line in $step.log")
-    continue
-  fi
-  elapsed=$(echo "$line" | sed 's/^Elapsed time: \([0-9:.]*\)\[h:\]min:sec.*/\1/')
-  peak_kb=$(echo "$line" | sed 's/.*Peak memory: \([0-9]*\)KB.*/\1/')
-  printf '%-24s %14s %9.2f GB\n' "$step" "$elapsed" "$(echo "$peak_kb / 1048576" | bc -l)"
+  printf '%-16s %9s %11s %9s %7s %6s %6s %10s %6s %6s %11s %5s %8s\n' "$unit" \
+    "$(number "$setup_wns" %.0f)" "$(number "$setup_tns" %.0f)" "$(number "$hold_wns" %.0f)" \
+    "$cells" "$flops" "$macros" "$(number "$core" %.0f)" \
+    "$(number "$std_util" %.1f)" "$(number "$macro_share" %.1f)" \
+    "$(number "$wire" %.0f)" "$drc" "$antenna"
+done
+
+# Write the time and peak memory of every stage, from the GNU time line of
+# each step's log
+stages="synth:1_1_yosys_canonicalize,1_2_yosys,1_synth
+floorplan:2_1_floorplan,2_2_floorplan_macro,2_3_floorplan_tapcell,2_4_floorplan_pdn
+place:3_1_place_gp_skip_io,3_2_place_iop,3_3_place_gp,3_4_place_resized,3_5_place_dp
+cts:4_1_cts
+grt:5_1_grt
+route:5_2_route
+finish:5_3_fillcell,6_1_fill,6_1_merge,6_report"
+printf '\n%-16s' "time, peak GB"
+for stage in $stages; do
+  printf ' %14s' "${stage%%:*}"
+done
+printf '\n'
+for unit in "${units[@]}"; do
+  logs=$pnr_home/$unit/logs/asap7/$unit/base
+  printf '%-16s' "$unit"
+  for stage in $stages; do
+    stage_seconds=0
+    peak_kb=0
+    state=done
+    for step in $(echo "${stage#*:}" | tr ',' ' '); do
+      log=$logs/$step.log
+      if [ -f "$logs/$step.tmp.log" ]; then
+        state=running
+        missing+=("$unit: $step.log (step still running)")
+        break
+      fi
+      if [ ! -f "$log" ]; then
+        state=absent
+        missing+=("$unit: $step.log")
+        break
+      fi
+      line=$(grep -h '^Elapsed time: .*Peak memory: [0-9]*KB' "$log" | tail -1)
+      if [ -z "$line" ]; then
+        state=unread
+        missing+=("$unit: time line in $step.log")
+        break
+      fi
+      elapsed=$(echo "$line" | sed 's/^Elapsed time: \([0-9:.]*\)\[h:\]min:sec.*/\1/')
+      step_kb=$(echo "$line" | sed 's/.*Peak memory: \([0-9]*\)KB.*/\1/')
+      seconds=$(echo "$elapsed" | awk -F: '{s = 0; for (i = 1; i <= NF; i++) s = s * 60 + $i; printf "%d", s}')
+      stage_seconds=$((stage_seconds + seconds))
+      [ "$step_kb" -gt "$peak_kb" ] && peak_kb=$step_kb
+    done
+    if [ "$state" = done ]; then
+      printf ' %5dm%02ds %4.1f' $((stage_seconds / 60)) $((stage_seconds % 60)) \
+        "$(echo "$peak_kb / 1048576" | bc -l)"
+    else
+      printf ' %14s' "$state"
+    fi
+  done
+  printf '\n'
 done
 
 if [ ${#missing[@]} -gt 0 ]; then
+  echo
   echo "pnr_report: FAILED, missing:"
   printf '  %s\n' "${missing[@]}" | awk '!seen[$0]++'
   exit 1
 fi
+echo
 echo "pnr_report: complete"
