@@ -52,6 +52,22 @@ mkdir -p "$out"
 cd "$root"
 echo "unit_timing: $module from $filelist$params into $out"
 
+# List the ports that meet block ports, for the port budgets of constraint.sdc
+export BBL_BLOCK_PORTS=$out/block_ports.tcl
+case $module in
+  bbl_slice | bbl_acc_cache | bbl_mesi_tu)
+    echo "# $module is timed as a whole block" >"$BBL_BLOCK_PORTS"
+    ;;
+  bbl_acc_*)
+    python3 syn/block_ports.py --block bbl_acc_cache --file-list rtl/bbl_acc_cache.f \
+      --unit "$module" --out "$BBL_BLOCK_PORTS"
+    ;;
+  *)
+    python3 syn/block_ports.py --block bbl_slice --file-list rtl/bbl_slice.f --param SETS=64 \
+      --unit "$module" --out "$BBL_BLOCK_PORTS"
+    ;;
+esac
+
 # Write the synthesis script
 echo "set_driving_cell BUFx2_ASAP7_75t_R" >"$out/abc.constr"
 echo "set_load 3.898" >>"$out/abc.constr"
