@@ -54,11 +54,15 @@ export GDS_ALLOW_EMPTY  = fake.*
 # A 2 um halo left a channel about 1 um high between macros that the power
 # grid could not repair (PDN-0179), so the halo is 4 um
 export MACRO_PLACE_HALO = 4 4
+export MACRO_PLACEMENT_TCL = $(BBL_ROOT)/syn/macro_columns.tcl
 
-# Floorplan
-export CORE_UTILIZATION   ?= 40
+# Floorplan, sized by floorplan_size.tcl from the macros and the standard
+# cells, which take BBL_STDCELL_SHARE percent of the core left between macros
+export BBL_STDCELL_SHARE  ?= 45
+export CORE_UTILIZATION    = 40
 export PLACE_DENSITY      ?= 0.60
-export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
+export PRE_FLOORPLAN_TCL   = $(BBL_ROOT)/syn/floorplan_size.tcl
+export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 
 # Slack per corner for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl

@@ -1,0 +1,76 @@
+# Core size from the unit's own cells
+
+# The flow sizes the core from one utilization figure, which leaves no room
+# for the 4 um halo around each macro in a unit with a dozen register files.
+# The square core is therefore sized here so that the macro columns of
+# macro_columns.tcl leave the standard cells BBL_STDCELL_SHARE percent of the
+# rest, and the result is handed to the flow as CORE_UTILIZATION.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set stdcell_share [expr {$::env(BBL_STDCELL_SHARE) / 100.0}]
+
+# Add up standard-cell area and list the macros in name order
+set stdcell_area 0.0
+set macro_area 0.0
+set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set width [expr {double([$master getWidth]) / $dbu}]
+  set height [expr {double([$master getHeight]) / $dbu}]
+  if {[$master isBlock]} {
+    lappend macros [list [$inst getName] $width $height]
+    set macro_area [expr {$macro_area + $width * $height}]
+  } else {
+    set stdcell_area [expr {$stdcell_area + $width * $height}]
+  }
+}
+set macros [lsort -index 0 $macros]
+
+# Return the width that the macro columns take in a core of the given height
+proc columns_width {macros core_height halo_x halo_y} {
+  set total 0.0
+  set column_width 0.0
+  set used [expr {$core_height - 2 * $halo_y}]
+  set top $used
+  foreach macro $macros {
+    lassign $macro name width height
+    if {$height > $used} {
+      return -1
+    }
+    if {$top + $height > $used} {
+      if {$column_width > 0} {
+        set total [expr {$total + $column_width + 2 * $halo_x}]
+      }
+      set top 0.0
+      set column_width 0.0
+    }
+    set top [expr {$top + $height}]
+    set column_width [expr {max($column_width, $width)}]
+  }
+  if {$column_width > 0} {
+    set total [expr {$total + $column_width + 2 * $halo_x}]
+  }
+  return $total
+}
+
+# Grow the core a micron at a time until the standard cells fit
+set side [expr {ceil(sqrt($macro_area + $stdcell_area / $stdcell_share))}]
+while {1} {
+  set taken [columns_width $macros $side $halo_x $halo_y]
+  if {$taken >= 0 && ($side - $taken) * $side * $stdcell_share >= $stdcell_area} {
+    break
+  }
+  set side [expr {$side + 1}]
+}
+
+# Leave two microns for the rounding of the core to whole rows and sites
+set side [expr {$side + 2}]
+set core_area [expr {$side * $side}]
+set utilization [expr {100.0 * ($stdcell_area + $macro_area) / $core_area}]
+set ::env(CORE_UTILIZATION) [format "%.2f" $utilization]
+
+puts [format "floorplan_size: %d macros of %.0f um^2, standard cells %.0f um^2" \
+  [llength $macros] $macro_area $stdcell_area]
+puts [format "floorplan_size: core %.0f um square, macro columns %.0f um wide, CORE_UTILIZATION %s" \
+  $side $taken $::env(CORE_UTILIZATION)]
