@@ -30,7 +30,8 @@ def read_block(block, file_list, params):
         script = (
             f"read_slang -D SYNTHESIS -D BBL_ASAP7_MACROS --ignore-assertions --keep-hierarchy "
             f"--compat=vcs -Irtl/include -f {file_list} syn/bbl_macros_bb.v --top {block} "
-            f"{overrides}; hierarchy -top {block}; opt_dff; opt_clean; write_json {netlist}"
+            f"{overrides}; hierarchy -top {block}; select -module {block}; opt_expr; opt_clean; "
+            f"opt_dff; opt_clean; select -clear; write_json {netlist}"
         )
         result = subprocess.run(
             ["yosys", "-q", "-p", script], cwd=ROOT, capture_output=True, text=True

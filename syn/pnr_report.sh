@@ -105,6 +105,9 @@ for unit in "${units[@]}"; do
   if [ "$core" != "-" ] && [ "$macro_area" != "-" ]; then
     macro_share=$(echo "100 * $macro_area / $core" | bc -l)
   fi
+  if [ "$std_util" != "-" ]; then
+    std_util=$(echo "100 * $std_util" | bc -l)
+  fi
 
   printf '%-16s %9s %11s %9s %7s %6s %6s %10s %6s %6s %11s %5s %8s\n' "$unit" \
     "$(number "$setup_wns" %.0f)" "$(number "$setup_tns" %.0f)" "$(number "$hold_wns" %.0f)" \

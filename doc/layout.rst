@@ -1,0 +1,131 @@
+Layout on ASAP7
+===============
+
+The block is laid out one unit at a time with OpenROAD-flow-scripts on the
+ASAP7 platform, at 2,604 ps (384 MHz). A unit is a module that ``bbl_slice``
+or ``bbl_acc_cache`` instantiates, and ``bbl_mesi_tu`` is laid out whole.
+The paths between units are checked on the whole slice and the whole
+accelerator cache, which are floorplanned and timed before placement. The
+flow is used where ``FLOW_HOME`` points, and nothing of it is copied into the
+repository.
+
+Units
+-----
+
+Every unit is laid out at the size it has in the default build of one
+64 KiB slice (``SETS=64``). The flow takes the unit from ``UNIT`` and its
+parameters from ``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Units
+     - Parameters
+   * - ``bbl_slice``
+     - ``bbl_scrub``, ``bbl_maint_walk``, ``bbl_fwd_engine``, ``bbl_ingress``,
+       ``bbl_mem_unit``, ``bbl_dir_pipe``, ``bbl_datapath``, ``bbl_tsb``
+     - ``SETS=64`` for the ingress, directory pipeline, data path and
+       maintenance walk, ``SET_W=6`` for the TSB, defaults for the rest
+   * - ``bbl_acc_cache``
+     - the units of more than 1,000 cells (``PNR_UNITS`` in ``syn/Makefile``)
+     - defaults, which are the sizes the cache gives them
+   * - ``bbl_mesi_tu``
+     - the whole module
+     - defaults
+
+The credit links have fewer than 1,000 cells each and have no run of their
+own.
+
+Running
+-------
+
+Set ``FLOW_HOME`` to the ``flow`` folder of OpenROAD-flow-scripts. Each run
+has its own work folder, ``build/pnr/<unit>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make pnr PNR_JOBS=3``
+     - every unit of ``PNR_UNITS``, three flow runs at a time
+   * - ``make -C syn pnr-unit UNIT=bbl_tsb``
+     - one unit
+   * - ``make -C syn floorplan``
+     - the whole slice and the whole accelerator cache, synthesized,
+       floorplanned and timed before placement, with their worst paths
+   * - ``make -C syn pnr-report``
+     - one row of results per unit, then the time and peak memory of every
+       stage
+   * - ``make -C syn synth-flow UNIT=...``
+     - the flow's synthesis of one unit, with its cell count
+
+Set ``NUM_CORES`` to limit the threads of each run. A unit of 30,000 cells
+takes about an hour and a few GB, so plan the memory of parallel runs.
+
+Floorplan
+---------
+
+The core is square. ``syn/floorplan_size.tcl`` sizes it before the flow's
+floorplan: the macros stand in columns against the left and right core edges,
+and the core grows until the standard cells fill 45% of the space between the
+columns (``BBL_STDCELL_SHARE``). A unit without macros therefore starts at
+45% utilization.
+
+``syn/macro_columns.tcl`` places and fixes the macros in those columns, in
+name order, so the register files of one array sit together. Each macro is
+turned so that its pins face the standard cells. Macros abut inside a column,
+because they have no pins at top and bottom, and the columns stand 8 um apart
+(two 4 um halos). The flow's own macro placer is not run, because it took over
+ten minutes on sixteen register files and then found no legal placement.
+
+Timing constraints
+------------------
+
+``syn/constraint.sdc`` serves every run. Port delays are given relative to the
+clock at one of the design's own flops (``-reference_pin``), because the far
+side of every port hangs off the same clock tree. The delays therefore follow
+the design's insertion delay before and after clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Input arrives
+     - Output is due
+   * - Port of a whole block, or unit port wired straight to a block port or
+       to a flop of the block's own glue logic
+     - 20% of the cycle
+     - 20% before the next edge (80%)
+   * - Other unit port, which faces another unit
+     - 40% of the cycle
+     - 35% of the cycle
+   * - Path from an input straight to a unit output
+     - as the input
+     - 30% of the cycle after the input arrives
+
+``syn/block_ports.py`` lists the unit ports of the first kind for each run by
+elaborating the unit's block with its hierarchy kept. Between two units, the
+outputs are due at 35% and the inputs arrive at 40%, so 130 ps remain for the
+wire. For hold, every port changes no sooner than 20 ps after the clock edge
+(input delay ``-min 20``, output delay ``-min -20``).
+
+The rule was set from the synthesized units, in which a unit output that
+faces another unit settles at most about 710 ps after the clock edge and such
+an input reaches a flop at most about 1,250 ps after it arrives. The whole
+block's floorplan timing (``make -C syn floorplan``) checks every path between
+units, including the chains through several units without a flop, which the
+per-unit budgets do not add up.
+
+Reports
+-------
+
+``make -C syn pnr-report`` reads every run of ``PNR_UNITS`` and prints setup
+WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells,
+flops and macros of the final netlist, core area, standard-cell utilization
+and the macros' share of the core, routed wirelength, DRC and antenna
+violations, and the time and peak memory of every stage. The slack per corner
+comes from ``syn/corner_report.tcl``, which the flow runs after its final
+report. A missing run, report, figure or step log fails the report with a
+list of what is missing, and a step that is still running is named.
