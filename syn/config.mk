@@ -64,5 +64,20 @@ export PLACE_DENSITY      ?= 0.60
 export PRE_FLOORPLAN_TCL   = $(BBL_ROOT)/syn/floorplan_size.tcl
 export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 
+# Clock tree
+#
+# The flat slice took the clock at its register files about 440 ps after its
+# flops, which cost hold at their write ports. The clock tree set-up keeps
+# the flow's default, in which TritonCTS builds one tree for the macro clock
+# pins and one for the flops and inserts delay buffers into the earlier of
+# the two until their mean latencies match. That balance holds when the
+# macros sit close together, so each unit is laid out alone with its macros
+# in two columns (macro_columns.tcl). Merging the trees with
+# -no_insertion_delay was tried on bbl_ingress and stopped in clock tree
+# synthesis after 2,051 hold buffers (RSZ-0060), so it is not used.
+# clock_report.tcl records the clock arrival at macros and flops of every run
+# in 4_clock_arrival.rpt.
+export POST_CTS_TCL = $(BBL_ROOT)/syn/clock_report.tcl
+
 # Slack per corner for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
