@@ -69,10 +69,10 @@ export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 # The flat slice took the clock at its register files about 440 ps after its
 # flops, which cost hold at their write ports. The clock tree set-up keeps
 # the flow's default, in which TritonCTS builds one tree for the macro clock
-# pins and one for the flops and inserts delay buffers into the earlier of
-# the two until their mean latencies match. That balance holds when the
-# macros sit close together, so each unit is laid out alone with its macros
-# in two columns (macro_columns.tcl). Merging the trees with
+# pins and one for the flops and balances their latencies with delay
+# buffers. That balance holds when the macros sit close together, so each
+# unit is laid out alone with its macros in columns (macro_columns.tcl). In
+# bbl_ingress the macros then take their clock within 30 ps of the flops. Merging the trees with
 # -no_insertion_delay was tried on bbl_ingress and stopped in clock tree
 # synthesis after 2,051 hold buffers (RSZ-0060), so it is not used.
 # clock_report.tcl records the clock arrival at macros and flops of every run
