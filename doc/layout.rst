@@ -118,6 +118,25 @@ block's floorplan timing (``make -C syn floorplan``) checks every path between
 units, including the chains through several units without a flop, which the
 per-unit budgets do not add up.
 
+Clock tree
+----------
+
+In the flat layout of the slice the register files took their clock about
+440 ps after the flops, which cost hold at their write ports. The flow's clock
+tree synthesis builds one tree for the macro clock pins and one for the flops
+and balances their latencies with delay buffers, and that balance holds when
+the macros of a unit sit together in their columns. The flow's default is
+therefore kept. In ``bbl_ingress`` the macros take their clock 183 to 193 ps
+after the clock port and the flops 189 to 215 ps after it. Merging the two
+trees (``-no_insertion_delay``) was tried on the same unit and stopped in
+clock tree synthesis after 2,051 hold buffers. Every run writes the earliest
+and latest clock arrival at its macros and flops to
+``reports/asap7/<unit>/base/4_clock_arrival.rpt``.
+
+The write ports of a register file need 50 ps of hold, so the flow adds hold
+buffers where a port or a flop drives the write data with less delay than
+that.
+
 Reports
 -------
 
