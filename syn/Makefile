@@ -14,8 +14,8 @@ PROFILE_MIN  ?= 300
 # cells (the credit links) are left to the whole block's floorplan timing.
 SLICE_UNITS = bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit bbl_dir_pipe \
   bbl_datapath bbl_tsb
-ACC_UNITS   = bbl_acc_wb bbl_acc_fwdq bbl_acc_rspq bbl_acc_wcb bbl_acc_fwd bbl_acc_array \
-  bbl_acc_dpq bbl_acc_finish bbl_acc_mshr bbl_acc_lookup
+ACC_UNITS   = bbl_acc_array bbl_acc_reqq bbl_acc_fwdq bbl_acc_fwd bbl_acc_dpq bbl_acc_finish \
+  bbl_acc_rspq bbl_acc_wb bbl_acc_lookup bbl_acc_wcb bbl_acc_mshr
 PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) bbl_mesi_tu
 FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache
 
