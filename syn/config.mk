@@ -40,6 +40,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# The RAM wrappers keep an array of eight entries or fewer in flops whatever
+# its width, to save the floor of a half-used register file and its halo, so
+# flop arrays of more than the flow's default 4,096 bits are expected (8 x 528
+# in the slice)
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
