@@ -1,16 +1,37 @@
-# One 64 KiB slice on ASAP7
+# Layout of one unit on ASAP7
 
 BBL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export PLATFORM         = asap7
-export DESIGN_NAME      = bbl_slice
-export DESIGN_NICKNAME  = bbl_slice
+ifndef UNIT
+$(error UNIT must name the module to lay out, for example UNIT=bbl_tsb)
+endif
 
-# Sources come from the slice file list
-export VERILOG_FILES         = $(addprefix $(BBL_ROOT)/,$(shell grep -v '^[+-]' $(BBL_ROOT)/rtl/bbl_slice.f))
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+# Slice units at the 64 KiB size (64 sets of 16 ways)
+PARAMS_bbl_slice      = SETS 64
+PARAMS_bbl_ingress    = SETS 64
+PARAMS_bbl_dir_pipe   = SETS 64
+PARAMS_bbl_tsb        = SET_W 6
+PARAMS_bbl_datapath   = SETS 64
+PARAMS_bbl_maint_walk = SETS 64
+
+# Pick the file list of the block that holds the unit
+ifeq ($(UNIT),bbl_mesi_tu)
+BBL_FILE_LIST = rtl/bbl_mesi_tu.f
+else ifneq ($(filter bbl_acc_%,$(UNIT)),)
+BBL_FILE_LIST = rtl/bbl_acc_cache.f
+else
+BBL_FILE_LIST = rtl/bbl_slice.f
+endif
+
+# Sources
+export VERILOG_FILES         = $(addprefix $(BBL_ROOT)/,$(shell grep -v '^[+-]' $(BBL_ROOT)/$(BBL_FILE_LIST)))
 export VERILOG_INCLUDE_DIRS  = $(BBL_ROOT)/rtl/include
 export VERILOG_DEFINES       = -DBBL_ASAP7_MACROS
-export VERILOG_TOP_PARAMS    = SETS 64
+export VERILOG_TOP_PARAMS    = $(PARAMS_$(UNIT))
 export SDC_FILE              = $(BBL_ROOT)/syn/constraint.sdc
 
 # Synthesis, flat
@@ -18,6 +39,12 @@ export SYNTH_HIERARCHICAL = 0
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
+
+# The RAM wrappers keep an array of eight entries or fewer in flops whatever
+# its width, to save the floor of a half-used register file and its halo, so
+# flop arrays of more than the flow's default 4,096 bits are expected (8 x 528
+# in the slice)
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Corners
 export CORNER       = WC
@@ -33,11 +60,30 @@ export GDS_ALLOW_EMPTY  = fake.*
 # A 2 um halo left a channel about 1 um high between macros that the power
 # grid could not repair (PDN-0179), so the halo is 4 um
 export MACRO_PLACE_HALO = 4 4
+export MACRO_PLACEMENT_TCL = $(BBL_ROOT)/syn/macro_columns.tcl
 
-# Floorplan
-export CORE_UTILIZATION   = 35
-export PLACE_DENSITY      = 0.55
-export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
+# Floorplan, sized by floorplan_size.tcl from the macros and the standard
+# cells, which take BBL_STDCELL_SHARE percent of the core left between macros
+export BBL_STDCELL_SHARE  ?= 45
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY      ?= 0.60
+export PRE_FLOORPLAN_TCL   = $(BBL_ROOT)/syn/floorplan_size.tcl
+export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
+
+# Clock tree
+#
+# The flat slice took the clock at its register files about 440 ps after its
+# flops, which cost hold at their write ports. The clock tree set-up keeps
+# the flow's default, in which TritonCTS builds one tree for the macro clock
+# pins and one for the flops and balances their latencies with delay
+# buffers. That balance holds when the macros sit close together, so each
+# unit is laid out alone with its macros in columns (macro_columns.tcl). In
+# bbl_ingress the macros then take their clock within 30 ps of the flops. Merging the trees with
+# -no_insertion_delay was tried on bbl_ingress and stopped in clock tree
+# synthesis after 2,051 hold buffers (RSZ-0060), so it is not used.
+# clock_report.tcl records the clock arrival at macros and flops of every run
+# in 4_clock_arrival.rpt.
+export POST_CTS_TCL = $(BBL_ROOT)/syn/clock_report.tcl
 
 # Slack per corner for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
