@@ -363,9 +363,73 @@ xinit-off-sys-%: opt-sys-build/off
 	LOG_DIR=$(XINIT)/logs RESET_SEED=$${run##*-reset} \
 	  scripts/run_test.sh xinit/off/sys/$$run $(BUILD)/off/sys/Vtb_sys +test=$$name +seed=$$seed
 
+# Synthesize the full-size LLC in the layout flow and time it before placement
 synth:
-	@mkdir -p $(BUILD)/synth
-	@$(YOSYS) -l $(BUILD)/synth/synth.log -s syn/synth.ys
+	@syn/full_synth.sh $(abspath $(BUILD))/full
+
+# Netlists for simulation: the LLC at the layout's 64 KiB slices and both agents
+GATE := $(BUILD)/gate
+GATE_TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
+GATE_SETS := 64
+GATE_TEST ?= req_classes-1
+GATE_PARAMS_bbl_llc := SETS=$(GATE_SETS) AMO_EN=1 ACC_EN=1 PRED_EN=1
+GATE_PARAMS_bbl_acc_cache := PRED_EN=1
+GATE_NICK_bbl_llc := bbl_llc_sets$(GATE_SETS)
+GATE_SYNTH_bbl_llc := BBL_SETS=$(GATE_SETS)
+GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
+	AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATE_MACROS := $(wildcard dv/unit/common/fake*.sv)
+GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS) -Wno-SPECIFYIGN
+
+.PHONY: gate gate-reset gate-sys gate-sys-build
+
+# Run both netlist checks; the reset checks run even when the system test fails
+gate:
+	@rm -rf $(GATE)/logs
+	+@status=0; $(MAKE) -k --no-print-directory gate-reset gate-sys || status=1; \
+	  LOG_DIR=$(GATE)/logs scripts/summary.sh $(addprefix gate/reset/,$(GATE_TOPS)) \
+	  gate/sys/$(GATE_TEST) || status=1; exit $$status
+
+# Synthesize one top in the flow and flatten its netlist
+$(GATE)/%.v: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: flow synthesis of $*"
+	@mkdir -p $(GATE)
+	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
+	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
+	  > $(GATE)/synth_$*.log 2>&1 || { tail -20 $(GATE)/synth_$*.log; exit 1; }
+	@dv/gate/netlist.sh $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$*),$*)/base/1_2_yosys.v \
+	  $* $@ $(GATE_PARAMS_$*)
+
+# Hold each netlist in reset from X in Icarus, then check its control outputs
+gate-reset: $(addprefix gate-reset-,$(GATE_TOPS))
+
+gate-reset-%: $(GATE)/%.v
+	@mkdir -p $(GATE)/reset $(GATE)/logs
+	@iverilog -g2012 -Irtl/include -Idv/gate -s tb_gate_$(patsubst bbl_%,%,$*) \
+	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $(GATE)/$*.v \
+	  $(GATE_MACROS) $(GATE_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v > $(GATE)/reset/$*.build.log 2>&1 \
+	  || { grep -v sorry $(GATE)/reset/$*.build.log | tail -20; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; }
+	@vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
+	  grep '^gate:' $(GATE)/logs/gate_reset_$*.log; \
+	  if [ $$status -eq 0 ] && grep -q '^gate: .* passed$$' $(GATE)/logs/gate_reset_$*.log; then \
+	    echo pass > $(GATE)/logs/gate_reset_$*.verdict; \
+	  else echo "FAIL: gate/reset/$*"; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; fi
+
+# Build the system testbench around the three netlists. The flops come from
+# dv/gate/asap7_flops.v, because Verilator reads no UDP table.
+gate-sys-build: $(addprefix $(GATE)/,$(addsuffix .v,$(GATE_TOPS)))
+	@echo "build: system testbench on netlists"
+	@mkdir -p $(GATE)/sys
+	@{ grep -v '^-f rtl/' dv/tb/tb.f; printf '%s\n' $(addprefix $(abspath $(GATE))/,$(addsuffix .v,$(GATE_TOPS))) \
+	  $(GATE_MACROS) $(GATE_CELLS) dv/gate/asap7_flops.v; } > $(GATE)/sys/tb.f
+	$(call build_tb,$(GATE)/sys,$(GATE)/sys/tb.f,tb_sys,$(GATE_VFLAGS))
+
+gate-sys: gate-sys-build
+	@test=$(GATE_TEST); seed=$${test##*-}; name=$${test%-*}; \
+	LOG_DIR=$(GATE)/logs TEST_TIMEOUT=$${GATE_TIMEOUT:-14400} \
+	  scripts/run_test.sh gate/sys/$(GATE_TEST) $(GATE)/sys/Vtb_sys +test=$$name +seed=$$seed
 
 TIMING_UNITS := bbl_ingress:SETS=64 bbl_dir_pipe:SETS=64 bbl_tsb:SET_W=6 bbl_fwd_engine \
 	bbl_datapath:SETS=64 bbl_mem_unit bbl_mesi_tu bbl_acc_cache

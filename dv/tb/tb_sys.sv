@@ -566,13 +566,19 @@ module tb_sys #(
           .quiesce_ack   (quiesce_ack)
       );
 
-      // Write-out state that the release tests read
+      // Write-out state that the release tests read. A netlist has none of
+      // these registers, so its build reads nothing open or coalesced.
+`ifdef BBL_NETLIST
+      assign peek_write_open = '0;
+      assign peek_coalesced = '0;
+`else
       for (genvar e = 0; e < 8; e++) begin : g_peek
         assign peek_write_open[e] = u_cache.mshr.valid_reg[e] && u_cache.mshr.kind_reg[e] == 2'd3;
         assign peek_write_line[e] = u_cache.mshr.line_reg[e];
         assign peek_coalesced[e] = u_cache.wcb.state_reg[e] == 2'd1;
         assign peek_coalesced_line[e] = u_cache.wcb.line_reg[e];
       end
+`endif
     end else begin : g_wt
       assign dp_ready = 1'b0;
       assign done_valid = 1'b0;

@@ -501,7 +501,11 @@ int watch_deficit_start[3];
 int watch_deficit_low[3];
 
 function automatic int class_deficit(int c);
+`ifdef BBL_NETLIST
+  return 0;
+`else
   return int'($signed(`SHARE_INGRESS.arbiter.deficit_reg[c]));
+`endif
 endfunction
 
 function automatic void watch_clear();
@@ -535,6 +539,9 @@ endfunction
 
 // Sample the ingress between clock edges while share_watch is set
 task automatic watch_ingress();
+`ifdef BBL_NETLIST
+  if (share_watch) fail("the share window samples the ingress, which a netlist does not keep");
+`else
   while (share_watch) begin
     logic [2:0] eligible;
     logic [2:0] waiting;
@@ -604,6 +611,7 @@ task automatic watch_ingress();
       if (class_deficit(c) < watch_deficit_low[c]) watch_deficit_low[c] = class_deficit(c);
     end
   end
+`endif
 endtask
 
 function automatic string percent_of(longint part, longint whole);

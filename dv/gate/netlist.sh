@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Flatten a synthesized netlist for simulation
+#
+# Usage: netlist.sh FLOW_NETLIST TOP OUTPUT [NAME=VALUE ...]
+set -euo pipefail
+
+netlist=$1
+top=$2
+output=$3
+shift 3
+root=$(cd "$(dirname "$0")/../.." && pwd)
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+test -s "$netlist" || { echo "netlist: $netlist is missing"; exit 1; }
+echo "netlist: flattening $top from $netlist"
+
+# Flatten into one module, so that the three netlists share no module name
+mkdir -p "$(dirname "$output")"
+yosys -q -l "$output.log" -p "
+  read_liberty -lib $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+    $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+    $libs/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+    $libs/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+    $libs/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
+  read_verilog -lib $root/syn/bbl_macros_bb.v
+  read_verilog $netlist
+  hierarchy -check -top $top
+  flatten
+  opt_clean -purge
+  write_verilog -noattr $output.flat"
+
+# Declare the parameters the netlist was built with, and stop a testbench
+# that asks for other values, because a netlist cannot follow them
+awk -v params="$*" -v top="$top" '
+  !done && /^module / {header = 1}
+  {print}
+  header && /\);$/ {
+    count = split(params, list, " ")
+    for (i = 1; i <= count; i++) {
+      split(list[i], pair, "=")
+      print "  parameter " pair[1] " = " pair[2] ";"
+      check = check (check == "" ? "" : " || ") "(" pair[1] " != " pair[2] ")"
+    }
+    if (check != "") {
+      print "  initial if (" check ") $fatal(1, \"netlist " top " is built for " params "\");"
+    }
+    header = 0
+    done = 1
+  }' "$output.flat" > "$output"
+rm -f "$output.flat"
+echo "netlist: wrote $output ($(grep -c '_ASAP7_75t_R ' "$output") cells)"

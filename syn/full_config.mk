@@ -1,0 +1,24 @@
+# Full-size synthesis on ASAP7
+
+# Start from the slice layout's setup, then replace the design
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+BBL_TOP  ?= bbl_llc
+BBL_SETS ?=
+
+# Expand one level of nested file lists
+BBL_SOURCES := $(shell cd $(BBL_ROOT) && awk '/^-f/ {while ((getline line < $$2) > 0) \
+	if (line !~ /^[+-]/) print line; next} !/^[+-]/ && NF' rtl/$(BBL_TOP).f | awk '!seen[$$0]++')
+
+export DESIGN_NAME        = $(BBL_TOP)
+export DESIGN_NICKNAME    = $(BBL_TOP)$(if $(BBL_SETS),_sets$(BBL_SETS))
+export VERILOG_FILES      = $(addprefix $(BBL_ROOT)/,$(BBL_SOURCES))
+export VERILOG_TOP_PARAMS = $(if $(BBL_SETS),SETS $(BBL_SETS))
+
+# Keep every module of more than 10,000 gates and map it once. The four
+# slices then share one mapped slice, where a flat run maps each of them.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+
+# The floorplan step reports paths from data pins only
+export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl
