@@ -376,10 +376,11 @@ GATE_PARAMS_bbl_llc := SETS=$(GATE_SETS) AMO_EN=1 ACC_EN=1 PRED_EN=1
 GATE_PARAMS_bbl_acc_cache := PRED_EN=1
 GATE_NICK_bbl_llc := bbl_llc_sets$(GATE_SETS)
 GATE_SYNTH_bbl_llc := BBL_SETS=$(GATE_SETS)
-GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
-	AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+	$(addprefix asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+	SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v) empty.v)
 GATE_MACROS := $(wildcard dv/unit/common/fake*.sv)
-GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS) -Wno-SPECIFYIGN
+GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS)
 
 .PHONY: gate gate-reset gate-sys gate-sys-build
 
@@ -390,26 +391,34 @@ gate:
 	  LOG_DIR=$(GATE)/logs scripts/summary.sh $(addprefix gate/reset/,$(GATE_TOPS)) \
 	  gate/sys/$(GATE_TEST) || status=1; exit $$status
 
-# Synthesize one top in the flow and flatten its netlist
-$(GATE)/%.v: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
+# Synthesize one top in the flow
+gate_flow_netlist = $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$(1)),$(1))/base/1_2_yosys.v
+
+$(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: flow synthesis of $*"
-	@mkdir -p $(GATE)
+	@mkdir -p $(GATE)/synth
 	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
 	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
-	  > $(GATE)/synth_$*.log 2>&1 || { tail -20 $(GATE)/synth_$*.log; exit 1; }
-	@dv/gate/netlist.sh $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$*),$*)/base/1_2_yosys.v \
-	  $* $@ $(GATE_PARAMS_$*)
+	  > $(GATE)/synth/$*.log 2>&1 || { tail -20 $(GATE)/synth/$*.log; exit 1; }
+	@touch $@
+
+# Flatten each netlist with its cells for Icarus, and with their Liberty
+# functions for Verilator
+$(GATE)/cells/%.v: $(GATE)/synth/%.done dv/gate/netlist.sh
+	@dv/gate/netlist.sh $(call gate_flow_netlist,$*) $* cells $@ $(GATE_PARAMS_$*)
+
+$(GATE)/logic/%.v: $(GATE)/synth/%.done dv/gate/netlist.sh
+	@dv/gate/netlist.sh $(call gate_flow_netlist,$*) $* logic $@ $(GATE_PARAMS_$*)
 
 # Hold each netlist in reset from X in Icarus, then check its control outputs
 gate-reset: $(addprefix gate-reset-,$(GATE_TOPS))
 
-gate-reset-%: $(GATE)/%.v
+gate-reset-%: $(GATE)/cells/%.v
 	@mkdir -p $(GATE)/reset $(GATE)/logs
 	@iverilog -g2012 -Irtl/include -Idv/gate -s tb_gate_$(patsubst bbl_%,%,$*) \
-	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $(GATE)/$*.v \
-	  $(GATE_MACROS) $(GATE_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v \
-	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v > $(GATE)/reset/$*.build.log 2>&1 \
+	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< $(GATE_MACROS) $(GATE_CELLS) \
+	  > $(GATE)/reset/$*.build.log 2>&1 \
 	  || { grep -v sorry $(GATE)/reset/$*.build.log | tail -20; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; }
 	@vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
 	  grep '^gate:' $(GATE)/logs/gate_reset_$*.log; \
@@ -417,13 +426,13 @@ gate-reset-%: $(GATE)/%.v
 	    echo pass > $(GATE)/logs/gate_reset_$*.verdict; \
 	  else echo "FAIL: gate/reset/$*"; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; fi
 
-# Build the system testbench around the three netlists. The flops come from
-# dv/gate/asap7_flops.v, because Verilator reads no UDP table.
-gate-sys-build: $(addprefix $(GATE)/,$(addsuffix .v,$(GATE_TOPS)))
+# Build the system testbench around the three netlists. Verilator takes them
+# as Liberty functions, because the cells' Verilog models need UDP tables it
+# does not read, and 80,000 cell instances already took it past 5 GB.
+gate-sys-build: $(addprefix $(GATE)/logic/,$(addsuffix .v,$(GATE_TOPS)))
 	@echo "build: system testbench on netlists"
 	@mkdir -p $(GATE)/sys
-	@{ grep -v '^-f rtl/' dv/tb/tb.f; printf '%s\n' $(addprefix $(abspath $(GATE))/,$(addsuffix .v,$(GATE_TOPS))) \
-	  $(GATE_MACROS) $(GATE_CELLS) dv/gate/asap7_flops.v; } > $(GATE)/sys/tb.f
+	@{ grep -v '^-f rtl/' dv/tb/tb.f; printf '%s\n' $^ $(GATE_MACROS); } > $(GATE)/sys/tb.f
 	$(call build_tb,$(GATE)/sys,$(GATE)/sys/tb.f,tb_sys,$(GATE_VFLAGS))
 
 gate-sys: gate-sys-build

@@ -1,23 +1,31 @@
 #!/usr/bin/env bash
 # Flatten a synthesized netlist for simulation
 #
-# Usage: netlist.sh FLOW_NETLIST TOP OUTPUT [NAME=VALUE ...]
+# Usage: netlist.sh FLOW_NETLIST TOP MODE OUTPUT [NAME=VALUE ...]
+# MODE cells keeps the standard-cell instances for the platform's Verilog
+# models. MODE logic replaces each cell by its Liberty function.
 set -euo pipefail
 
 netlist=$1
 top=$2
-output=$3
-shift 3
+mode=$3
+output=$4
+shift 4
 root=$(cd "$(dirname "$0")/../.." && pwd)
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 test -s "$netlist" || { echo "netlist: $netlist is missing"; exit 1; }
-echo "netlist: flattening $top from $netlist"
+case $mode in
+  cells) liberty="read_liberty -lib" ;;
+  logic) liberty="read_liberty -ignore_miss_func" ;;
+  *) echo "netlist: unknown mode $mode"; exit 1 ;;
+esac
+echo "netlist: flattening $top from $netlist ($mode)"
 
 # Flatten into one module, so that the three netlists share no module name
 mkdir -p "$(dirname "$output")"
 yosys -q -l "$output.log" -p "
-  read_liberty -lib $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+  $liberty $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
     $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
     $libs/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
     $libs/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
@@ -48,4 +56,11 @@ awk -v params="$*" -v top="$top" '
     done = 1
   }' "$output.flat" > "$output"
 rm -f "$output.flat"
-echo "netlist: wrote $output ($(grep -c '_ASAP7_75t_R ' "$output") cells)"
+
+# A logic netlist must keep no cell instance
+cells=$(grep -c '_ASAP7_75t_R ' "$output" || true)
+if [ "$mode" = logic ] && [ "$cells" -ne 0 ]; then
+  echo "netlist: $cells cells of $output have no Liberty function"
+  exit 1
+fi
+echo "netlist: wrote $output ($cells cells, $(grep -c '^ *fake' "$output" || true) macros)"
