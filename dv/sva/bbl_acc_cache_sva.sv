@@ -35,7 +35,9 @@ module bbl_acc_cache_sva #(
     input logic                        mshr_empty,
     input logic                        wcb_empty,
     input logic                        fwdq_push,
-    input logic [                 1:0] fwdq_count
+    input logic [                 1:0] fwdq_count,
+    input logic                        fwd_rx_ready,
+    input logic                        fwd_stop_reg
 );
 
   logic [ `BBL_NODE_W-1:0] fwd_src;
@@ -51,7 +53,11 @@ module bbl_acc_cache_sva #(
   // Nothing starts or is accepted in reset
   quiet_in_reset :
   assert property (@(posedge clk) rst |-> !m_req_valid && !m_rsp_valid && !m_fwd_valid &&
-                   !s_dp_ready && !s_apb_pready && !s_fwd_rx_ready && !s_rsp_rx_ready);
+                   !s_dp_ready && !s_apb_pready);
+
+  // The link receivers drive their levels from flops, which fall a cycle later
+  levels_low_after_reset :
+  assert property (@(posedge clk) rst |=> !s_fwd_rx_ready && !s_rsp_rx_ready);
 
   // A predicted forward goes from this agent to another agent, under an MSHR tag
   predicted_header :
@@ -105,6 +111,10 @@ module bbl_acc_cache_sva #(
   quiesce_stops_datapath :
   assert property (@(posedge clk) disable iff (rst) quiesce_req |-> !s_dp_ready);
 
+  // The registered rx_ready is the link's own, closed by the quiesce stop
+  rx_ready_follows_link :
+  assert property (@(posedge clk) s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
+
 endmodule
 
 bind bbl_acc_cache bbl_acc_cache_sva #(
@@ -140,5 +150,7 @@ bind bbl_acc_cache bbl_acc_cache_sva #(
     .mshr_empty    (mshr_empty),
     .wcb_empty     (wcb_empty),
     .fwdq_push     (fwdq_push),
-    .fwdq_count    (fwdq_count)
+    .fwdq_count    (fwdq_count),
+    .fwd_rx_ready  (fwd_rx_ready),
+    .fwd_stop_reg  (fwd_stop_reg)
 );

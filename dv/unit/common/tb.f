@@ -5,8 +5,11 @@ rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
 rtl/common/bbl_ram_1rw.v
 rtl/common/bbl_ram_1r1w.v
+rtl/common/bbl_ram_2r1w.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_secded_enc.v
+rtl/common/bbl_secded_syndrome.v
+rtl/common/bbl_secded_correct.v
 rtl/common/bbl_secded_dec.v
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
@@ -19,5 +22,6 @@ dv/unit/common/fakeregfile_128x64.sv
 dv/unit/common/secded_check.sv
 dv/unit/common/ram_1rw_check.sv
 dv/unit/common/ram_1r1w_check.sv
+dv/unit/common/ram_2r1w_check.sv
 dv/unit/common/ram_fifo_check.sv
 dv/unit/common/tb_common.sv
