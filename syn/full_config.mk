@@ -20,5 +20,9 @@ export VERILOG_TOP_PARAMS = $(if $(BBL_SETS),SETS $(BBL_SETS))
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
+# The RAM wrappers keep arrays of eight entries or fewer in flops, and the
+# widest of them (8 x 528 bits) is over the flow's own limit of 4,096 bits
+export SYNTH_MEMORY_MAX_BITS = 4224
+
 # The floorplan step reports paths from data pins only
 export POST_FLOORPLAN_TCL = $(BBL_ROOT)/syn/floorplan_paths.tcl

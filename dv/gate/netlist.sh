@@ -22,7 +22,8 @@ case $mode in
 esac
 echo "netlist: flattening $top from $netlist ($mode)"
 
-# Flatten into one module, so that the three netlists share no module name
+# Flatten into one module, so that the three netlists share no module name.
+# The flow marks the modules it kept, and flatten leaves those alone.
 mkdir -p "$(dirname "$output")"
 yosys -q -l "$output.log" -p "
   $liberty $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
@@ -33,6 +34,7 @@ yosys -q -l "$output.log" -p "
   read_verilog -lib $root/syn/bbl_macros_bb.v
   read_verilog $netlist
   hierarchy -check -top $top
+  setattr -mod -unset keep_hierarchy *
   flatten
   opt_clean -purge
   write_verilog -noattr $output.flat"
@@ -40,7 +42,7 @@ yosys -q -l "$output.log" -p "
 # Declare the parameters the netlist was built with, and stop a testbench
 # that asks for other values, because a netlist cannot follow them
 awk -v params="$*" -v top="$top" '
-  !done && /^module / {header = 1}
+  !done && index($0, "module " top "(") == 1 {header = 1}
   {print}
   header && /\);$/ {
     count = split(params, list, " ")
@@ -56,6 +58,10 @@ awk -v params="$*" -v top="$top" '
     done = 1
   }' "$output.flat" > "$output"
 rm -f "$output.flat"
+if [ "$(grep -c '^module ' "$output")" -ne 1 ]; then
+  echo "netlist: $output keeps more than one module"
+  exit 1
+fi
 
 # A logic netlist must keep no cell instance
 cells=$(grep -c '_ASAP7_75t_R ' "$output" || true)
