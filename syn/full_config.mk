@@ -15,8 +15,8 @@ export DESIGN_NICKNAME    = $(BBL_TOP)$(if $(BBL_SETS),_sets$(BBL_SETS))
 export VERILOG_FILES      = $(addprefix $(BBL_ROOT)/,$(BBL_SOURCES))
 export VERILOG_TOP_PARAMS = $(if $(BBL_SETS),SETS $(BBL_SETS))
 
-# Keep every module of more than 10,000 gates and map it once. The four
-# slices then share one mapped slice, where a flat run maps each of them.
+# Keep every module of more than 10,000 gates, so that ABC maps each one
+# alone. Yosys alone with ABC on the flat design did not finish in 50 minutes.
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
