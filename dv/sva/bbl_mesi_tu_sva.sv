@@ -153,16 +153,20 @@ module bbl_mesi_tu_sva #(
   // A flit is sent only while the own level is high and the partner level
   // was high a cycle before, and arrives at most two cycles after it falls
   req_link_up :
-  assert property (@(posedge clk) m_req_valid |-> m_req_tx_ready && $past(m_req_rx_ready));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      m_req_valid |-> m_req_tx_ready && $past(m_req_rx_ready));
 
   rsp_out_link_up :
-  assert property (@(posedge clk) m_rsp_valid |-> m_rsp_tx_ready && $past(m_rsp_rx_ready));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      m_rsp_valid |-> m_rsp_tx_ready && $past(m_rsp_rx_ready));
 
   fwd_in_link_up :
-  assert property (@(posedge clk) s_fwd_valid |-> s_fwd_tx_ready && $past(s_fwd_rx_ready, 2));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      s_fwd_valid |-> s_fwd_tx_ready && $past(s_fwd_rx_ready, 2));
 
   rsp_in_link_up :
-  assert property (@(posedge clk) s_rsp_valid |-> s_rsp_tx_ready && $past(s_rsp_rx_ready, 2));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      s_rsp_valid |-> s_rsp_tx_ready && $past(s_rsp_rx_ready, 2));
 
   fwd_fifo_room :
   assert property (@(posedge clk) disable iff (rst) s_fwd_valid |-> fifo_ready);

@@ -7,7 +7,8 @@ compute units, and word-owning accelerators with their own cache. The
 protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
 encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
-of `bbl_acc_cache` reports.
+of `bbl_acc_cache` reports. Release 1.0 has not yet passed the layout and the
+netlist checks that a release needs (see Known issues).
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -35,7 +36,7 @@ of `bbl_acc_cache` reports.
 | Home protocol for ReqV, ReqS, ReqWT, ReqO, ReqOdata and ReqWB, hit and miss, in every line state | built |
 | Ingress with three class credit pools, legality checks, per-link class queues, a weighted deficit arbiter that charges grants beyond the deficit as debt and gives them to the class with the least debt, per-class TSB quotas and S0 reservations | built |
 | Directory pipeline S0 to S7 with SECDED tags and directory, same-set hazard hold, NRU victims within class way masks | built |
-| 32-entry TSB with per-line and per-set waiters, age-ordered wakeup, exact ack counting and a response sink that never stalls | built |
+| 32-entry TSB with per-line and per-set waiters, age-ordered wakeup through a registered wake pick, exact ack counting and a response sink that never stalls | built |
 | Forward engine: FwdInv multicast, owner forwards split by owner, FwdRvkO, FwdWBAck | built |
 | Data path with SECDED (39,32) words, per-word poison, two response links | built |
 | Memory unit: 16-read tracker, eight write-back slots, AXI4 256-bit master, fills served from the write-back buffer | built |
@@ -49,6 +50,8 @@ of `bbl_acc_cache` reports.
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
 | Fatal directory lines (answered poisoned, writes dropped, never a victim) and retired tag ways, both returned by INVALIDATE | built |
 | Scrub of corrected data words: a four-entry queue, one scrub at a time through an internal TSB entry, re-read and written only while the error remains | built |
+| Every output of `bbl_llc`, `bbl_slice`, `bbl_mesi_tu` and `bbl_acc_cache` driven from a flop, the link ready levels included; a partner's ready level is registered before it gates a send or a credit | built |
+| Arrays of eight entries or fewer in flops, larger ones in ASAP7 register files and SRAMs behind the RAM wrappers; the accelerator cache queues request headers with a buffer index, not whole flits | built |
 | Build options `AMO_EN` (home atomics), `ACC_EN` (word-owning accelerator caches; off, the directory keeps one owner per line in a 24-bit entry) and `PRED_EN` (owner prediction), six legal builds, a read-only `BUILD` register in `bbl_regs` and in `bbl_acc_cache` | built |
 
 ## Contents
@@ -56,7 +59,7 @@ of `bbl_acc_cache` reports.
 | folder | contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, file lists `bbl_llc.f`, `bbl_mesi_tu.f`, `bbl_acc_cache.f`, shared definitions in `rtl/include/bbl_defs.vh` |
-| `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), covergroup monitors (`dv/cov/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), netlist tests (`dv/gate/`), covergroup monitors (`dv/cov/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
 | `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst`, `coverage.rst` (how coverage is counted and what no test reaches) |
 | `model/` | rumur models of the protocol and of the directory pipeline |
 | `formal/` | SymbiYosys proofs |
@@ -75,9 +78,13 @@ It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration, failing on latches, combinational loops,
 undriven and multiply driven nets), `make formal-ci` (the unbounded TSB proof
 at four entries), `make test` (unit and system tests of the default build), the
-unit and system tests of the build with every option off, and every row of the mutant table, all in one pool of make jobs
-that shares a ccache of the Verilator C++ objects, and closes with a line `N
-passed, N failed`. Lint and elab cover `bbl_llc` in its six legal builds,
+unit and system tests of the build with every option off, and every row of the
+mutant table, all in one pool of make jobs that shares a ccache of the
+Verilator C++ objects, and closes with a line `N passed, N failed`. The system
+testbench binds every checker of `dv/sva` to every instance (233 checkers in
+the default build, 145 in `off`), and it and the slice unit testbench build the
+arrays from the project's macro models (`dv/unit/common/fake*.sv`), which give
+random read data in a cycle after no read. Lint and elab cover `bbl_llc` in its six legal builds,
 `bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
 illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
 message.
@@ -96,11 +103,13 @@ Outside CI:
 | `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) of the default and `off` builds from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
 | `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
 | `make model` | the rumur models |
-| `make synth` | synthesis of the full-size `bbl_llc` |
+| `make synth` | synthesis of the full-size `bbl_llc` in the layout flow, timed before placement |
+| `make gate` | the flow's netlists of `bbl_llc` (64 KiB slices), `bbl_mesi_tu` and `bbl_acc_cache`: one system test on the netlists in Verilator, and a reset check from unknown state in Icarus |
 | `make timing-units` | synthesis and timing of every unit alone |
 | `make -C syn synth-flow`, `make -C syn floorplan` | the layout flow up to synthesis or the floorplan |
 | `make -C syn profile` | cells and flops per module from a synthesis that keeps the hierarchy |
-| `make pnr`, `make -C syn pnr-report` | one slice at 64 KiB through the OpenROAD flow for ASAP7, and its figures |
+| `make pnr`, `make -C syn pnr-report` | the layout, unit by unit, through the OpenROAD flow for ASAP7, and one row of figures per unit |
+| `make -C syn floorplan` | the whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement |
 
 The builds that `OPTIONS` names are (`AMO_EN`, `ACC_EN`, `PRED_EN`):
 
@@ -134,8 +143,12 @@ A row runs its unit test, which stops at its first failing check, and that
 check kills the row. A row may name the unit test of another build, such as
 `off/unit/slice` for logic that only the `off` build generates. A row whose
 test runs past 300 s counts as timed out, and one whose copy does not build
-counts as no build. Neither is ever counted as killed. A survivor named in
-`dv/mutants/equivalent.tsv` is then proved equivalent by one of these:
+counts as no build. Neither is ever counted as killed. Every row named in
+`dv/mutants/equivalent.tsv` also has a proof. It runs on a copy of the tree of
+its own with that row applied (`build/mutants/proof-ID`) and needs no
+testbench, so CI starts the proofs first, in the order of that file. A row
+counts as proved equivalent only when its test passes and its proof passes.
+The proofs are:
 
 - eqy at the module ports, for a combinational change.
 - A proof from reset, for a changed reset value. Both copies are reset, state
@@ -143,7 +156,8 @@ counts as no build. Neither is ever counted as killed. A survivor named in
   show that every like-named signal stays equal, with the mutated register
   compared only while the guard given in the table holds, bit by bit when the
   guard is as wide as the register.
-- A SymbiYosys proof in `formal/mutants/`, which runs on the mutant's copy.
+- A SymbiYosys proof in `formal/mutants/`, which is copied into the proof's
+  copy of the tree and reads the mutated RTL there.
 
 Rows M84 to M86 put back three faults that earlier versions of the table held
 and then replaced. The first M12 turned `s4_data_en && !s4_data_we` into `||`
@@ -171,23 +185,32 @@ rows killed, proved, waived, listed and not run.
 Every testbench is compiled at `-O0`, because the tests run for seconds while
 the builds take minutes. The one exception is the shared mutant copy of a unit
 test with more than twenty rows (today the slice's), whose evaluation code is
-compiled at `-O1`: its build took 898 s of compiler time against 522 s at
-`-O0`, and the slice unit test then ran in 5.3 s instead of 51.2 s of one
-core, which repays the build within about ten of its 37 rows. Unit testbenches are verilated without module inlining
-(`-fno-inline`), so every module keeps a C++ class of its own and a mutant copy
-recompiles only the classes its change touches. A change that alters a class
-header, for example one that lets Verilator remove a signal that became
-constant, still recompiles the whole testbench, because every generated file
-includes every header. Note that the randomized cases of the `common`,
-`mem_unit` and `mesi_tu` unit tests draw a different sequence without inlining,
-with the same checks passing. The prerequisites of `ci-checks` list the two
-system testbench builds, the unit builds and the proof first, then the system
-tests, the unit tests of the `off` build, the mutant table, lint and elab. Note that GNU make with `-j` does not keep to that order once jobs wait
-for their prerequisites. Every target is secondary (`.SECONDARY`), and GNU
-make 4.4 starts a missing secondary target made by a pattern rule only after
-the explicit ones, so the `off` system testbench build is listed in
-`.NOTINTERMEDIATE` to keep it at the start. Without it the build started after
-every unit build. The system test dispatch forks each test, so that
+compiled at `-O1`: on the tree before the macro models, its build took 565 s
+of CPU in a 2-core CI run against 227 s for the unit build at `-O0`, the slice
+unit test ran in 3.0 s of CPU instead of 62 s, and its 36 guarded rows ran in
+106 s together. Unit testbenches are verilated without module inlining
+(`-fno-inline`). A shared copy takes from the compiler cache only the objects
+whose class headers its select leaves unchanged, because every generated file
+includes every header through the precompiled header, so a shared copy does
+not wait for the product's build of its test. Note that the randomized cases
+of the `common`, `mem_unit` and `mesi_tu` unit tests draw a different sequence
+without inlining, with the same checks passing.
+
+Each testbench is compiled in a few large units (`--output-groups`: 16 for the
+system testbench, 32 for the slice's unit testbench and 8 for the others). The
+fast precompiled header is built first, so its slow twin, the same command at
+`-O0`, comes from the cache with the same bytes.
+
+The prerequisites of `ci-checks` start the longest jobs first: the proof of
+M59, the two system testbench builds and the slice's shared copy, then the
+other proofs, the unit builds, the `off` build's units, the TSB proof and the
+other shared copies, then the system tests that run for minutes (`SYS_LONG` in
+the Makefile), the mutant rows, the other system tests, lint and elab. Note
+that GNU make with `-j` does not keep to that order once jobs wait for their
+prerequisites. Every target is secondary (`.SECONDARY`), and GNU make 4.4
+starts a missing secondary target made by a pattern rule only after the
+explicit ones, so `.NOTINTERMEDIATE` lists every pattern target that must
+start early. The system test dispatch forks each test, so that
 Verilator emits every test as a function of its own rather than inlining the
 whole suite into one process. Add a new system test to the dispatch in the same
 way.
