@@ -68,6 +68,11 @@ export BBL_STDCELL_SHARE  ?= 45
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY      ?= 0.60
 export PRE_FLOORPLAN_TCL   = $(BBL_ROOT)/syn/floorplan_size.tcl
+
+# Pins go on the top and bottom edges only. The macro columns stand against
+# the left and right edges and block M1 to M4, so a pin there on M4 could not
+# be reached (DRT-0255 in bbl_ingress).
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 
 # Clock tree

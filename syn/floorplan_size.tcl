@@ -4,7 +4,8 @@
 # for the 4 um halo around each macro in a unit with a dozen register files.
 # The square core is therefore sized here so that the macro columns of
 # macro_columns.tcl leave the standard cells BBL_STDCELL_SHARE percent of the
-# rest, and the result is handed to the flow as CORE_UTILIZATION.
+# rest and the pins fit on two edges, and the result is handed to the flow as
+# CORE_UTILIZATION.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
@@ -63,6 +64,13 @@ while {1} {
   }
   set side [expr {$side + 1}]
 }
+
+# Make the top and bottom edges long enough for every pin at two M5 tracks
+# apart, with a fifth to spare
+set pitch [expr {double([[[ord::get_db_tech] findLayer M5] getPitch]) / $dbu}]
+set pins [llength [$block getBTerms]]
+set side [expr {max($side, ceil(1.2 * $pins * 2 * $pitch / 2))}]
+set taken [columns_width $macros $side $halo_x $halo_y]
 
 # Leave two microns for the rounding of the core to whole rows and sites
 set side [expr {$side + 2}]
