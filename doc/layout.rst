@@ -77,7 +77,9 @@ columns (``BBL_STDCELL_SHARE``). A unit without macros therefore starts at
 name order, so the register files of one array sit together. Each macro is
 turned so that its pins face the standard cells. Macros abut inside a column,
 because they have no pins at top and bottom, and the columns stand 8 um apart
-(two 4 um halos). The flow's own macro placer is not run, because it took over
+(two 4 um halos). The columns block M1 to M4, so the pins of the unit are
+placed on the top and bottom edges only (``PLACE_PINS_ARGS``), and the core is
+made wide enough for them at two M5 tracks apart with a fifth to spare. The flow's own macro placer is not run, because it took over
 ten minutes on sixteen register files and then found no legal placement.
 
 Timing constraints
