@@ -61,6 +61,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 # grid could not repair (PDN-0179), so the halo is 4 um
 export MACRO_PLACE_HALO = 4 4
 export MACRO_PLACEMENT_TCL = $(BBL_ROOT)/syn/macro_columns.tcl
+# Start the standard-cell rows a whole halo from each macro. The platform's
+# 2 um let hold and clock buffers crowd the register files' pin edge, and the
+# router could not reach the pins (DRT-0255 in bbl_ingress).
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
 
 # Floorplan, sized by floorplan_size.tcl from the macros and the standard
 # cells, which take BBL_STDCELL_SHARE percent of the core left between macros
