@@ -150,3 +150,40 @@ violations, and the time and peak memory of every stage. The slack per corner
 comes from ``syn/corner_report.tcl``, which the flow runs after its final
 report. A missing run, report, figure or step log fails the report with a
 list of what is missing, and a step that is still running is named.
+
+Results
+-------
+
+The whole slice and the whole accelerator cache were floorplanned and timed
+before placement by ``make -C syn floorplan``, at the 64 KiB size with ideal
+clocks and no wire. Both keep positive slack on every path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, macros
+     - Worst path
+     - Worst path between units
+   * - ``bbl_slice``
+     - 138,270, 109
+     - +526 ps, ``ways_cu[14]`` to ``dir_pipe.s2_way_reg[2]``
+     - +703 ps, ``dir_pipe.s1_op_reg[23]`` to ``tsb.fields_bypass_reg[67]``
+   * - ``bbl_acc_cache``
+     - 162,899, 24
+     - +307 ps, ``array.plru_set[2]`` to ``array.merge_mask_reg[10]``
+     - +460 ps, ``lookup.p2_write_addr[3]`` to ``array.merge_mask_reg[10]``
+
+Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
+from an input straight to an output.
+
+Of the unit layouts (``make pnr``), ``bbl_scrub`` and ``bbl_maint_walk`` have
+been routed, with every net routed, no DRC or antenna violation and positive
+setup and hold slack at both corners (``make -C syn pnr-report``). Those two
+runs placed pins on all four edges, which the flow no longer does. The units
+with register files have not yet been routed. ``bbl_fwd_engine`` misses its
+output budget on ``fwd_slot_free`` (due at 35% of the cycle, settled about
+1,190 ps after the edge from ``job_queue.head_late_reg``), which the whole
+slice's floorplan does not show because the path ends at
+``ingress.fwd_used_reg`` with room to spare. The other units, ``bbl_mesi_tu``
+and the accelerator cache units have not been laid out.
