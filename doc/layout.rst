@@ -177,13 +177,39 @@ clocks and no wire. Both keep positive slack on every path.
 Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
 from an input straight to an output.
 
-Of the unit layouts (``make pnr``), ``bbl_scrub`` and ``bbl_maint_walk`` have
-been routed, with every net routed, no DRC or antenna violation and positive
-setup and hold slack at both corners (``make -C syn pnr-report``). Those two
-runs placed pins on all four edges, which the flow no longer does. The units
-with register files have not yet been routed. ``bbl_fwd_engine`` misses its
-output budget on ``fwd_slot_free`` (due at 35% of the cycle, settled about
-1,190 ps after the edge from ``job_queue.head_late_reg``), which the whole
-slice's floorplan does not show because the path ends at
-``ingress.fwd_used_reg`` with room to spare. The other units, ``bbl_mesi_tu``
-and the accelerator cache units have not been laid out.
+Two units have been laid out to the end by ``make pnr`` on the current flow,
+with every net routed and no DRC or antenna violation. The figures come from
+``make -C syn pnr-report``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WNS (WC)
+     - Hold WNS (BC)
+     - Cells
+     - Flops
+     - Core
+     - Wirelength
+   * - ``bbl_scrub``
+     - +237 ps
+     - +32 ps
+     - 1,121
+     - 162
+     - 358 um^2
+     - 3,199 um
+   * - ``bbl_maint_walk``
+     - +716 ps
+     - +37 ps
+     - 1,705
+     - 152
+     - 568 um^2
+     - 5,429 um
+
+``bbl_ingress`` passed clock tree synthesis with +95 ps setup and no hold
+violation, and its routing has not been run to the end. ``bbl_fwd_engine``
+misses its output budget on ``fwd_slot_free`` (due at 35% of the cycle,
+settled about 1,190 ps after the edge from ``job_queue.head_late_reg``). The
+whole slice's floorplan does not show it, because that path ends at
+``ingress.fwd_used_reg`` with room to spare. The other slice units,
+``bbl_mesi_tu`` and the accelerator cache units have not been laid out.
