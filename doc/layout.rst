@@ -128,8 +128,8 @@ In the flat layout of the slice the register files took their clock about
 tree synthesis builds one tree for the macro clock pins and one for the flops
 and balances their latencies with delay buffers, and that balance holds when
 the macros of a unit sit together in their columns. The flow's default is
-therefore kept. In ``bbl_ingress`` the macros take their clock 183 to 193 ps
-after the clock port and the flops 189 to 215 ps after it. Merging the two
+therefore kept. In ``bbl_ingress`` the macros take their clock 220 to 252 ps
+after the clock port and the flops 226 to 246 ps after it. Merging the two
 trees (``-no_insertion_delay``) was tried on the same unit and stopped in
 clock tree synthesis after 2,051 hold buffers. Every run writes the earliest
 and latest clock arrival at its macros and flops to
