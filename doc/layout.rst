@@ -77,7 +77,9 @@ columns (``BBL_STDCELL_SHARE``). A unit without macros therefore starts at
 name order, so the register files of one array sit together. Each macro is
 turned so that its pins face the standard cells. Macros abut inside a column,
 because they have no pins at top and bottom, and the columns stand 8 um apart
-(two 4 um halos). The flow's own macro placer is not run, because it took over
+(two 4 um halos). The columns block M1 to M4, so the pins of the unit are
+placed on the top and bottom edges only (``PLACE_PINS_ARGS``), and the core is
+made wide enough for them at two M5 tracks apart with a fifth to spare. The flow's own macro placer is not run, because it took over
 ten minutes on sixteen register files and then found no legal placement.
 
 Timing constraints
@@ -126,8 +128,8 @@ In the flat layout of the slice the register files took their clock about
 tree synthesis builds one tree for the macro clock pins and one for the flops
 and balances their latencies with delay buffers, and that balance holds when
 the macros of a unit sit together in their columns. The flow's default is
-therefore kept. In ``bbl_ingress`` the macros take their clock 183 to 193 ps
-after the clock port and the flops 189 to 215 ps after it. Merging the two
+therefore kept. In ``bbl_ingress`` the macros take their clock 220 to 252 ps
+after the clock port and the flops 226 to 246 ps after it. Merging the two
 trees (``-no_insertion_delay``) was tried on the same unit and stopped in
 clock tree synthesis after 2,051 hold buffers. Every run writes the earliest
 and latest clock arrival at its macros and flops to
@@ -148,3 +150,66 @@ violations, and the time and peak memory of every stage. The slack per corner
 comes from ``syn/corner_report.tcl``, which the flow runs after its final
 report. A missing run, report, figure or step log fails the report with a
 list of what is missing, and a step that is still running is named.
+
+Results
+-------
+
+The whole slice and the whole accelerator cache were floorplanned and timed
+before placement by ``make -C syn floorplan``, at the 64 KiB size with ideal
+clocks and no wire. Both keep positive slack on every path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, macros
+     - Worst path
+     - Worst path between units
+   * - ``bbl_slice``
+     - 138,270, 109
+     - +526 ps, ``ways_cu[14]`` to ``dir_pipe.s2_way_reg[2]``
+     - +703 ps, ``dir_pipe.s1_op_reg[23]`` to ``tsb.fields_bypass_reg[67]``
+   * - ``bbl_acc_cache``
+     - 162,899, 24
+     - +307 ps, ``array.plru_set[2]`` to ``array.merge_mask_reg[10]``
+     - +460 ps, ``lookup.p2_write_addr[3]`` to ``array.merge_mask_reg[10]``
+
+Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
+from an input straight to an output.
+
+Two units have been laid out to the end by ``make pnr`` on the current flow,
+with every net routed and no DRC or antenna violation. The figures come from
+``make -C syn pnr-report``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WNS (WC)
+     - Hold WNS (BC)
+     - Cells
+     - Flops
+     - Core
+     - Wirelength
+   * - ``bbl_scrub``
+     - +237 ps
+     - +32 ps
+     - 1,121
+     - 162
+     - 358 um^2
+     - 3,199 um
+   * - ``bbl_maint_walk``
+     - +716 ps
+     - +37 ps
+     - 1,705
+     - 152
+     - 568 um^2
+     - 5,429 um
+
+``bbl_ingress`` passed clock tree synthesis with +95 ps setup and no hold
+violation, and its routing has not been run to the end. ``bbl_fwd_engine``
+misses its output budget on ``fwd_slot_free`` (due at 35% of the cycle,
+settled about 1,190 ps after the edge from ``job_queue.head_late_reg``). The
+whole slice's floorplan does not show it, because that path ends at
+``ingress.fwd_used_reg`` with room to spare. The other slice units,
+``bbl_mesi_tu`` and the accelerator cache units have not been laid out.
