@@ -391,14 +391,15 @@ gate:
 	  LOG_DIR=$(GATE)/logs scripts/summary.sh $(addprefix gate/reset/,$(GATE_TOPS)) \
 	  gate/sys/$(GATE_TEST) || status=1; exit $$status
 
-# Synthesize one top in the flow
+# Synthesize one top in the flow. The flow runs serially, because its rule
+# for the netlist and the SDC starts Yosys twice under -j.
 gate_flow_netlist = $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$(1)),$(1))/base/1_2_yosys.v
 
 $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: flow synthesis of $*"
 	@mkdir -p $(GATE)/synth
-	@TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
+	@TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
 	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
 	  > $(GATE)/synth/$*.log 2>&1 || { tail -20 $(GATE)/synth/$*.log; exit 1; }
 	@touch $@

@@ -8,7 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=$1
 : "${FLOW_HOME:?FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts}"
 export TMPDIR=/tmp
-flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/full_config.mk"
+flow=(make -j1 --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/full_config.mk"
   WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
 design=asap7/bbl_llc/base
 logs=$work/logs/$design
