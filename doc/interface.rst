@@ -849,7 +849,10 @@ the write-back copy would be lost when the older write-back lands.
 
 The requester re-sends nacked words to the home as ReqWTfwd. Every nacked
 round counts toward the retry limit, and after the limit the words are sent
-as ReqWT, which is never nacked.
+as ReqWT, which is never nacked. A requester sends no ReqWTdata for a word
+while a ReqWTfwd of that word is incomplete, because a refused word is
+written only by its re-send, and the atomic would read the value from before
+the write.
 
 Owner prediction
 ~~~~~~~~~~~~~~~~

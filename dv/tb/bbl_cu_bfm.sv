@@ -331,6 +331,20 @@ module bbl_cu_bfm
     if (op.variant != VAR_COALESCE) flush_wcb();
   endtask
 
+  // An atomic waits for older ReqWTfwd writes of its words, because an owner
+  // may refuse a forwarded word, which is then written only by its re-send
+  task automatic wait_older_wtfwd(laddr_t line, mask_t mask);
+    bit found = 1;
+    while (found) begin
+      found = 0;
+      foreach (txns[t])
+      if (txns[t].busy && txns[t].kind == KIND_WRITE && txns[t].mtype == `BBL_REQ_WTFWD &&
+          txns[t].line == line && (txns[t].mask & mask) != '0)
+        found = 1;
+      if (found) @(posedge clk);
+    end
+  endtask
+
   task automatic do_amo(op_t op, bit count);
     int t;
     line_t data = '0;
@@ -339,6 +353,7 @@ module bbl_cu_bfm
     wait_older_loads(op.addr);
     if (op.wide) wait_older_loads(op.addr + 4);
     if (wcb_valid && wcb_line == line_of(op.addr)) flush_wcb();
+    wait_older_wtfwd(line_of(op.addr), mask);
     wait_txn_slot(t);
     txns[t].addr = op.addr;
     txns[t].wide = op.wide;
