@@ -118,14 +118,16 @@ architecture and the specification.
      - medium
      - The directory read is issued from S1's hit way, corrected in S2 and
        decided on in S3.
-     - ``make synth`` timing report
+     - ``make synth`` timing report, which at full size still fails on this
+       read, because its address reaches 129 register-file pins from the S1
+       way choice (listed in the README's known issues)
    * - R12
      - The write data of requests waiting in the TSB had no storage. Held in
        flops, it adds about 40,000 cells and breaks the 64 KiB slice's cell
        budget.
      - medium
      - A 32-entry payload RAM indexed by TSB entry.
-     - ``make synth`` cell count
+     - ``make -C syn synth-flow`` cell count
    * - C1
      - An older ReqO hit on line A is in S2 when a younger miss to line B of
        the same set picks A as its victim in S1. It reads A's directory entry
