@@ -63,8 +63,11 @@ module bbl_regs_sva #(
   // Completer side
   ready_low_in_reset_a :
   assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !s_apb_pready);
+  // The ready rises in the second cycle after reset, so an access whose setup
+  // phase fell in reset waits one cycle
   zero_wait_a :
-  assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (rst)
+      s_apb_psel && s_apb_penable && !$past(rst) |-> s_apb_pready);
   error_in_access_a :
   assert property (@(posedge clk) disable iff (rst) s_apb_pslverr |-> s_apb_psel && s_apb_penable);
   error_reads_zero_a :
