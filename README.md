@@ -60,7 +60,7 @@ netlist checks that a release needs (see Known issues).
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, file lists `bbl_llc.f`, `bbl_mesi_tu.f`, `bbl_acc_cache.f`, shared definitions in `rtl/include/bbl_defs.vh` |
 | `dv/` | SystemVerilog testbenches, bound SVA checkers (`dv/sva/`), unit tests (`dv/unit/`), system testbench (`dv/tb/`), netlist tests (`dv/gate/`), covergroup monitors (`dv/cov/`), test inputs (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
-| `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst`, `coverage.rst` (how coverage is counted and what no test reaches) |
+| `doc/` | `interface.rst` (ports, messages, protocol, registers), `microarchitecture.rst` (slice internals), `design_review.rst`, `coverage.rst` (how coverage is counted and what no test reaches), `layout.rst` (the unit-by-unit layout flow) |
 | `model/` | rumur models of the protocol and of the directory pipeline |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | ASAP7 synthesis and layout set-up |
@@ -81,8 +81,9 @@ at four entries), `make test` (unit and system tests of the default build), the
 unit and system tests of the build with every option off, and every row of the
 mutant table, all in one pool of make jobs that shares a ccache of the
 Verilator C++ objects, and closes with a line `N passed, N failed`. The system
-testbench binds every checker of `dv/sva` to every instance (233 checkers in
-the default build, 145 in `off`), and it and the slice unit testbench build the
+testbench binds every checker of `dv/sva` to every instance of its module
+(four slices, four translation units, four accelerator caches and the register
+block), and it and the slice unit testbench build the
 arrays from the project's macro models (`dv/unit/common/fake*.sv`), which give
 random read data in a cycle after no read. Lint and elab cover `bbl_llc` in its six legal builds,
 `bbl_acc_cache` with `PRED_EN` 0 and 1 and `bbl_mesi_tu`, and check that the
@@ -92,7 +93,7 @@ message.
 The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
 out of CI to keep a 2-core run within its hour, because it takes about four
 minutes of one core. Run `make formal` for both proofs. Its last result is in
-the table of measured results: it passed at depth 12 in 239 s of one core.
+the table of measured results: it passed at depth 12 in 175 s of CPU.
 
 Outside CI:
 
@@ -217,187 +218,76 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from the logs of the 4-core `.ci/run` of a clean clone of the final tree in the table below, in which every check passed and the one failure was the listed `tag_error_one_lookup`. Figures that a row marks as measured on an earlier tree were not repeated on the final one.
+The figures from system tests were read from the logs of `make test-sys` on the
+final tree, with every checker bound and the macro models, and the CI times
+from a `.ci/run` of a clean clone on 2 cores. Rows that name an earlier tree
+were not repeated on the final one.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| Shared-read hit latency, accepted to second response flit | 9 cycles | 10 | `make test-sys` (`perf_latency`) |
+| Shared-read hit latency, accepted to second response flit | 10 cycles (16 samples) | 10 | `make test-sys` (`perf_latency`) |
 | Lookups per cycle of one slice, sixteen agents, all hits, 70.0% reads and 30.0% one-word writes in the window | 0.991 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
-| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 25.01%, 50.00%, 24.99%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.51%, 37.51%, 24.99%; 1:12:3 gives 6.26%, 74.99%, 18.75%. The compute units were eligible in 99.93% of the 1:14:1 and 1:12:3 windows (7 cycles held by a set in flight) and every other class in at least 99.99% | within 5% of each programmed share | `make test-sys` (`class_share`) |
-| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 25 at 1:14:1 (CPU and ACC), 18 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
-| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 55 cycles; under a hit flood 81 (1.47x); under a miss flood 61 (1.11x) | 4x | `make test-sys` (`quota_flood`) |
-| ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 144 escalations over 144 reads; limit 8, at most 8 nacked rounds and 146 escalations over 146 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 114 escalations over 150 reads; limit 8, at most 8 nacked rounds and 49 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
+| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 24.99%, 50.01%, 25.01%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.49%, 37.51%, 25.00%; 1:12:3 gives 6.25%, 75.01%, 18.75%. The compute units were eligible in 99.89% of the 1:14:1 window (11 cycles held by a set in flight) and 99.98% of the 1:12:3 window, and every class in at least 99.94% of the 6:6:4 window (cycles with a response link full) | within 5% of each programmed share | `make test-sys` (`class_share`) |
+| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 29 at 1:14:1 (ACC; CPU 22), 16 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
+| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 76 (1.36x); under a miss flood 63 (1.12x) | 4x | `make test-sys` (`quota_flood`) |
+| ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 145 escalations over 145 reads; limit 8, at most 8 nacked rounds and 147 escalations over 147 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 102 escalations over 150 reads; limit 8, at most 8 nacked rounds and 57 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
-| Protocol model, two words, three agents, one home | 4,984,199 states, no error | passes | `make model` |
-| Pipeline model, one set, two ways, three lines | 963,484 states, no error | passes | `make model` |
-| TSB serialization, ack counting and wake order, 4 entries | unbounded proof (abc pdr) passes | passes | `make formal` (`formal/tsb/bbl_tsb.sby`) |
-| The same properties on the 32-entry TSB | bounded check passes at depth 12, in 239 s of one core in the 4-core CI run; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| Time of the proofs inside a CI run on 2 cores (`taskset -c 0,1`), when CI still ran both | the four-entry proof took 108 s and the bounded 32-entry check 253 s; both had passed 1,620 s after the run started. CI now runs the four-entry proof only | fits in the CI time | `make formal-ci`, `make formal` |
-| CI run of a clean clone of the final tree on 4 cores (`taskset -c 2-5`, `.ci/run`, empty compiler cache and HOME, beside the 2-core run below, a layout run on two other cores and, for its first 30 minutes, testbench builds and system tests on the same cores) | passed in 3,680 s (124 checks passed, 0 failed, 1 listed known failure), with the whole mutant table: proofs done at 1,723 s, system testbench built at 1,973 s, `off` system testbench at 1,964 s, unit tests at 2,152 s, system tests at 3,001 s, lint and elab at 3,409 s, `off` tests at 3,544 s, mutant table at 3,678 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the final tree on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME, beside the 4-core run above and a layout run) | not finished when these figures were taken: after 70 minutes both system testbenches and every default unit testbench were built (2,044 s and 632 s for the slice), 95 checks had passed and the mutant copies of the slice were still to build | 60 min on 2 cores | `make ci` |
-| Slice unit testbench built alone with 2 jobs on the shared machine, with and without inlining | Verilator 35 to 100 s depending on load. Cold compile 284 s inlined and 469 s without inlining, measured at different loads. The unmutated testbench gives the same log both ways | fits in the CI time | `make test-unit-slice` |
-| System testbench build with 2 jobs, generated C++ at `-O0` | largest generated file 12.9 MB, down from 134 MB in one function; compiler peak 1.8 GB, down from 8.3 GB; Verilator 189 s, then 755 s of compiler time in 522 s on the shared machine, with part of the objects in the compiler cache | fits in the CI time | `make sys-build` |
-| System tests before and after the forked dispatch (14 tests, among them `drf_random`, `drf_stress`, `perf_latency`, `perf_throughput`, `quota_flood`, `class_share` and `reader_progress`) | every log identical apart from Verilator's closing time lines | identical | `make sys-<test>` |
-| Line and branch coverage of the final RTL before the release number, the flush fix and the load queue's response match, nine unit tests and the first seed of each system test with `mixed_soak` 103 (67 of 70 runs: the listed `tag_error_one_lookup` writes no data, and `reader_progress` and `flush_under_traffic` reached the 1,200 s limit of a run) | 98.5% (2,022 of 2,053 points, 12 excluded with their reason); toggle 97.1% (136,987 of 141,126); cover properties 7 of 7 | 90% of lines and branches | `make coverage` |
-| Covergroup bins of the same runs (16 covergroups on home decisions, the TSB, errors, walks, atomics, the translation unit and the accelerator cache) | 449 of 523 hit; every bin not hit is listed with its reason in `doc/coverage.rst`. Four more (`invalidate_x_fatal_x_held` and three `reserved_x_open`) were hit by `walk_fatal_held` and `tsb_reserved` in a coverage build of their own and are not counted | every bin hit or listed | `make coverage` |
-| Time of `make coverage` with `-j2 JOBS=2` on the shared machine (load average 17 to 32 on eight cores) | 5,939 s with a cold compiler cache, of which the system testbench build took 2,040 s, at a peak of 2.85 GB | 30 min for the whole CI run once coverage joins it | `make coverage` |
-| Cells of one 64 KiB slice of the default build after synthesis | 84,135 (9,614 flops, 139 register files and SRAMs); 108,562 before the area work on the TSB, ingress, data path and directory pipeline, and 141,186 before any area work | 70,000, the size that routes flat in 24 GB | `make -C syn synth-flow` |
-| One 64 KiB slice of the default and the `off` build | default 84,135 cells, 9,614 flops, 139 macros, directory 110,592 bits (1,024 x 108); `off` 74,596 cells, 8,792 flops, 116 macros, directory 30,720 bits (1,024 x 30). Synthesis took 1,471 s and 1,614 s on the shared machine, at a peak of 0.51 GB and 0.48 GB | none | `make -C syn synth-flow` with the options in `VERILOG_TOP_PARAMS` |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | every unit meets it; the least is `bbl_acc_cache` at +289 ps and `bbl_dir_pipe` at +353 ps | 0 | `make timing-units` |
-| Cells of the agent units | `bbl_acc_cache` 59,461 (7,120 flops), `bbl_mesi_tu` 19,578 (3,375 flops) | 70,000 and 25,000 | `make timing-units` |
-| Mutants, 85 rows (M01 to M86; M12 unused since its row became M31) | In `make -j4 mutants` on the final tree, with the unit builds already in the compiler cache, on the shared machine: 76 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in 28.5 min and 4,260 s of CPU; the M59 proof alone took 683 s. M58 is killed by the walk checker's `drain_mask_live`, M85 and M86 by the slice unit test, M83 by the `off` build's slice unit test and M79 in a copy of its own. The 4-core CI run gave the same counts. | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
-| Unit and system tests of the default and `off` builds from random-reset seeds 11 and 23, final RTL before the release number, the flush fix and the longer `flush_under_traffic` | whole run finished in 5,167 s with `-j2` after the two system testbenches were built one after the other (853 s and 867 s). Unit runs: 22 judged, 20 pass; the slice unit test fails at seed 11 in both builds and passes at seeds 7 and 23. System runs: default 56 judged and 54 pass at each seed, `off` 10 judged and 8 pass at each seed. The system failures (`tag_error_one_lookup` and `flush_under_traffic` in the default build, `reader_progress` and `flush_under_traffic` in `off`) fail the same way at the default reset seed. The last three were testbench faults, since fixed (the second walk of `flush_under_traffic` waited for a phase that never came, and the progress model joined two reads of one word by a write-through agent into one chain); those runs were not repeated from random reset | every run passes | `make xinit` |
-| Release set of the four builds that CI does not test (`drf_random` 1, `illegal_requests`, `registers`, `error_single` in `no-amo`, `no-pred`, `no-amo-pred` and `no-acc`), final RTL before the release number and the flush fix | 16 of 16 pass; each system testbench was built alone with 2 jobs on the shared machine, in 1,246 s (`no-amo`), 1,294 s (`no-pred`), 1,440 s (`no-amo-pred`) and 971 s (`no-acc`), and the whole run took 5,085 s | every test passes | `make JOBS=2 test-options` |
-| Layout of one 64 KiB slice of the final RTL (84,135 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores, beside the CI runs above | reached the timing repair after global routing: global placement 28 min at 2.6 GB, clock tree synthesis 37 min at 2.2 GB, after which 199 endpoints still failed setup and 5,400 failed hold; global routing cleared its overflow, and its timing repair stood at -388 ps worst setup slack, at output ports (`m_axi_araddr`, `data_err_addr`), when these figures were taken. Detailed routing, DRC and the corner report were not reached | every net routed, no DRC violations, no negative slack | `make pnr` |
-| Layout of one 64 KiB slice of the final RTL without the generate blocks of the atomic logic and the load queue's response match (84,853 cells), flat, 2,604 ps, 4 um macro halo, under a 15 GB memory limit on two cores | reached global routing: synthesis 9 min, floorplan with macro placement and power grid 12 min, global placement 22 min at 2.6 GB, resizing and detailed placement 8 min at 1.8 GB, clock tree synthesis 53 min at 2.3 GB. After detailed placement 247 endpoints failed setup (worst -262 ps, from the TSB's retire register file through the wake compares to `tsb.fields_bypass_reg`). After clock tree synthesis and repair, setup -109 ps (176 endpoints, worst at `m_fwd_flit` outputs, TNS -5.4 ns) and hold -189 ps (353 endpoints, worst into the write data of the forward engine's job queue register file), with a clock skew of 444 ps between flops and register-file macros | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr`, `make -C syn pnr-report` |
-| Layout of one 64 KiB slice of the RTL before the area work and the build options (141,186 cells), flat, 2,604 ps, under an 11 GB memory limit | stopped in clock tree synthesis when detailed placement could not place one of 10,283 hold buffers; setup -579 ps after repair, at output ports timed against an ideal clock, and hold -1,011 ps at the ingress register files | every net routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
+| Protocol model, two words, three agents, one home (not run again on the final tree; the models do not read the RTL) | 4,984,199 states, no error | passes | `make model` |
+| Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
+| TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
+| The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), the tree before the bound checkers and the macro models | passed in 4,159 s (69.3 min) with 7,592 s of user and 325 s of system CPU: 124 checks passed, 0 failed, 1 listed known failure; system testbench built at 929 s (851 s of CPU), `off` system testbench at 1,357 s, mutant proofs done at 1,685 s, TSB proof at 2,254 s, mutant table at 3,437 s, system tests at 3,744 s, unit tests, lint and elab at 4,129 s, `off` build tests at 4,158 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the tree with every checker bound and the macro models, on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), before two testbench fixes | 5,049 s (84.2 min) with 9,671 s of user and 345 s of system CPU: 122 checks passed, 2 failed, 1 listed known failure. The two failures (`mixed_soak` seed 102 and `reset_llc_traffic`) were a compute-unit model that sent an atomic behind its own refusable ReqWTfwd and a register checker stricter than the specification; both were fixed afterwards, and both tests and the whole `make test-sys` (74 passed, 1 listed) and the `off` system tests (13 passed) pass on the final tree. Stages: system testbench built at 954 s, `off` system testbench at 1,477 s, mutant proofs done at 1,933 s, TSB proof at 2,566 s, mutant table at 4,181 s, system tests at 4,691 s, lint and elab at 5,024 s, unit tests at 5,039 s, `off` build tests at 5,048 s | 60 min on 2 cores | `make ci` |
+| CPU of that 2-core run by kind | product testbench builds 2,410 s (the two system testbenches 1,557 s); mutant copies 1,256 s (the slice's shared copy at `-O1` 565 s, M79's own copy 298 s); system tests about 1,780 s; unit tests 167 s; mutant proofs about 960 s (M59 560 s, M20 149 s, M16 123 s); lint and elab about 420 s | none | `make ci` |
+| Mutants, 86 rows (M01 to M87; M12 unused since its row became M31; M87 new on the registered wake pick) | 86 rows, 77 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above; M87 is killed by the TSB checker | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| System testbench build with every checker bound and the macro models, in the 2-core CI run | 954 s (900 s of CPU), and 969 s (915 s) for the `off` build; the runs of `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
+| Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
+| The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
+| Layout, unit by unit (table below) | 2 of 20 units laid out to the end, both clean | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Full-size `bbl_llc`, four 512 KiB slices, RTL before the output registers and the flop arrays | 461,716 cells, 43,814 flops, 1,296 macros; worst setup slack before placement -5,207 ps with 19,283 endpoints failing; synthesis 1,547 s of CPU at a peak of 1.61 GB | positive slack | `make synth` |
+| Synthesized netlists in simulation, RTL before the output registers and the flop arrays | `req_classes` seed 1 passes on the netlists of `bbl_llc` (64 KiB slices, 378,674 cells), `bbl_mesi_tu` and `bbl_acc_cache` in Verilator (871 checks); every Icarus reset check from unknown state passes. On the final RTL the reset checks of `bbl_mesi_tu` and `bbl_acc_cache` pass | passes | `make gate` |
+| Coverage, RTL before the output registers, the registered wake pick, the flop arrays and the bound checkers (67 of 70 runs counted) | line and branch 98.5% (2,022 of 2,053 points, 12 excluded with their reason); toggle 97.1%; cover properties 7 of 7; covergroup bins 449 of 523, every bin not hit listed with its reason in `doc/coverage.rst` | 90% of lines and branches | `make coverage` |
+| Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
-The unit timing figures below come from synthesis with ideal clocks and no wires. The two layout runs are the rows above, and the full-size `bbl_llc` has not been timed.
+The layout is done unit by unit, as `doc/layout.rst` describes, from one
+`syn/config.mk` and one `syn/constraint.sdc`. Two units have been laid out to
+the end on the final flow.
 
-The coverage of each unit below comes from the same run of `make coverage`.
-The line figure counts Verilator's line and branch points. The lines and
-branches that no test reaches are listed with their reasons in
-`doc/coverage.rst`.
+| unit | setup WNS / TNS (slow) | hold WNS (fast) | cells | flops | macros | core | std-cell utilization | wire | DRC, antenna |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `bbl_scrub` | +237 ps / 0 | +32 ps | 1,121 | 162 | 0 | 358 um2 | 41.9% | 3,199 um | 0, 0 |
+| `bbl_maint_walk` | +716 ps / 0 | +37 ps | 1,705 | 152 | 0 | 568 um2 | 38.2% | 5,429 um | 0, 0 |
 
-| unit | line and branch | toggle | cover properties |
-| --- | --- | --- | --- |
-| `acc_cache` | 97.1% (643 of 662) | 98.1% (28,653 of 29,212) | none |
-| `common` | 100.0% (74 of 74) | 95.9% (15,784 of 16,456) | 2 hit, 0 missed |
-| `datapath` | 100.0% (137 of 137) | 99.9% (10,527 of 10,540) | none |
-| `fwd_engine` | 100.0% (45 of 45) | 99.3% (3,018 of 3,038) | none |
-| `mem_unit` | 100.0% (152 of 152) | 97.1% (10,848 of 11,168) | 4 hit, 0 missed |
-| `mesi_tu` | 99.1% (219 of 221) | 98.9% (6,826 of 6,902) | none |
-| `regs` | 100.0% (155 of 155) | 93.6% (11,894 of 12,706) | none |
-| `slice` | 98.0% (489 of 499) | 97.2% (27,618 of 28,414) | 1 hit, 0 missed |
-| `tsb` | 100.0% (108 of 108) | 99.0% (18,492 of 18,670) | none |
-| other RTL files (`bbl_llc.v`) | no line points | 82.8% (3,327 of 4,020) | none |
-
-Each unit is synthesized and timed alone at the layout sizes by `make timing-units`:
-
-| unit | cells | flops | worst setup slack | worst path |
-| --- | --- | --- | --- | --- |
-| `bbl_ingress` | 4,964 | 712 | +977 ps | `s_req_flit[55]` to `illegal_pulse` |
-| `bbl_dir_pipe` | 18,432 | 1,164 | +353 ps | `ways_cu[0]` to `s2_way_reg[3]` |
-| `bbl_tsb` | 31,672 | 4,243 | +792 ps | `s4_tsb_idx[4]` to `fields_bypass_reg[106]` |
-| `bbl_fwd_engine` | 2,169 | 194 | +849 ps | job queue register file to `m_fwd_flit[100]` |
-| `bbl_datapath` | 19,034 | 1,672 | +760 ps | `s4_scrub_write` to `inject_applied` |
-| `bbl_mem_unit` | 11,133 | 1,583 | +687 ps | `s4_wb_addr[31]` to `u_wb_buffer.rd_slot_reg[2]` |
-| `bbl_mesi_tu` | 19,578 | 3,375 | +1,177 ps | `u_mshr.entry_gen[1].state_reg[0]` to `u_mshr.entry_gen[3].def_valid_reg` |
-| `bbl_acc_cache` (timed alone after its response match moved off the MSHR index) | 59,461 | 7,120 | +289 ps | `array.plru_set[4]` to `array.merge_mask_reg[10]` |
-
-The whole run took 1,162 s with two units at a time on the shared machine.
-Cells count each macro as one cell, and flops leave out the register files.
-The margin of one path class moves by about 100 ps between runs of the same
-RTL: `bbl_acc_cache` gave -3 ps and +127 ps on its response match (from the
-response index through the MSHR's outstanding words to the load queue's
-status) before that match was changed to select the outstanding word by each
-load's own MSHR and word, which left the path +1,434 ps.
-
-The whole 64 KiB slice, floorplanned in the layout run (`make pnr`) and timed
-before placement with ideal clocks and wires, has these ten worst endpoints.
-That RTL is the final one without the generate blocks of the atomic logic and
-the load queue's response match, which the unit timing above covers.
-
-| startpoint | endpoint | setup slack |
-| --- | --- | --- |
-| `ways_cu[2]` | `dir_pipe.s2_way_reg[0]` | +459 ps |
-| `ways_cu[2]` | `dir_pipe.s2_way_reg[2]` | +484 ps |
-| `tsb.state_reg[13]` | `tsb.fields_bypass_reg` bits 29, 39 and 75 | +489 ps |
-| `tsb.state_reg[13]` | `tsb.fields_bypass_reg` bits 30, 38, 46, 47 and 74 | +490 ps |
-
-The worst path to an output port is +499 ps, from the forward engine's job
-queue register file to `m_fwd_flit[106]`.
-
-The default 64 KiB slice of the final RTL, synthesized with its hierarchy kept
-by `make -C syn profile`, splits as below. Cells are counted per instance with
-everything below it, so a module's figure includes its children. Without the
-hierarchy the same RTL is 84,135 cells. The profile places four register files
-for the TSB's entry fields where the flat netlist keeps two, because part of
-their read data is never used at the slice ports.
-
-| instance | cells | flops | macros |
-| --- | --- | --- | --- |
-| `bbl_slice` | 91,105 | 9,945 | 141 |
-| `tsb` | 30,539 | 4,243 | 22 |
-| `tsb.u_age` | 5,398 | 496 | 0 |
-| `tsb.u_sink` | 1,617 | 317 | 2 |
-| `dir_pipe` | 20,174 | 1,171 | 25 |
-| `dir_pipe.protocol` | 5,421 | 0 | 0 |
-| `dir_pipe.tag_array` | 4,005 | 7 | 9 |
-| `dir_pipe.dir_array` | 2,494 | 3 | 16 |
-| `dir_pipe.way_choice` (with `maint_pick`, 1,194) | 2,371 | 6 | 0 |
-| `datapath` | 18,869 | 1,677 | 42 |
-| `datapath.data_array` | 6,805 | 0 | 16 |
-| `datapath.rsp_links` | 3,989 | 372 | 26 |
-| `datapath.amo_gen.amo_alu` | 2,345 | 240 | 0 |
-| `mem_unit` (write-back buffer 7,026, read tracker 2,936) | 11,107 | 1,583 | 20 |
-| `ingress` (three class queues of 849 each, replay FIFO 375, arbiter 788) | 5,290 | 712 | 16 |
-| `fwd_engine` | 2,149 | 194 | 16 |
-| `maint_walk` | 1,671 | 152 | 0 |
-| `scrub` | 1,023 | 162 | 0 |
-
-The agent units, synthesized alone with their hierarchy kept by
-`syn/unit_timing.sh` (generic cells before mapping, so the totals differ from
-the mapped figures above), split as below. A row counts the cells of that
-instance alone, and each register file counts as one cell.
-
-| `bbl_acc_cache` instance | cells | flops |
-| --- | --- | --- |
-| `lookup` | 8,840 | 266 |
-| `mshr` | 7,344 | 1,228 |
-| `finish` | 5,610 | 0 |
-| `dpq` | 4,449 | 509 |
-| `array` | 2,770 | 1,142 |
-| `wcb` (its data RAM in register files) | 2,100 | 435 |
-| `fwd` with its flit FIFO | 2,372 | 1,050 |
-| top level | 1,636 | 352 |
-| `wb` (16 word banks in register files) | 1,411 | 204 |
-| `rspq.job_fifo` | 1,311 | 640 |
-| `req_fifo` | 1,271 | 620 |
-| `fwdq.flit_fifo` | 1,251 | 617 |
-| `alu` | 1,191 | 0 |
-| `rspq` | 924 | 4 |
-| other instances (issue, epoch, registers, flush, credit links) | 1,842 | 161 |
-| total | 44,322 | 7,228 |
-
-| `bbl_mesi_tu` instance | cells | flops |
-| --- | --- | --- |
-| `u_mshr` | 6,747 | 2,072 |
-| `u_mshr.u_line_ram` (twelve 32x46 register files) | 12 | 0 |
-| `u_mshr.u_defer_ram` (one 32x46 register file) | 1 | 0 |
-| `u_fwd` | 2,402 | 698 |
-| `u_fwd.u_fifo` | 548 | 293 |
-| `u_fwd.u_answers` | 541 | 289 |
-| credit links and top level | 189 | 26 |
-| total | 10,440 | 3,378 |
+The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
+1.2 and 1.5 GB. The state of every other unit is in the known issues.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| The default 64 KiB slice is 84,135 cells (9,614 flops, 139 macros) in `make -C syn synth-flow`, over its budget of 70,000. This is the best figure of the two rounds of area work, which took it from 141,186 cells to 108,562 and then to 84,135: fields written per entry and read from register files, four age queries instead of six, the offered and per-entry fields of the TSB in register files, the ingress headers and replay queue in register files, each response link one FIFO of message rows, the tag array's NRU bits and fatal marks in spare RAM columns, and a maintenance pick of one way per pass. The per-line waiter lists of the TSB are not built | the largest parts left are the TSB (30,539 cells in `make -C syn profile`, of which 5,398 are the age matrix), the directory pipeline (20,174), the data path (18,869) and the memory unit (11,107, of which 7,026 are the write-back buffer) |
-| 74 of the 523 covergroup bins are not hit in the whole run. Each is listed in `doc/coverage.rst` with its reason; most cannot happen. Of the reachable ones, four were hit only in a coverage build of their own tests, four that earlier runs hit may have been in the two runs that reached the time limit, and 28 bins of the translation unit's L2 requests need an L2 model that sends a new request for a line before its previous one is answered | the whole run was not repeated with the new tests and a longer time limit |
-| The coverage run was measured before three later changes: the release number, the flush that keeps a line turning fatal, and the load queue's response match in the accelerator cache. `reader_progress` reached the 1,200 s limit of one run under the load of the shared machine, and `flush_under_traffic` reached it because its second walk waited for a program phase that never came once a walk took one pass per way. Neither is counted. That test now keeps its traffic running through both walks | a whole coverage run takes about 100 minutes on the shared machine |
-| In `make xinit` the slice unit test stops at reset seed 11, in both builds, in the first clock edge: the credit checker of the response receiver fires because the slice's units take a registered copy of the port reset, which holds its power-up value until that edge, while the testbench's `s_rsp_valid` is still random. The slice outputs are gated by the port reset, so nothing leaves the slice in that cycle | the checkers bound inside the slice are disabled by the unit's own reset, which is not yet asserted before the first edge; they have not been changed to wait for the first reset |
-| Register-file models are used only in the unit tests of `common`, `mem_unit`, the translation unit and the accelerator cache. The system testbench and the other unit testbenches build every array in flops, so a read used a cycle late in the slice's register files is caught only where those unit tests reach | the macro models return random data in a cycle after no read, which is what catches a late read, and only those four testbenches build them |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. In the first round of the unit-by-unit layout, `bbl_scrub` and `bbl_maint_walk` finished clean. `bbl_ingress` failed detailed routing twice (DRT-0255, register-file pins not reached), which led to pins on the top and bottom edges and a 4 um row halo at the macros, and its third run was stopped in global routing with setup +95 ps and hold +0.1 ps after clock tree synthesis. `bbl_fwd_engine` misses its port budget at `fwd_slot_free` (-278 ps before placement, -292 ps after), which settles about 1,190 ps after the edge through about 20 levels from the job queue's head register. `bbl_mem_unit` was stopped in synthesis, and `bbl_dir_pipe`, `bbl_datapath`, `bbl_tsb`, `bbl_mesi_tu` and the eleven accelerator cache units were not reached | the runs shared the machine with the builds of this round's RTL changes; `fwd_slot_free` needs a register in the forward engine, although in the whole slice its path ends at `ingress.fwd_used_reg` with +935 ps |
+| `make synth` of the full-size `bbl_llc` (four 512 KiB slices, 461,716 cells, 43,814 flops, 1,296 macros) fails timing before placement by 5,207 ps at 2,604 ps, with 19,283 endpoints failing, on the RTL before the output registers and the flop arrays. The run on the final RTL was stopped during synthesis | at 512 sets logic drives RAM pins directly: the directory read address comes from the S1 way choice and reaches 129 register-file pins, the tag array's write mask and data reach more than 1,000, and `s1_op_reg` feeds 136 compares. The read address must come from a flop and the tag write must be registered before the wrapper |
+| `make gate` has not run on the final RTL in full. On the RTL before the output registers and the flop arrays, `req_classes` seed 1 passed on the netlists of all three tops in Verilator, and every Icarus reset check passed. On the final RTL the reset checks of `bbl_mesi_tu` and `bbl_acc_cache` pass, and the `bbl_llc` reset check and the system test were not run. `m_dp_error` of `bbl_acc_cache` stays unknown after reset and is left out of its check | the netlist builds take over an hour each on the shared machine; `m_dp_error` is read from a per-entry error flag without reset, which is harmless because `m_dp_valid` qualifies it |
+| `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| The whole `make coverage` and `make xinit` were last run on the RTL before the output registers, the registered wake pick, the flop arrays, the macro models and the bound checkers, so their figures are not refreshed. 74 of 523 covergroup bins were not hit in that run. Of them, the 28 bins of the translation unit's L2 requests are unreachable, because the L2 must not send a request for a line before it has taken the answer to the previous one. Reachable bins without a test are atomics on poisoned words, ReqO and ReqWTfwd with two or more owners, whole-line write-throughs, walks that meet TSB-held or fatal lines, the quota crosses and write escalation. Every unit test passes at reset seeds 11 and 23 with the checkers held off until the first reset, measured before the RTL changes were merged | a whole coverage run takes about 100 minutes and a whole xinit run about 90 on the shared machine, and neither fitted beside the layout runs |
+| The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
+| `bbl_mesi_tu` takes at most one L2 request and one L2 answer every second cycle | its L2 readies are driven from flops computed a cycle ahead, without a skid buffer; a two-entry skid buffer on each would restore one per cycle |
+| `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
+| The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles. The next path into `tsb.fields_bypass_reg` (+1,037 ps before placement, from the sink's field register file through the count to the offer query) has not been timed after placement | the TSB layout had not finished |
+| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
+| System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
-| `make ci` does not meet its 60 minutes on 2 cores. It now runs the whole mutant table, and the 4-core run of the final tree took 61 minutes, while the 2-core run had not finished after 70. The mutant step alone took 4,260 s of CPU with the unit builds in the compiler cache: the shared copy of the slice at `-O1` and the copy of M79, the copy of the `off` build's slice for M83, the proofs (683 s for M59, 93 to 225 s for each proof from reset) and the rows' runs | the table must run in CI, every row needs a built testbench, and the slice's rows need two slice builds of their own; a measured cut of about 1,300 s of CPU in the testbench builds (fewer, larger compile units and the precompiled headers built in order) is not yet in the tree |
 | M16, M20 and M67 are proved equivalent from reset by Yosys and abc, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
-| `make pnr` does not pass, after two attempts at the layout. The first run (141,186 cells) stopped in clock tree synthesis with setup -579 ps and hold -1,011 ps, which led to the port delays against a virtual clock in `syn/constraint.sdc`. The second (84,853 cells) first stopped in the power grid (PDN-0179, a 1 um channel between macros), which the 4 um macro halo removed, and then passed clock tree synthesis with setup -109 ps and hold -189 ps and was still in routing when the figures were taken. A later run of the final RTL again passed clock tree synthesis with 199 setup and 5,400 hold endpoints failing and reached the timing repair after global routing at -388 ps. Routing, the corner report and the gate-level check of the synthesized netlist have not been run to their end | the TSB's wake compares (retired line against every entry, read from a register file) fail setup after placement, several slice outputs leave from deep logic (`m_fwd_flit` from the job queue register file), and the register-file macros take their clock about 440 ps later than the flops, which costs hold at their write ports |
-| The ten worst slice paths in the results come from the floorplan of the layout run, whose RTL predates the generate blocks of the atomic logic and the load queue's response match | those changes were timed per unit instead |
-| `make synth` of the full-size `bbl_llc` runs without ABC and reports generic cells only; the full-size design is not timed | ABC did not finish within 50 minutes |
-| `bbl_acc_cache` meets its cell budget with 118 register-file macros, 94 of them 32x46 files that each hold eight entries or fewer, and they take 14,080 of its 21,900 square microns; the cell count treats each macro as one cell. `bbl_mesi_tu` likewise holds its line buffer in twelve 32x46 files. Neither unit has been through a layout | a queue or word bank in a register file costs less area than the same bits in flops and their read multiplexers, but a layout of many small macros may not place well |
-| `bbl_dir_pipe.v` is 1,333 lines, about 580 of them logic once declarations and port connections are left out, and `bbl_acc_lookup.v` has about 730 lines of logic, past the 600 at which a module is split | the S2 to S4 stages of the directory pipeline share the operation and stage registers, so a further part would take most of them as ports; the accelerator cache's lookup decides hit, miss, coalescing and escalation for one access in one block |
-| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
-| Four slice outputs depend on an input in the same cycle: `m_fwd_valid` and `m_rsp_valid` are gated by the receiver's `rx_ready`, and `s_req_credit` and `s_rsp_credit` by the sender's `tx_ready`, and `m_fwd_flit` leaves from the forward engine's job queue register file through about 30 levels of logic | the ready levels come from the partner's reset flops and change only around a reset, and the floorplanned slice has +499 ps on the worst output path, but the paths are there for an integrator's timing budget |
 | A maintenance walk takes one pipeline pass per way, sixteen per set, so a walk of a whole 512 KiB slice takes at least 8,192 passes | a walk is not a throughput path, and one way per pass removed a 16-way scan from the directory pipeline |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
