@@ -238,7 +238,7 @@ were not repeated on the final one.
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), the tree before the bound checkers and the macro models | passed in 4,159 s (69.3 min) with 7,592 s of user and 325 s of system CPU: 124 checks passed, 0 failed, 1 listed known failure; system testbench built at 929 s (851 s of CPU), `off` system testbench at 1,357 s, mutant proofs done at 1,685 s, TSB proof at 2,254 s, mutant table at 3,437 s, system tests at 3,744 s, unit tests, lint and elab at 4,129 s, `off` build tests at 4,158 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the tree with every checker bound and the macro models, on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), before two testbench fixes | 5,049 s (84.2 min) with 9,671 s of user and 345 s of system CPU: 122 checks passed, 2 failed, 1 listed known failure. The two failures (`mixed_soak` seed 102 and `reset_llc_traffic`) were a compute-unit model that sent an atomic behind its own refusable ReqWTfwd and a register checker stricter than the specification; both were fixed afterwards, and both tests and the whole `make test-sys` (74 passed, 1 listed) and the `off` system tests (13 passed) pass on the final tree. Stages: system testbench built at 954 s, `off` system testbench at 1,477 s, mutant proofs done at 1,933 s, TSB proof at 2,566 s, mutant table at 4,181 s, system tests at 4,691 s, lint and elab at 5,024 s, unit tests at 5,039 s, `off` build tests at 5,048 s | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of the tree with every checker bound and the macro models, on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), before two testbench fixes | 5,049 s (84.2 min) with 9,671 s of user and 345 s of system CPU: 122 checks passed, 2 failed, 1 listed known failure. The two failures (`mixed_soak` seed 102 and `reset_llc_traffic`) were a compute-unit model that sent an atomic behind its own refusable ReqWTfwd and a register checker stricter than the specification; both were fixed afterwards. With the compute-unit fix, `make test-sys` gave 73 passed, 1 listed and `reset_llc_traffic` still failing on the register checker; after the checker fix `reset_llc_traffic` and the six other reset and register tests passed, and the `off` system tests passed 13 of 13. Stages: system testbench built at 954 s, `off` system testbench at 1,477 s, mutant proofs done at 1,933 s, TSB proof at 2,566 s, mutant table at 4,181 s, system tests at 4,691 s, lint and elab at 5,024 s, unit tests at 5,039 s, `off` build tests at 5,048 s | 60 min on 2 cores | `make ci` |
 | CPU of that 2-core run by kind | product testbench builds 2,410 s (the two system testbenches 1,557 s); mutant copies 1,256 s (the slice's shared copy at `-O1` 565 s, M79's own copy 298 s); system tests about 1,780 s; unit tests 167 s; mutant proofs about 960 s (M59 560 s, M20 149 s, M16 123 s); lint and elab about 420 s | none | `make ci` |
 | Mutants, 86 rows (M01 to M87; M12 unused since its row became M31; M87 new on the registered wake pick) | 86 rows, 77 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above; M87 is killed by the TSB checker | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models, in the 2-core CI run | 954 s (900 s of CPU), and 969 s (915 s) for the `off` build; the runs of `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
