@@ -466,7 +466,7 @@ module bbl_dir_pipe #(
       .s3_pick_retired(s3_pick_retired)
   );
 
-  // Read the directory at the way that the operation works on
+  // Read the directory set, and in S2 the way that the operation works on
   wire [     `BBL_DIR_W-1:0] dir_rd_entry;
   wire [    DIR_STORE_W-1:0] dir_rd_word;
   wire [`BBL_SYNDROME_W-1:0] dir_log_syndrome;
@@ -474,6 +474,7 @@ module bbl_dir_pipe #(
   wire                       dir_rd_double;
   wire                       dir_wr_en;
   wire [    DIR_STORE_W-1:0] dir_wr_entry;
+  reg  [          WAY_W-1:0] s2_way_reg;
 
   bbl_dir_array #(
       .SETS  (SETS),
@@ -488,12 +489,14 @@ module bbl_dir_pipe #(
       .rd_syndrome   (dir_log_syndrome),
 
       .rd_en    (s1_valid_reg),
-      .rd_addr  ({s1_set, s1_way}),
+      .rd_set   (s1_set),
+      .rd_way   (s2_way_reg),
       .rd_entry (dir_rd_word),
       .rd_single(dir_rd_single),
       .rd_double(dir_rd_double),
       .wr_en    (dir_wr_en),
-      .wr_addr  (s4_data_addr),
+      .wr_set   (s4_data_addr[WAY_W+:SET_W]),
+      .wr_way   (s4_data_addr[WAY_W-1:0]),
       .wr_entry (dir_wr_entry)
   );
 
@@ -533,7 +536,6 @@ module bbl_dir_pipe #(
 
   // S1 to S2
   reg                      s2_hit_reg;
-  reg [         WAY_W-1:0] s2_way_reg;
   reg                      s2_victim_found_reg;
   reg                      s2_victim_valid_reg;
   reg [         TAG_W-1:0] s2_victim_tag_reg;

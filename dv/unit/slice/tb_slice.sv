@@ -1441,14 +1441,15 @@ module tb_slice #(
   localparam TAG_W = LINE_A_W - `BBL_SLICE_W - SET_W;
   localparam TAG_ENTRY_W = TAG_W + 1 + $clog2(TAG_W + 1 + $clog2(TAG_W + 1) + 1) + 1;
 
-  // The arrays are register file macros: a tag row of the 16 sets spans the
-  // 46-bit columns of one 32x46 file, and the 256 directory entries fill two
-  // stacked 128x64 files. Each column function covers its own bits and hands
-  // the rest to the column below, because a generate index must be constant.
+  // The arrays are register file macros. A tag row and a directory row of
+  // the 16 sets each span the 46-bit columns of a row of 32x46 files, and a
+  // directory row holds the entries of the 16 ways. Each column function
+  // covers its own bits and hands the rest to the column below, because a
+  // generate index must be constant.
   localparam TAG_TILE_W = 46;
   localparam TAG_COLS = (16 * TAG_ENTRY_W + TAG_TILE_W - 1) / TAG_TILE_W;
-  localparam DIR_TILE_D = 128;
-  localparam DIR_ROWS = (SETS * 16 + DIR_TILE_D - 1) / DIR_TILE_D;
+  localparam DIR_TILE_W = 46;
+  localparam DIR_COLS = (16 * DIR_CODE_W + DIR_TILE_W - 1) / DIR_TILE_W;
 
   for (genvar col = 0; col < TAG_COLS; col++) begin : tag_col_gen
     localparam LOWER = (col > 0) ? col - 1 : 0;
@@ -1470,15 +1471,15 @@ module tb_slice #(
     endfunction
   end
 
-  for (genvar row = 0; row < DIR_ROWS; row++) begin : dir_row_gen
-    localparam LOWER = (row > 0) ? row - 1 : 0;
+  for (genvar col = 0; col < DIR_COLS; col++) begin : dir_col_gen
+    localparam LOWER = (col > 0) ? col - 1 : 0;
 
-    function automatic void flip(int index, int bit_index);
-      if (index / DIR_TILE_D == row) begin
-        dut.dir_pipe.dir_array.dir_ram.macro_gen.row_gen[row].col_gen[0].rf128_gen.macro
-            .mem[index%DIR_TILE_D][bit_index] ^= 1'b1;
-      end else if (row > 0) begin
-        dir_row_gen[LOWER].flip(index, bit_index);
+    function automatic void flip(int set, int bit_index);
+      if (bit_index / DIR_TILE_W == col) begin
+        dut.dir_pipe.dir_array.dir_ram.macro_gen.row_gen[0].col_gen[col].rf32_gen.macro
+            .mem[set][bit_index%DIR_TILE_W] ^= 1'b1;
+      end else if (col > 0) begin
+        dir_col_gen[LOWER].flip(set, bit_index);
       end
     endfunction
   end
@@ -1488,8 +1489,8 @@ module tb_slice #(
     tag_col_gen[TAG_COLS-1].flip(set, bit_index);
   endfunction
 
-  function automatic void flip_dir(int index, int bit_index);
-    dir_row_gen[DIR_ROWS-1].flip(index, bit_index);
+  function automatic void flip_dir(int set, int way, int bit_index);
+    dir_col_gen[DIR_COLS-1].flip(set, way * DIR_CODE_W + bit_index);
   endfunction
 
   function automatic int find_way(line_t line);
@@ -1532,7 +1533,7 @@ module tb_slice #(
     check(find_way(line) == way, "line stays in its way");
 
     dir_count = dir_ce_seen;
-    flip_dir(set*16+way, 5);
+    flip_dir(set, way, 5);
     expect_read(0, `BBL_REQ_S, line, 16'hFFFF, "ReqS through a directory error");
     check(dir_ce_seen == dir_count + 1, "one directory correction");
     dir_count = dir_ce_seen;
