@@ -7,7 +7,7 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 
 # Pick the port budgets
 #
-# The ports of a whole block (bbl_slice, bbl_acc_cache, bbl_mesi_tu) face
+# The ports of a whole block (bbl_llc, bbl_slice, bbl_acc_cache, bbl_mesi_tu) face
 # routers, the DDR controller and the register block, which launch and
 # capture every port in flops. They need only their clock-to-output or their
 # setup plus wire, so inputs arrive and outputs are due at a fifth of the
@@ -35,7 +35,7 @@ set block_outputs {}
 set unit_inputs {}
 set unit_outputs {}
 
-if {[lsearch -exact {bbl_slice bbl_acc_cache bbl_mesi_tu} $design] >= 0} {
+if {[lsearch -exact {bbl_llc bbl_slice bbl_acc_cache bbl_mesi_tu} $design] >= 0} {
   set block_inputs $data_inputs
   set block_outputs $data_outputs
 } else {

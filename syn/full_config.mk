@@ -1,10 +1,11 @@
 # Full-size synthesis on ASAP7
 
-# Start from the slice layout's setup, then replace the design
-include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
-
 BBL_TOP  ?= bbl_llc
 BBL_SETS ?=
+
+# Start from the unit layout's setup, then replace the design
+UNIT := $(BBL_TOP)
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Expand one level of nested file lists
 BBL_SOURCES := $(shell cd $(BBL_ROOT) && awk '/^-f/ {while ((getline line < $$2) > 0) \

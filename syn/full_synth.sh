@@ -1,22 +1,24 @@
 #!/usr/bin/env bash
 # Full-size synthesis and timing of the LLC
 #
-# Usage: full_synth.sh WORK_HOME
+# Usage: full_synth.sh WORK_HOME [TOP]
+# TOP is bbl_llc unless given, and bbl_slice takes one slice at its full size.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$1
+top=${2:-bbl_llc}
 : "${FLOW_HOME:?FLOW_HOME must point to the flow directory of OpenROAD-flow-scripts}"
 export TMPDIR=/tmp
 flow=(make -j1 --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/full_config.mk"
-  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
-design=asap7/bbl_llc/base
+  WORK_HOME="$work" BBL_TOP="$top" NUM_CORES="${NUM_CORES:-2}")
+design=asap7/$top/base
 logs=$work/logs/$design
 reports=$work/reports/$design
 mkdir -p "$work"
 
 # Synthesize, keeping the wall time and peak memory of each step
-echo "synth: flow synthesis of bbl_llc into $work"
+echo "synth: flow synthesis of $top into $work"
 start=$SECONDS
 "${flow[@]}" synth > "$work/synth.log" 2>&1 || {
   tail -30 "$work/synth.log"
