@@ -29,7 +29,9 @@ echo "synth: flow synthesis took $((SECONDS - start)) s"
 
 # Time the netlist at the slow corner
 echo "synth: timing the synthesized netlist"
-"${flow[@]}" run RUN_SCRIPT="$root/syn/full_timing.tcl" RUN_LOG_NAME_STEM=1_synth_timing \
+/usr/bin/time -o "$work/timing.time" \
+  -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.' \
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/full_timing.tcl" RUN_LOG_NAME_STEM=1_synth_timing \
   > "$work/timing.log" 2>&1 || {
   tail -30 "$work/timing.log"
   echo "synth: timing failed, see $work/timing.log"
@@ -38,10 +40,12 @@ echo "synth: timing the synthesized netlist"
 
 # Summarize, failing on any figure that cannot be read
 status=0
-for step in 1_1_yosys_canonicalize 1_2_yosys; do
-  line=$(grep -h '^Elapsed time' "$logs/$step.log" 2>/dev/null | tail -1)
+for step in 1_1_yosys_canonicalize 1_2_yosys 1_synth timing; do
+  log=$logs/$step.log
+  [ $step = timing ] && log=$work/timing.time
+  line=$(grep -h '^Elapsed time' "$log" 2>/dev/null | tail -1)
   if [ -z "$line" ]; then
-    echo "synth: no time or memory line in $logs/$step.log"
+    echo "synth: no time or memory line in $log"
     status=1
   else
     echo "synth: $step: $line"
@@ -62,6 +66,15 @@ if [ -z "$worst" ]; then
   echo "synth: no worst slack in $work/timing.log"
   exit 1
 fi
+for line in "unbuffered netlist worst slack" "repair_design added" "failing endpoints"; do
+  found=$(grep -h "^full_timing: .*$line" "$work/timing.log" | tail -1)
+  if [ -z "$found" ]; then
+    echo "synth: no '$line' line in $work/timing.log"
+    status=1
+  else
+    echo "synth: ${found#full_timing: }"
+  fi
+done
 echo "synth: ${worst#full_timing: }"
 echo "synth: paths in $reports/1_synth_paths.rpt"
 slack=$(echo "$worst" | awk '{print $4}')

@@ -4,22 +4,13 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 set_dont_use $::env(DONT_USE_CELLS)
 
-# Leave out paths from the reset port, which is buffered only at placement
-set starts [all_registers -clock_pins]
-foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne "rst"} {
-    lappend starts $port
-  }
-}
-
 set report $::env(REPORTS_DIR)/1_synth_paths.rpt
 puts "full_timing: writing $report"
 
 # Record the worst slack of the netlist as synthesized
-set raw [find_timing_paths -path_delay max -corner WC -from $starts -group_path_count 1 \
-  -sort_by_slack]
+set raw [find_timing_paths -path_delay max -corner WC -group_path_count 1 -sort_by_slack]
 if {[llength $raw] == 0} {
-  error "full_timing: no path found from the data pins"
+  error "full_timing: no path found"
 }
 puts [format "full_timing: unbuffered netlist worst slack %.0f ps" \
   [get_property [lindex $raw 0] slack]]
@@ -30,7 +21,8 @@ puts [format "full_timing: unbuffered netlist worst slack %.0f ps" \
 # nets of over a hundred loads with slews of several nanoseconds that
 # placement always repairs. repair_design inserts the buffer trees and sizes
 # drivers from pin loads alone. The cells are not placed, so no wire is
-# counted, and no timing-driven repair (repair_timing) is run.
+# counted, and no timing-driven repair (repair_timing) is run. Every path is
+# timed after it, the reset port's included.
 puts "full_timing: repair_design -pre_placement (fanout, slew and cap buffering, no wires)"
 set cells_before [sta::network_leaf_instance_count]
 set repair_start [clock seconds]
@@ -40,26 +32,19 @@ puts [format "full_timing: repair_design added %d cells in %d s" \
   [expr {[clock seconds] - $repair_start}]]
 
 # Write the ten worst endpoints and the worst path in full, at the slow corner
-report_checks -path_delay max -corner WC -from $starts -group_path_count 10 \
-  -endpoint_path_count 1 -format end -digits 0 > $report
-report_checks -path_delay max -corner WC -from $starts -fields {fanout cap slew} \
-  -digits 0 >> $report
-report_tns -digits 0 >> $report
-report_wns -digits 0 >> $report
+report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
+  -format end -digits 0 > $report
+report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 0 >> $report
 
 # Count the failing endpoints
-set failing 0
-foreach path [find_timing_paths -path_delay max -corner WC -from $starts \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0] {
-  incr failing
-}
+set failing [llength [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]]
 puts "full_timing: $failing failing endpoints"
 
 # Print the worst path on one line for the summary
-set paths [find_timing_paths -path_delay max -corner WC -from $starts -group_path_count 1 \
-  -sort_by_slack]
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1 -sort_by_slack]
 if {[llength $paths] == 0} {
-  error "full_timing: no path found from the data pins"
+  error "full_timing: no path found"
 }
 set worst [lindex $paths 0]
 puts [format "full_timing: worst slack %.0f ps from %s to %s" \
