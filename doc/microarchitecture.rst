@@ -389,18 +389,27 @@ Directory pipeline (``bbl_dir_pipe``)
 
 S0 issues the tag and NRU reads. S1 compares tags, checks tag SECDED, asks the
 TSB which ways of the set it holds (``tsb_held_ways``), chooses the victim
-within the class's way mask, looks up the TSB by line address, and issues the
-directory read at the hit way or the victim way. S2 corrects the directory
-entry, and when it held a single-bit error that the operation does not
-overwrite, S4 writes the corrected entry back. S3 decides the protocol action and issues the payload reads. S4 writes
+within the class's way mask, looks up the TSB by line address, and reads the
+directory row of the set. S2 takes the entry of the hit way or the victim way
+from the row and corrects it, and when it held a single-bit error that the
+operation does not overwrite, S4 writes the corrected entry back. S3 decides the protocol action and issues the payload reads. S4 writes
 tags, directory and NRU, performs the one data-array access and hands the
 actions to the TSB, forward engine, data path and memory unit.
 
 Two parts are modules of their own. In S1, ``bbl_dir_way_choice`` finds the
 hit way, masks the ways by class, picks the victim (``bbl_victim_select``) or
 checks the walked way (``bbl_maint_pick``) and registers the S1 way and the
-victim tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set matches
-an operation in S0 to S3.
+victim tag. ``bbl_dir_set_hazard`` holds back every S0 candidate whose set
+matches an operation in S0 to S3.
+
+``bbl_dir_array`` keeps the 16 entries of a set in one row of a
+``bbl_ram_1r1w`` with one write-mask lane per way. The read address is then
+the S1 set, which comes from a flop, and the S2 way register selects the entry
+from the row at the register file outputs, ahead of the SECDED decoder. The
+way is known only at the end of S1, after the tag compares, the TSB lookup
+and the victim choice, and when it addressed the register files it had to
+reach the address pins of every file in the array within that cycle. A write
+addresses the set in S4 and enables the lane of its way.
 
 Toward the TSB:
 
@@ -925,8 +934,8 @@ An uncorrectable directory entry is found in S2 for the hit line or the
 victim. S4 then writes the entry back correctly encoded with only its
 ``FATAL`` bit set, sets the way's bit in the fatal mark RAM, and replays the
 operation. The marks (one bit per way) are read with the tags in S0, because
-the victim is chosen in S1, before the directory is read. A way is fatal while
-its mark is set and its tag is valid.
+the victim is chosen in S1, before the directory entry is selected. A way is
+fatal while its mark is set and its tag is valid.
 
 ``bbl_tag_array`` keeps the tags, the NRU bits and the fatal marks of a set in
 one row of a ``bbl_ram_1r1w`` with a bit write mask. A row is 16 SECDED-coded
@@ -1310,7 +1319,7 @@ The accelerator class keeps its own weight, quota and way mask in every build.
 
 The flow's synthesis step (``make -C syn synth-flow`` with ``SETS 64`` and the
 options added to ``VERILOG_TOP_PARAMS``) gave these figures for one 64 KiB
-slice. The directory array is 1,024 entries in both builds.
+slice.
 
 ==========================  =================  =================
 figure                      default (1, 1, 1)  off (0, 0, 0)
@@ -1327,3 +1336,10 @@ area (um2)                  85,777             80,854
 In the build without options the 32x46 count drops by the twelve files of the
 FwdWTfwd payload, one file of the forward job queue and the two files of the
 TSB operand store, which synthesis removes because nothing reads it.
+
+The figures were taken while the directory array held one entry per address
+(1,024 entries of 108 or 30 bits in 128x64 files). It now holds one set per
+row, 64 rows of 1,728 or 480 bits, which the wrapper tiles into 27 and 8
+64x64 files, so the directory macros and the macro totals differ from the
+table (147 and 113 macros by the same tiling). The flow's synthesis step was
+not run again for these builds.
