@@ -116,11 +116,11 @@ architecture and the specification.
      - A directory read issued in S2 leaves S3 with the macro access, SECDED
        correction and the protocol decision, about 2.9 ns against 2.604 ns.
      - medium
-     - The directory read is issued from S1's hit way, corrected in S2 and
-       decided on in S3.
-     - ``make synth`` timing report, which at full size still fails on this
-       read, because its address reaches 129 register-file pins from the S1
-       way choice (listed in the README's known issues)
+     - The directory row of the set is read in S1, the entry of the hit way
+       or victim is selected and corrected in S2, and S3 decides on it. The
+       read address is the S1 set from a flop, so the way choice reaches no
+       register-file pin.
+     - ``make synth`` timing report
    * - R12
      - The write data of requests waiting in the TSB had no storage. Held in
        flops, it adds about 40,000 cells and breaks the 64 KiB slice's cell
