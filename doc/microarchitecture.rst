@@ -704,7 +704,8 @@ of ``sharers``, lowest first. A split job sends one message per distinct owner
 among the words of ``mask``, carrying exactly that owner's words, lowest word
 first. A single job sends one message. One message leaves per cycle when the
 forward link holds a credit, and a FwdWTfwd message is one flit per half-line
-it touches. ``fwd_slot_free`` pulses when a job finishes.
+it touches. ``fwd_slot_free`` pulses from a flop in the cycle after a job
+finishes, so ingress may see a slot free one cycle late but never early.
 
 The data and poison of a FwdWTfwd job are kept in a RAM of ``FWD_JOBS`` lines
 behind ``bbl_ram_1r1w``, in the slot that moves with the job queue. The head's

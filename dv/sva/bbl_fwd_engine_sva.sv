@@ -13,6 +13,7 @@ module bbl_fwd_engine_sva #(
     input logic [                 1:0] fwd_job_kind,
     input logic                        queue_ready,
     input logic                        job_valid,
+    input logic                        job_done,
     input logic                        fwd_slot_free,
     input logic                        m_fwd_valid,
     input logic [`BBL_HALF_FLIT_W-1:0] m_fwd_flit,
@@ -95,12 +96,19 @@ module bbl_fwd_engine_sva #(
   end
 
   // A job finishes only at the head, and progress never goes back
-  free_at_head :
-  assert property (@(posedge clk) disable iff (rst) fwd_slot_free |-> job_valid);
+  done_at_head :
+  assert property (@(posedge clk) disable iff (rst) job_done |-> job_valid);
 
   served_grows :
   assert property (@(posedge clk) disable iff (rst)
-      !fwd_slot_free |-> (served_next & served_reg) == served_reg);
+      !job_done |-> (served_next & served_reg) == served_reg);
+
+  // Its slot is freed in the next cycle, exactly once
+  free_after_done :
+  assert property (@(posedge clk) disable iff (rst) job_done |=> fwd_slot_free);
+
+  free_only_after_done :
+  assert property (@(posedge clk) disable iff (rst) fwd_slot_free |-> $past(job_done));
 
 endmodule
 
@@ -115,6 +123,7 @@ bind bbl_fwd_engine bbl_fwd_engine_sva #(
     .fwd_job_kind (fwd_job_kind),
     .queue_ready  (queue_ready),
     .job_valid    (job_valid),
+    .job_done     (job_done),
     .fwd_slot_free(fwd_slot_free),
     .m_fwd_valid  (m_fwd_valid),
     .m_fwd_flit   (m_fwd_flit),

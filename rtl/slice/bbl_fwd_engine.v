@@ -264,7 +264,20 @@ module bbl_fwd_engine #(
 
   // Retire messages and jobs
   assign job_done = job_valid && (job_empty || (m_fwd_valid && flit_last && job_last));
-  assign fwd_slot_free = job_done;
+
+  // Free the slot a cycle after its job retires, so the port leaves a flop.
+  // Ingress then sees a slot free one cycle late and never early.
+  reg slot_free_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_free_reg <= 1'b0;
+    end else begin
+      slot_free_reg <= job_done;
+    end
+  end
+
+  assign fwd_slot_free = slot_free_reg;
 
   always @* begin
     served_next = served_reg;

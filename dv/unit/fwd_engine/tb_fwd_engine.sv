@@ -199,7 +199,7 @@ module tb_fwd_engine #(
   endfunction
 
   // ---------------------------------------------------------------------
-  // Scoreboard: flits in order, slot freed with the job's last flit
+  // Scoreboard: flits in order, slot freed a cycle after the job's last flit
 
   flit_t expected      [$];
   int    job_flits_left[$];
@@ -220,6 +220,18 @@ module tb_fwd_engine #(
       job_flits_left.delete();
       outstanding = 0;
     end else begin
+      // The slot of a job is freed in the cycle after its last flit, before
+      // any flit of this cycle is counted against the next job
+      if (slot_free) begin
+        if (job_flits_left.size() == 0 || job_flits_left[0] != 0) begin
+          errors++;
+          $display("  slot freed before its job finished");
+        end else begin
+          void'(job_flits_left.pop_front());
+        end
+        outstanding--;
+        jobs_done++;
+      end
       if (link_valid) begin
         flits_seen++;
         if (!rx_level_last) begin
@@ -239,16 +251,6 @@ module tb_fwd_engine #(
           void'(expected.pop_front());
           job_flits_left[0]--;
         end
-      end
-      if (slot_free) begin
-        if (job_flits_left.size() == 0 || job_flits_left[0] != 0) begin
-          errors++;
-          $display("  slot freed before its job finished");
-        end else begin
-          void'(job_flits_left.pop_front());
-        end
-        outstanding--;
-        jobs_done++;
       end
       if (job_valid) begin
         flit_t flits[$];
