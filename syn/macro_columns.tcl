@@ -16,7 +16,6 @@ set halo_y [expr {round($halo_y * $dbu)}]
 set core [$block getCoreArea]
 set row [lindex [$block getRows] 0]
 set site_width [[$row getSite] getWidth]
-set row_height [[$row getSite] getHeight]
 
 # Collect the macros in name order
 set macros {}
@@ -27,9 +26,46 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -index 0 $macros]
 
-# Round a coordinate up to the site grid and the row grid
+# Round a coordinate up to a grid
 proc snap {value origin pitch} {
   return [expr {$origin + (($value - $origin + $pitch - 1) / $pitch) * $pitch}]
+}
+
+# Find the track grid that a macro's signal pins sit on
+#
+# The register files have a pin one track wide on every second M4 track.
+# Macros stacked on the row grid left these pins up to 42 nm off the tracks,
+# and the router could not reach some of them (DRT-0255 in bbl_ingress). A
+# macro is therefore placed at a height that puts the centre of its first
+# signal pin on a track, which puts every pin of these macros on one.
+proc pin_track {block master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        set layer [$box getTechLayer]
+        if {$layer eq "NULL" || [$layer getDirection] ne "HORIZONTAL"} {
+          continue
+        }
+        set grid [$block findTrackGrid $layer]
+        if {$grid eq "NULL"} {
+          error "macro_columns: no tracks on [$layer getName] for [$master getName]"
+        }
+        set tracks [$grid getGridY]
+        set pin_y [expr {([$box yMin] + [$box yMax]) / 2}]
+        return [list $pin_y [lindex $tracks 0] [expr {[lindex $tracks 1] - [lindex $tracks 0]}]]
+      }
+    }
+  }
+  error "macro_columns: [$master getName] has no signal pin on a horizontal layer"
+}
+
+# Round a macro's height up so that its pins sit on tracks
+proc snap_pins {value block master} {
+  lassign [pin_track $block $master] pin_y origin pitch
+  return [expr {[snap [expr {$value + $pin_y}] $origin $pitch] - $pin_y}]
 }
 
 # Fill columns from the left edge, then from the right edge, alternately
@@ -55,7 +91,7 @@ foreach entry $macros {
       set left_width 0
     }
     set x [snap $left_x [$core xMin] $site_width]
-    set y [snap $left_y [$core yMin] $row_height]
+    set y [snap_pins $left_y $block $master]
     set orient MY
     set left_y [expr {$y + $height}]
     set left_width [expr {max($left_width, $width)}]
@@ -66,7 +102,7 @@ foreach entry $macros {
       set right_width 0
     }
     set x [expr {[$core xMin] + (($right_x - $width - [$core xMin]) / $site_width) * $site_width}]
-    set y [snap $right_y [$core yMin] $row_height]
+    set y [snap_pins $right_y $block $master]
     set orient R0
     set right_y [expr {$y + $height}]
     set right_width [expr {max($right_width, $width)}]
