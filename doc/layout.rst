@@ -77,7 +77,14 @@ columns (``BBL_STDCELL_SHARE``). A unit without macros therefore starts at
 name order, so the register files of one array sit together. Each macro is
 turned so that its pins face the standard cells. Macros abut inside a column,
 because they have no pins at top and bottom, and the columns stand 8 um apart
-(two 4 um halos). The columns block M1 to M4, so the pins of the unit are
+(two 4 um halos).
+
+The signal pins of the PDK's macros are one M4 track wide, on every second
+track, so a macro must stand at a height that puts them on the M4 tracks.
+``syn/macro_columns.tcl`` rounds each macro's height to that grid rather than
+to the row grid. On the row grid the pins of ``bbl_ingress`` stood up to
+42 nm off their tracks, and detailed routing could not reach some of them
+(DRT-0255). The columns block M1 to M4, so the pins of the unit are
 placed on the top and bottom edges only (``PLACE_PINS_ARGS``), and the core is
 made wide enough for them at two M5 tracks apart with a fifth to spare. The flow's own macro placer is not run, because it took over
 ten minutes on sixteen register files and then found no legal placement.

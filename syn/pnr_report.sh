@@ -149,6 +149,11 @@ for unit in "${units[@]}"; do
         missing+=("$unit: $step.log")
         break
       fi
+      if grep -q '^Command exited with non-zero status' "$log"; then
+        state=failed
+        missing+=("$unit: $step.log ends in an error")
+        break
+      fi
       line=$(grep -h '^Elapsed time: .*Peak memory: [0-9]*KB' "$log" | tail -1)
       if [ -z "$line" ]; then
         state=unread
