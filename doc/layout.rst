@@ -184,39 +184,85 @@ clocks and no wire. Both keep positive slack on every path.
 Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
 from an input straight to an output.
 
-Two units have been laid out to the end by ``make pnr`` on the current flow,
-with every net routed and no DRC or antenna violation. The figures come from
-``make -C syn pnr-report``.
+Two units have been laid out to the end, with every net routed, no DRC or
+antenna violation and positive slack at both corners. The table is the output
+of ``make -C syn pnr-report PNR_UNITS="bbl_scrub bbl_maint_walk"``. The full
+``make -C syn pnr-report`` fails, because the other units have no finished
+run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Setup WNS (WC)
+     - Setup WNS, TNS (WC)
      - Hold WNS (BC)
      - Cells
      - Flops
      - Core
+     - Std-cell utilization
      - Wirelength
+     - DRC, antenna
+     - Route step
    * - ``bbl_scrub``
-     - +237 ps
+     - +237 ps, 0
      - +32 ps
      - 1,121
      - 162
      - 358 um^2
+     - 41.9%
      - 3,199 um
+     - 0, 0
+     - 6 min, 1.2 GB
    * - ``bbl_maint_walk``
-     - +716 ps
+     - +716 ps, 0
      - +37 ps
      - 1,705
      - 152
      - 568 um^2
+     - 38.2%
      - 5,429 um
+     - 0, 0
+     - 12 min, 1.5 GB
 
-``bbl_ingress`` passed clock tree synthesis with +95 ps setup and no hold
-violation, and its routing has not been run to the end. ``bbl_fwd_engine``
-misses its output budget on ``fwd_slot_free`` (due at 35% of the cycle,
-settled about 1,190 ps after the edge from ``job_queue.head_late_reg``). The
-whole slice's floorplan does not show it, because that path ends at
-``ingress.fwd_used_reg`` with room to spare. The other slice units,
-``bbl_mesi_tu`` and the accelerator cache units have not been laid out.
+The other runs stood as follows when this page was written. The slack figures
+are the flow's own reports of each step (``reports/asap7/<unit>/base``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - State
+   * - ``bbl_ingress``
+     - macros on the row grid
+     - Failed in detailed routing with DRT-0255 on nine pins of four
+       register files in the left column. The pins of those four stood 12 to
+       42 nm off the M4 tracks, and the one macro of that column whose pins
+       stood on the tracks had no failure. Clock tree synthesis had left
+       +95 ps setup slack, and global routing 130,069 um of wire.
+   * - ``bbl_ingress``
+     - macros on the M4 tracks
+     - +78 ps setup slack after clock tree synthesis, in global routing
+   * - ``bbl_fwd_engine``
+     - ``fwd_slot_free`` from a flop
+     - 28,854 cells, 6,344 flops, no macros. ``fwd_slot_free`` has +813 ps
+       before placement, where it had -278 ps, and the worst path is
+       ``m_fwd_valid`` at +215 ps. +150 ps after global placement, in
+       placement
+   * - ``bbl_mem_unit``
+     - macros on the row grid
+     - 41,168 cells. +12 ps setup slack after clock tree synthesis, in global
+       routing
+   * - ``bbl_datapath``
+     - macros on the row grid
+     - Misses setup after placement by 143 ps (TNS -6,230 ps) on
+       ``victim_data``, which leaves the data array's SECDED correction
+       without a flop and settles 1,054 ps after the edge, where 911 ps is
+       due. In clock tree synthesis
+
+``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
+units were not reached. On the shared machine a unit of 9,000 cells took about
+90 minutes to reach detailed routing, so the runs did not fit in the time
+available. The accelerator cache units range from 6,183 cells
+(``bbl_acc_reqq``) to 35,168 (``bbl_acc_mshr``) in ``make -C syn profile
+UNIT=bbl_acc_cache``.
