@@ -103,6 +103,7 @@ module tb_gate_acc_cache;
     `CHECK_KNOWN(s_apb_pslverr)
     `CHECK_KNOWN(s_dp_ready)
     `CHECK_KNOWN(m_dp_valid)
+    `CHECK_KNOWN(m_dp_error)
   end
 
 endmodule

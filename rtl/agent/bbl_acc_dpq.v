@@ -342,24 +342,40 @@ module bbl_acc_dpq #(
       release_reg[tail_idx] <= (s_dp_op == OP_FENCE) ? s_dp_pred[WRITE_BIT] : s_dp_rl;
       serial_reg[tail_idx]  <= (s_dp_op == OP_AMO) && (s_dp_aq || s_dp_rl);
       result_reg[tail_idx]  <= {`BBL_WORD_W{1'b0}};
-      error_reg[tail_idx]   <= 1'b0;
-    end
-    if (fence_done) begin
-      error_reg[head_idx] <= fence_error;
     end
     if (result_valid && !result_reject && result_wait) begin
       wait_mshr_reg[result_idx] <= result_mshr;
     end
     if (complete_valid) begin
       result_reg[complete_idx] <= complete_data;
-      error_reg[complete_idx]  <= complete_error;
     end
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (sink_fill[entry]) begin
         result_reg[entry] <= sink_half_data[word_reg[entry][2:0]*`BBL_WORD_W+:`BBL_WORD_W];
-        error_reg[entry]  <= sink_half_poison[word_reg[entry][2:0]];
-      end else if (sink_fail[entry]) begin
-        error_reg[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the error flags under reset, because m_dp_error reads them
+  always @(posedge clk) begin
+    if (rst) begin
+      error_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (accept) begin
+        error_reg[tail_idx] <= 1'b0;
+      end
+      if (fence_done) begin
+        error_reg[head_idx] <= fence_error;
+      end
+      if (complete_valid) begin
+        error_reg[complete_idx] <= complete_error;
+      end
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (sink_fill[entry]) begin
+          error_reg[entry] <= sink_half_poison[word_reg[entry][2:0]];
+        end else if (sink_fail[entry]) begin
+          error_reg[entry] <= 1'b1;
+        end
       end
     end
   end
