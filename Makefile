@@ -416,9 +416,10 @@ gate_flow_netlist = $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$(1)),$(1))/base
 $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@echo "gate: flow synthesis of $*"
+	@rm -rf $(foreach step,results logs reports objects,$(GATE)/flow/$(step)/asap7/$(or $(GATE_NICK_$*),$*))
 	@mkdir -p $(GATE)/synth
 	@TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
-	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
+	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* UNIT=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
 	  > $(GATE)/synth/$*.log 2>&1 || { tail -20 $(GATE)/synth/$*.log; exit 1; }
 	@touch $@
 
@@ -447,11 +448,14 @@ gate-reset-%: $(GATE)/cells/%.v
 
 # Build the system testbench around the three netlists. Verilator takes them
 # as Liberty functions, because the cells' Verilog models need UDP tables it
-# does not read, and 80,000 cell instances already took it past 5 GB.
+# does not read, and 80,000 cell instances already took it past 5 GB. The
+# bound checkers stay out, because they read signals inside the units that a
+# flat netlist no longer has.
 gate-sys-build: $(addprefix $(GATE)/logic/,$(addsuffix .v,$(GATE_TOPS)))
 	@echo "build: system testbench on netlists"
 	@mkdir -p $(GATE)/sys
-	@{ grep -v '^-f rtl/' dv/tb/tb.f; printf '%s\n' $^ $(GATE_MACROS); } > $(GATE)/sys/tb.f
+	@{ grep -v -e '^-f rtl/' -e '^-f dv/tb/macros.f' -e '^-f dv/tb/sva.f' dv/tb/tb.f; \
+	  printf '%s\n' $^ $(GATE_MACROS); } > $(GATE)/sys/tb.f
 	$(call build_tb,$(GATE)/sys,$(GATE)/sys/tb.f,tb_sys,$(GATE_VFLAGS))
 
 gate-sys: gate-sys-build
