@@ -390,6 +390,7 @@ GATE := $(BUILD)/gate
 GATE_TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
 GATE_SETS := 64
 GATE_TEST ?= req_classes-1
+GATE_RESET_TIMEOUT ?= 3600
 GATE_PARAMS_bbl_llc := SETS=$(GATE_SETS) AMO_EN=1 ACC_EN=1 PRED_EN=1
 GATE_PARAMS_bbl_acc_cache := PRED_EN=1
 GATE_NICK_bbl_llc := bbl_llc_sets$(GATE_SETS)
@@ -409,8 +410,10 @@ gate:
 	  LOG_DIR=$(GATE)/logs scripts/summary.sh $(addprefix gate/reset/,$(GATE_TOPS)) \
 	  gate/sys/$(GATE_TEST) || status=1; exit $$status
 
-# Synthesize one top in the flow. The flow runs serially, because its rule
-# for the netlist and the SDC starts Yosys twice under -j.
+# Synthesize one top in the flow, up to its Yosys netlist. The flow runs
+# serially, because its rule for the netlist and the SDC starts Yosys twice
+# under -j. The flow's next step reads the layout SDC, which times units and
+# blocks but not the whole LLC, and simulation needs none of it.
 gate_flow_netlist = $(GATE)/flow/results/asap7/$(or $(GATE_NICK_$(1)),$(1))/base/1_2_yosys.v
 
 $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk syn/config.mk
@@ -419,8 +422,10 @@ $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk 
 	@rm -rf $(foreach step,results logs reports objects,$(GATE)/flow/$(step)/asap7/$(or $(GATE_NICK_$*),$*))
 	@mkdir -p $(GATE)/synth
 	@TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/full_config.mk \
-	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* UNIT=$* $(GATE_SYNTH_$*) NUM_CORES=2 synth \
+	  WORK_HOME=$(abspath $(GATE))/flow BBL_TOP=$* UNIT=$* $(GATE_SYNTH_$*) NUM_CORES=2 \
+	  $(abspath $(call gate_flow_netlist,$*)) \
 	  > $(GATE)/synth/$*.log 2>&1 || { tail -20 $(GATE)/synth/$*.log; exit 1; }
+	@test -s $(call gate_flow_netlist,$*) || { echo "gate: the flow wrote no netlist for $*"; exit 1; }
 	@touch $@
 
 # Flatten each netlist with its cells for Icarus, and with their Liberty
@@ -440,8 +445,9 @@ gate-reset-%: $(GATE)/cells/%.v
 	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE)/reset/$*.build.log 2>&1 \
 	  || { grep -v sorry $(GATE)/reset/$*.build.log | tail -20; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; }
-	@vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
+	@timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
 	  grep '^gate:' $(GATE)/logs/gate_reset_$*.log; \
+	  if [ $$status -eq 124 ]; then echo "gate: reset check of $* timed out after $(GATE_RESET_TIMEOUT) s"; fi; \
 	  if [ $$status -eq 0 ] && grep -q '^gate: .* passed$$' $(GATE)/logs/gate_reset_$*.log; then \
 	    echo pass > $(GATE)/logs/gate_reset_$*.verdict; \
 	  else echo "FAIL: gate/reset/$*"; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; fi
