@@ -355,11 +355,15 @@ The L2 answers every forward, in the order the forwards were given, and
 applies a response before a forward that it takes in the same cycle. The L2
 keeps M data until the answer to a FwdGetM or FwdInv is taken. The L2 must
 not send a request for a line until it has taken the answer to its previous
-request for that line. The unit raises ``s_l2req_ready`` only when its request
-register will be empty, and ``s_l2ans_ready`` only for an answer queue head
-that stays, so it takes at most one L2 request and one answer every second
-cycle. The request injection link of an agent has one pool and no ``pool``
-signal, and the router sets the pool at the slice from the agent's class.
+request for that line. The unit can take one L2 request and one answer in
+every cycle. Both readies come from flops, and each stays high while the unit
+has room for one more item in a two-entry stage behind it, so it falls only
+when two requests, or two answers, wait inside the unit. ``s_l2req_ready`` is
+also low in the cycle after ``quiesce_req`` is high, and ``s_l2ans_ready`` is
+high only while the L2 holds a forward, taken in an earlier cycle, that it has
+not answered. The request injection link of an agent has one pool and no
+``pool`` signal, and the router sets the pool at the slice from the agent's
+class.
 
 Ports of ``bbl_acc_cache``
 --------------------------

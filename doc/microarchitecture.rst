@@ -1154,10 +1154,12 @@ Translation unit (``bbl_mesi_tu``)
 ----------------------------------
 
 The translation unit has an MSHR of eight entries (``ENTRIES``), and the
-index of an entry is the ``txn`` of its request. An L2 request waits in a
-one-entry request stage until it finds a free entry and no entry holds its
-line, and its request flit leaves in the same cycle as the entry is
-allocated. A GetS or GetM entry collects the response flits in its line of
+index of an entry is the ``txn`` of its request. An L2 request waits at the
+head of a two-entry request stage until it finds a free entry and no entry
+holds its line, and its request flit leaves in the same cycle as the entry is
+allocated. The second entry catches the request that the registered
+``s_l2req_ready`` lets in while the head still waits, so the port takes one
+request per cycle as long as the head leaves in every cycle. A GetS or GetM entry collects the response flits in its line of
 the line buffer and hands the whole line to the L2 once every word has
 arrived. A PutM entry keeps its line in the line buffer through the
 write-back window, until FwdWBAck or RspErr closes it, and then answers the
@@ -1171,6 +1173,10 @@ forward that needs the L2 goes through the dispatch stage to the L2, and its
 answer message is built when the L2 answers. An owner forward that finds its
 line in the write-back window is answered from the line buffer, and a FwdInv
 is acknowledged once the L2 has taken it, without waiting for its answer.
+An answer taken from the L2 leaves the answer queue with its forward's fields
+and waits in a two-entry answer stage until the answer builder is free. When
+the stage is empty and the builder is free, the answer goes straight into the
+builder in the cycle it is taken, as a discarded answer always does.
 
 Storage that is read by index is kept in 32x46 register files behind
 ``bbl_ram_1r1w``. Fields that are compared or updated in every cycle stay in
@@ -1187,7 +1193,7 @@ deferred forward        8 x 35          register file  read by the replaying
 entry fields            8 x 74          flops          compared with every
                                                        request and forward, or
                                                        updated by the sink
-request stage           1 x 564         flops          the request flit carries
+request stage           2 x 564         flops          the request flit carries
                                                        the line in the next
                                                        cycle
 response sink           1 x 289         flops          one flit, written into
@@ -1198,6 +1204,8 @@ L2 response register    1 x 565         flops          held while
 forward queue           4 x 71          flops          ``BBL_FWD_CREDITS``
 dispatch stage          1 x 80          flops          one forward
 answer queue            4 x 70          flops          forwards at the L2
+answer stage            2 x 599         flops          answers taken while the
+                                                       builder is busy
 answer builder line     1 x 528         flops          the flits of one answer
 ======================  ==============  =============  ==========================
 
@@ -1220,11 +1228,13 @@ appear with the replay offer. A forward is deferred while its entry still
 waits for data, at least two cycles before the entry can replay, so the read
 never meets the write of its entry.
 
-Three registers hold a whole line besides the line buffer. The request stage
-holds a PutM line for its request flit, which leaves in the cycle after the L2
-hands the request over, when the line buffer can be written but not yet read.
-The L2 response register holds the line while the L2 is not ready, which a
-register file output cannot do. The answer builder holds the line of one
+Four structures in flops hold whole lines besides the line buffer. The
+request stage holds a PutM line for its request flit, which leaves in the
+cycle after the L2 hands the request over at the earliest, when the line
+buffer can be written but not yet read. The answer stage holds the lines of
+up to two answers that the L2 has handed over while the answer builder was
+busy. The L2 response register holds the line while the L2 is not ready,
+which a register file output cannot do. The answer builder holds the line of one
 answer, from the L2 or copied from the line buffer, for up to four flits.
 Building those flits from the line buffer at send time would need its read
 port in every cycle of the answer, so the read of an L2 response would then
@@ -1236,7 +1246,8 @@ unanswered, and a forward goes to the L2 only when an entry is free. Its four
 entries, the credit count of the forward link, let the L2 take as many
 forwards as the link can carry at once before the first answer. In the unit
 test (seeds 1 and 3) the queue held at most three entries and never held a
-forward back. Both queues stay in flops, because as register files each would
+forward back, before the ``l2_port_rate`` case was added, which fills it on
+purpose. Both queues stay in flops, because as register files each would
 take two 32x46 macros, more area than its 284 or 280 flops.
 
 The unit test builds the register files from their models, whose output is

@@ -13,6 +13,7 @@ dv/sva/bbl_mem_unit_sva.sv
 dv/sva/bbl_datapath_sva.sv
 dv/sva/bbl_rsp_links_sva.sv
 dv/sva/bbl_regs_sva.sv
+dv/sva/bbl_mesi_tu_skid_sva.sv
 dv/sva/bbl_mesi_tu_sva.sv
 dv/sva/bbl_acc_array_sva.sv
 dv/sva/bbl_acc_cache_sva.sv

@@ -90,6 +90,7 @@ module bbl_mesi_tu_fwd #(
   localparam HALF_WORDS = `BBL_HALF_WORDS;
   localparam HALF_W = `BBL_HALF_W;
   localparam ANS_W = 1 + MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W;
+  localparam TAKEN_W = ANS_W + `BBL_LINE_W + MASK_W + 1;
   localparam HEAD_W = MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W + 2;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam ANS_COUNT_W = $clog2(ANSWERS + 1);
@@ -148,7 +149,6 @@ module bbl_mesi_tu_fwd #(
   reg                    stage_l2_reg;
   reg                    stage_l2_next;
   reg                    l2fwd_valid_reg;
-  reg                    l2ans_ready_reg;
   reg                    stage_direct_reg;
   reg                    stage_ack_reg;
   reg                    stage_nack_reg;
@@ -174,6 +174,13 @@ module bbl_mesi_tu_fwd #(
   wire                   ans_pop;
   wire [      ANS_W-1:0] ans_s_data;
   wire [      ANS_W-1:0] ans_m_data;
+
+  // Answers taken from the L2
+  wire                   answer_owed;
+  wire [    TAKEN_W-1:0] taken_head;
+  wire                   ans_valid;
+  wire                   ans_use;
+  wire                   ans_empty;
   wire                   ans_discard;
   wire [      MSG_W-1:0] ans_type;
   wire [     ADDR_W-1:0] ans_addr;
@@ -181,12 +188,14 @@ module bbl_mesi_tu_fwd #(
   wire [    AGENT_W-1:0] ans_req;
   wire [      TXN_W-1:0] ans_txn;
   wire [     HTXN_W-1:0] ans_htxn;
+  wire [`BBL_LINE_W-1:0] ans_data;
+  wire [     MASK_W-1:0] ans_poison;
+  wire                   ans_has_data;
 
   // Response builder
   reg  [            3:0] pend_reg;
   reg  [            3:0] pend_next;
   reg                    wait_data_next;
-  wire                   build_free_next;
   reg                    wait_data_reg;
   reg  [      MSG_W-1:0] req_type_reg;
   reg  [     MASK_W-1:0] req_mask_reg;
@@ -434,7 +443,6 @@ module bbl_mesi_tu_fwd #(
     stage_txn_reg,
     stage_htxn_reg
   };
-  assign {ans_discard, ans_type, ans_addr, ans_mask, ans_req, ans_txn, ans_htxn} = ans_m_data;
 
   bbl_fifo #(
       .WIDTH(ANS_W),
@@ -451,21 +459,35 @@ module bbl_mesi_tu_fwd #(
       .count  (ans_count)
   );
 
-  // The answer to a FwdInv that only drops a Shared copy carries nothing, and
-  // the ack has already gone, so it is dropped here. The ready is registered
-  // and rises only for a head that stays, so one answer is taken at most
-  // every second cycle.
-  always @(posedge clk) begin
-    if (rst) begin
-      l2ans_ready_reg <= 1'b0;
-    end else begin
-      l2ans_ready_reg <= ans_m_valid && !ans_pop && (ans_discard || build_free_next);
-    end
-  end
-
-  assign s_l2ans_ready = l2ans_ready_reg;
+  // Take L2 answers into a two-entry skid stage behind the registered ready,
+  // which rises while an answer is owed. The queue entry leaves with its
+  // answer, so the queue counts only forwards that the L2 still holds.
   assign ans_pop = s_l2ans_valid && s_l2ans_ready;
-  assign take_ans = ans_pop && !ans_discard;
+  assign answer_owed = (ans_count_next != {ANS_COUNT_W{1'b0}});
+
+  bbl_mesi_tu_skid #(
+      .WIDTH (TAKEN_W),
+      .BYPASS(1)
+  ) u_taken (
+      .clk    (clk),
+      .rst    (rst),
+      .admit  (answer_owed),
+      .s_valid(s_l2ans_valid),
+      .s_ready(s_l2ans_ready),
+      .s_data ({ans_m_data, s_l2ans_data, s_l2ans_poison, s_l2ans_has_data}),
+      .m_valid(ans_valid),
+      .m_ready(ans_use),
+      .m_data (taken_head),
+      .empty  (ans_empty)
+  );
+
+  assign {ans_discard, ans_type, ans_addr, ans_mask, ans_req, ans_txn, ans_htxn, ans_data,
+          ans_poison, ans_has_data} = taken_head;
+
+  // The answer to a FwdInv that only drops a Shared copy carries nothing, and
+  // the ack has already gone, so it is dropped here
+  assign ans_use = ans_discard || build_free;
+  assign take_ans = ans_valid && !ans_discard && build_free;
   assign take_stage = build_free && !take_ans && stage_valid_reg && !stage_l2_reg &&
       stage_direct_reg;
   assign build_load = take_ans || take_stage;
@@ -486,7 +508,7 @@ module bbl_mesi_tu_fwd #(
     load_home_valid = 1'b0;
     load_home_type  = `BBL_RSP_RVK_O;
     load_home_mask  = MASK_FULL;
-    load_poison     = (take_ans && s_l2ans_has_data) ? s_l2ans_poison : {MASK_W{1'b0}};
+    load_poison     = (take_ans && ans_has_data) ? ans_poison : {MASK_W{1'b0}};
 
     if (!take_ans && stage_ack_reg) begin
       load_home_valid = 1'b1;
@@ -496,14 +518,14 @@ module bbl_mesi_tu_fwd #(
       load_req_valid = 1'b1;
     end else if (load_type == `BBL_FWD_REQ_V) begin
       load_req_valid = 1'b1;
-      if (!take_ans || s_l2ans_has_data) begin
+      if (!take_ans || ans_has_data) begin
         load_req_type = `BBL_RSP_V;
         load_req_data = 1'b1;
       end
     end else begin
       // An owner forward that finds no M copy is a protocol error. Its words
       // are answered poisoned so that the home still retires it.
-      if (take_ans && !s_l2ans_has_data) begin
+      if (take_ans && !ans_has_data) begin
         load_poison = MASK_FULL;
       end
       case (load_type)
@@ -574,8 +596,6 @@ module bbl_mesi_tu_fwd #(
     end
   end
 
-  assign build_free_next = (pend_next == 4'd0) && !wait_data_next;
-
   always @(posedge clk) begin
     if (rst) begin
       pend_reg      <= 4'd0;
@@ -600,7 +620,7 @@ module bbl_mesi_tu_fwd #(
       build_htxn_reg <= take_ans ? ans_htxn : stage_htxn_reg;
       poison_reg     <= load_poison;
       if (take_ans) begin
-        line_reg <= s_l2ans_data;
+        line_reg <= ans_data;
       end
     end else if (wait_data_reg) begin
       line_reg   <= copy_data;
@@ -635,6 +655,6 @@ module bbl_mesi_tu_fwd #(
     end
   end
 
-  assign idle = !fifo_m_valid && !stage_valid_reg && !ans_m_valid && build_free;
+  assign idle = !fifo_m_valid && !stage_valid_reg && !ans_m_valid && ans_empty && build_free;
 
 endmodule

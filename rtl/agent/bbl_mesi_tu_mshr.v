@@ -106,6 +106,7 @@ module bbl_mesi_tu_mshr #(
 
   localparam ADDR_W = `BBL_LINE_ADDR_W;
   localparam MASK_W = `BBL_MASK_W;
+  localparam REQ_W = 2 + ADDR_W + `BBL_LINE_W + MASK_W;
   localparam HALF_WORDS = `BBL_HALF_WORDS;
   localparam DEF_W = `BBL_MSG_W + MASK_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W;
   localparam [MASK_W-1:0] MASK_FULL = {MASK_W{1'b1}};
@@ -126,11 +127,11 @@ module bbl_mesi_tu_mshr #(
   endfunction
 
   // Request stage
-  reg                       req_valid_reg;
-  reg  [               1:0] req_type_reg;
-  reg  [        ADDR_W-1:0] req_addr_reg;
-  reg  [   `BBL_LINE_W-1:0] req_data_reg;
-  reg  [        MASK_W-1:0] req_poison_reg;
+  wire                      req_valid;
+  wire [               1:0] req_type;
+  wire [        ADDR_W-1:0] req_addr;
+  wire [   `BBL_LINE_W-1:0] req_data;
+  wire [        MASK_W-1:0] req_poison;
 
   // Response sink stage
   reg                       sink_valid_reg;
@@ -189,9 +190,7 @@ module bbl_mesi_tu_mshr #(
   wire [         IDX_W-1:0] alloc_idx;
   wire                      req_fire;
   wire                      alloc_fire;
-  wire                      req_take;
-  wire                      req_valid_next;
-  reg                       l2req_ready_reg;
+  wire                      req_empty;
 
   // Sink decode
   wire                      sink_is_data;
@@ -212,62 +211,55 @@ module bbl_mesi_tu_mshr #(
   wire [       STATE_W-1:0] lookup_state;
   wire [        KIND_W-1:0] lookup_kind;
 
-  assign req_is_puts = (req_type_reg == L2_PUTS);
-  assign req_is_putm = (req_type_reg == L2_PUTM);
+  assign req_is_puts = (req_type == L2_PUTS);
+  assign req_is_putm = (req_type == L2_PUTM);
   assign req_hit = |req_match;
   assign any_free = |free;
   assign alloc_idx = lowest(free);
 
   // The PutM copy needs the RAM write port, which the response sink owns.
-  assign m_req_valid = req_valid_reg && !req_hit && !req_is_puts && any_free &&
+  assign m_req_valid = req_valid && !req_hit && !req_is_puts && any_free &&
       !(req_is_putm && sink_valid_reg);
   assign alloc_fire = m_req_valid && m_req_ready;
-  assign req_fire = alloc_fire || (req_valid_reg && req_is_puts && !req_hit && !puts_pending_reg);
-  assign req_take = s_l2req_valid && s_l2req_ready;
-  assign req_valid_next = req_take || (req_valid_reg && !req_fire);
+  assign req_fire = alloc_fire || (req_valid && req_is_puts && !req_hit && !puts_pending_reg);
 
-  // Register the request ready. It is raised only when the request register
-  // will be empty, so one L2 request is taken at most every second cycle.
-  always @(posedge clk) begin
-    if (rst) begin
-      req_valid_reg   <= 1'b0;
-      l2req_ready_reg <= 1'b0;
-    end else begin
-      req_valid_reg   <= req_valid_next;
-      l2req_ready_reg <= !hold_requests && !req_valid_next;
-    end
-  end
-
-  assign s_l2req_ready = l2req_ready_reg;
-
-  always @(posedge clk) begin
-    if (req_take) begin
-      req_type_reg   <= s_l2req_type;
-      req_addr_reg   <= s_l2req_addr;
-      req_data_reg   <= s_l2req_data;
-      req_poison_reg <= s_l2req_poison;
-    end
-  end
+  // Hold L2 requests in a two-entry stage behind the registered ready, so one
+  // request can be taken in every cycle
+  bbl_mesi_tu_skid #(
+      .WIDTH (REQ_W),
+      .BYPASS(0)
+  ) u_req_stage (
+      .clk    (clk),
+      .rst    (rst),
+      .admit  (!hold_requests),
+      .s_valid(s_l2req_valid),
+      .s_ready(s_l2req_ready),
+      .s_data ({s_l2req_type, s_l2req_addr, s_l2req_data, s_l2req_poison}),
+      .m_valid(req_valid),
+      .m_ready(req_fire),
+      .m_data ({req_type, req_addr, req_data, req_poison}),
+      .empty  (req_empty)
+  );
 
   // Build the request flit
   always @* begin
     m_req_flit = {`BBL_REQ_FLIT_W{1'b0}};
-    case (req_type_reg)
+    case (req_type)
       L2_GETS: m_req_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = `BBL_REQ_S;
       L2_GETM: m_req_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = `BBL_REQ_ODATA;
       default: m_req_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB] = `BBL_REQ_WB;
     endcase
     m_req_flit[`BBL_HDR_SRC_MSB:`BBL_HDR_SRC_LSB] = {1'b0, agent_id};
     m_req_flit[`BBL_HDR_DST_MSB:`BBL_HDR_DST_LSB] = {
-      1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, req_addr_reg[`BBL_SLICE_LSB+:`BBL_SLICE_W]
+      1'b1, {(`BBL_NODE_W - 1 - `BBL_SLICE_W) {1'b0}}, req_addr[`BBL_SLICE_LSB+:`BBL_SLICE_W]
     };
-    m_req_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = req_addr_reg;
+    m_req_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB] = req_addr;
     m_req_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB] = MASK_FULL;
     m_req_flit[`BBL_HDR_REQ_MSB:`BBL_HDR_REQ_LSB] = agent_id;
     m_req_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB] = {{(`BBL_TXN_W - IDX_W) {1'b0}}, alloc_idx};
     if (req_is_putm) begin
-      m_req_flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB] = req_data_reg;
-      m_req_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = req_poison_reg;
+      m_req_flit[`BBL_REQ_DATA_MSB:`BBL_REQ_DATA_LSB] = req_data;
+      m_req_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = req_poison;
     end
   end
 
@@ -310,7 +302,7 @@ module bbl_mesi_tu_mshr #(
   // Line buffer
   assign ram_wr_en = (sink_valid_reg && sink_is_data) || (alloc_fire && req_is_putm);
   assign ram_wr_addr = sink_valid_reg ? sink_idx_reg : alloc_idx;
-  assign ram_wr_data = sink_valid_reg ? {sink_data_reg, sink_data_reg} : req_data_reg;
+  assign ram_wr_data = sink_valid_reg ? {sink_data_reg, sink_data_reg} : req_data;
   assign ram_wr_mask = sink_valid_reg ? sink_cover : MASK_FULL;
   assign ram_rd_en = copy_rd_en || (hand_entry && !hand_kind_putm);
   assign ram_rd_addr = copy_rd_en ? copy_rd_idx : hand_idx;
@@ -366,7 +358,7 @@ module bbl_mesi_tu_mshr #(
 
       assign live[entry] = (state_reg != ST_FREE);
       assign free[entry] = (state_reg == ST_FREE);
-      assign req_match[entry] = live[entry] && (addr_reg == req_addr_reg);
+      assign req_match[entry] = live[entry] && (addr_reg == req_addr);
       assign lookup_match[entry] = live[entry] && (addr_reg == lookup_addr);
       assign hand_ready[entry] = ((state_reg == ST_DONE) || (state_reg == ST_WBACK)) &&
           !(copy_held && (copy_held_idx == entry));
@@ -419,7 +411,7 @@ module bbl_mesi_tu_mshr #(
           state_reg <= state_next;
           if (alloc_here) begin
             got_reg       <= {MASK_W{1'b0}};
-            poison_reg    <= req_is_putm ? req_poison_reg : {MASK_W{1'b0}};
+            poison_reg    <= req_is_putm ? req_poison : {MASK_W{1'b0}};
             inv_reg       <= 1'b0;
             owned_reg     <= req_is_putm;
             def_valid_reg <= 1'b0;
@@ -446,8 +438,8 @@ module bbl_mesi_tu_mshr #(
 
       always @(posedge clk) begin
         if (alloc_here) begin
-          kind_reg <= req_is_putm ? KIND_PUTM : (req_type_reg == L2_GETM) ? KIND_GETM : KIND_GETS;
-          addr_reg <= req_addr_reg;
+          kind_reg <= req_is_putm ? KIND_PUTM : (req_type == L2_GETM) ? KIND_GETM : KIND_GETS;
+          addr_reg <= req_addr;
         end
       end
     end
@@ -516,7 +508,7 @@ module bbl_mesi_tu_mshr #(
 
   always @(posedge clk) begin
     if (req_fire && req_is_puts) begin
-      puts_addr_reg <= req_addr_reg;
+      puts_addr_reg <= req_addr;
     end
   end
 
@@ -578,7 +570,7 @@ module bbl_mesi_tu_mshr #(
   assign m_l2rsp_poison = out_poison_reg;
   assign m_l2rsp_inv = out_inv_reg;
 
-  assign empty = !(|live) && !req_valid_reg;
+  assign empty = !(|live) && req_empty;
   assign idle = empty && !puts_pending_reg && !load_pending_reg && !out_valid_reg &&
       !sink_valid_reg;
 

@@ -77,6 +77,7 @@ module tb_mesi_l2
   int              op_percent = 10;
   int              ready_percent = 100;
   int              answer_delay = 3;
+  bit              hold_answers = 0;
 
   // Processor operation run in the cycle that the line's answer or forward is
   // taken, as an L2 does that sends its next request for the line at once
@@ -92,6 +93,8 @@ module tb_mesi_l2
   longint          getm_cycle          [LINES];
   longint          first_accept;
   longint          last_accept;
+  longint          request_takes       [    $];
+  longint          answer_takes        [    $];
   logic     [15:0] last_poison         [LINES];
 
   function automatic string state_name(state_t value);
@@ -128,6 +131,8 @@ module tb_mesi_l2
     requests_sent = 0;
     first_accept  = -1;
     last_accept   = -1;
+    request_takes.delete();
+    answer_takes.delete();
   endfunction
 
   // Check the copy against the value model before touching it. A poisoned
@@ -410,10 +415,14 @@ module tb_mesi_l2
       if (s_l2req_valid && s_l2req_ready) begin
         if (first_accept < 0) first_accept = cycle;
         last_accept = cycle;
+        request_takes.push_back(cycle);
         requests_sent++;
         void'(requests.pop_front());
       end
-      if (s_l2ans_valid && s_l2ans_ready) void'(answers.pop_front());
+      if (s_l2ans_valid && s_l2ans_ready) begin
+        answer_takes.push_back(cycle);
+        void'(answers.pop_front());
+      end
 
       // Issue posted or random processor operations
       if (actions.size() != 0) begin
@@ -432,7 +441,7 @@ module tb_mesi_l2
       end
       m_l2rsp_ready <= chance(ready_percent);
       m_l2fwd_ready <= chance(ready_percent);
-      s_l2ans_valid <= (answers.size() != 0) && (answers[0].due <= cycle);
+      s_l2ans_valid <= !hold_answers && (answers.size() != 0) && (answers[0].due <= cycle);
       if (answers.size() != 0) begin
         s_l2ans_data     <= answers[0].data;
         s_l2ans_poison   <= answers[0].poison;

@@ -296,6 +296,7 @@ module tb_mesi_tu;
     u_l2.op_percent       = 10;
     u_l2.ready_percent    = 100;
     u_l2.answer_delay     = 3;
+    u_l2.hold_answers     = 0;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
     u_home.op_percent     = 4;
@@ -795,6 +796,56 @@ module tb_mesi_tu;
     u_home.auto_service = 1;
   endtask
 
+  // Offer one request for every line, one per cycle, and expect each taken in
+  // the cycle it is offered
+  task automatic request_burst(int kind, string name);
+    longint span;
+    u_l2.request_takes.delete();
+    for (int line = 0; line < LINES; line++) u_l2.post(kind, line);
+    while (u_l2.request_takes.size() < LINES && !abort) tick();
+    if (abort) return;
+    span = u_l2.request_takes[LINES-1] - u_l2.request_takes[0] + 1;
+    $display("[%0d] l2_port_rate: %0d %s requests taken in %0d cycles", cycle, LINES, name, span);
+    expect_true(span == LINES, {"the ", name, " requests were not taken one per cycle"});
+    for (int line = 0; line < LINES; line++) u_l2.wait_stable(line);
+  endtask
+
+  // Hold answers at the L2, then offer them in consecutive cycles
+  task automatic answer_burst(int count);
+    longint span;
+    longint first_three;
+    u_l2.hold_answers = 1;
+    for (int line = 0; line < count; line++) u_home.post(CMD_ACC_READ, ACC_A, line, FULL, 0);
+    while (u_l2.answers.size() < count && !abort) tick();
+    u_l2.answer_takes.delete();
+    u_l2.hold_answers = 0;
+    while (u_l2.answer_takes.size() < count && !abort) tick();
+    if (abort) return;
+    span = u_l2.answer_takes[count-1] - u_l2.answer_takes[0] + 1;
+    first_three = u_l2.answer_takes[2] - u_l2.answer_takes[0] + 1;
+    $display("[%0d] l2_port_rate: %0d answers taken in %0d cycles, the first three in %0d", cycle,
+             count, span, first_three);
+    expect_true(first_three == 3, "the first three answers were not taken in consecutive cycles");
+    wait_expects();
+  endtask
+
+  task automatic case_l2_port_rate();
+    repeat (20) tick();
+    request_burst(ACT_LOAD, "GetS");
+    for (int line = 0; line < LINES; line++) begin
+      expect_true(u_l2.is_shared(line), "a load of the burst did not install its line");
+    end
+    request_burst(ACT_STORE, "GetM");
+    for (int line = 0; line < LINES; line++) begin
+      expect_true(u_l2.is_modified(line), "an upgrade of the burst did not complete");
+    end
+    answer_burst(4);
+    request_burst(ACT_EVICT, "PutM");
+    for (int line = 0; line < LINES; line++) begin
+      expect_true(u_l2.is_invalid(line), "a write-back of the burst did not complete");
+    end
+  endtask
+
   task automatic case_random(int run);
     u_l2.random_ops       = 1;
     u_l2.op_percent       = 12 + 4 * run;
@@ -839,6 +890,7 @@ module tb_mesi_tu;
       13 + RANDOM_RUNS: return "request_after_use_once";
       14 + RANDOM_RUNS: return "request_after_replay";
       15 + RANDOM_RUNS: return "writeback_released";
+      16 + RANDOM_RUNS: return "l2_port_rate";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -867,6 +919,7 @@ module tb_mesi_tu;
       13 + RANDOM_RUNS: case_request_after_use_once();
       14 + RANDOM_RUNS: case_request_after_replay();
       15 + RANDOM_RUNS: case_writeback_released();
+      16 + RANDOM_RUNS: case_l2_port_rate();
       default: case_random(index - 11);
     endcase
     drain();
@@ -889,7 +942,7 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 16 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < 17 + RANDOM_RUNS; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
     end
     $display("%0d passed, %0d failed", passed, failed);
