@@ -1113,9 +1113,11 @@ refused until the install that answers its write-through releases it. A
 write-back copy is written in the cycle its header is queued, and the fetch
 stage reads it at the earliest one cycle later.
 
-Every flit output (``m_req_flit``, ``m_rsp_flit``, ``m_fwd_flit``) comes from
-the send stage register of its queue, which feeds the ``valid`` of the
-credit sender. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered in every
+Every flit output (``m_req_flit``, ``m_rsp_flit``, ``m_fwd_flit``) and its
+``valid`` come from the send stage of its queue, one ``bbl_send_stage`` each.
+A send stage is a valid and a flit register behind a credit sender, which
+spends a credit in the cycle the stage is loaded, so each flit leaves one
+cycle after its credit is spent. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered in every
 cycle of an APB transfer before its last, which APB allows because the
 address is held from the setup phase, so a read returns the value of the
 register one cycle before the transfer ends. ``s_dp_ready``, the forward

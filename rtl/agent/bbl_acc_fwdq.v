@@ -22,7 +22,6 @@ module bbl_acc_fwdq #(
     output wire                        empty
 );
 
-  localparam CREDIT_W = $clog2(CREDITS + 1);
   localparam HALF_POISON_W = `BBL_HALF_WORDS;
 
   wire [ `BBL_REQ_FLIT_W-1:0] head_flit;
@@ -37,15 +36,11 @@ module bbl_acc_fwdq #(
   wire                        half;
   wire                        last;
   reg  [`BBL_HALF_FLIT_W-1:0] flit;
-  reg                         send_valid_reg;
-  reg  [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
   wire                        load;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Link state and readiness are seen only by the checkers
+  // Readiness is seen only by the checkers
   wire                        push_ready;
   wire                        send_ready;
-  wire                        link_up;
-  wire [        CREDIT_W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bbl_ram_fifo #(
@@ -88,40 +83,22 @@ module bbl_acc_fwdq #(
     end
   end
 
-  // Spend the credit when the send stage is loaded, so the port is driven
-  // straight from the stage's flops and each flit leaves one cycle later
-  always @(posedge clk) begin
-    if (rst) begin
-      send_valid_reg <= 1'b0;
-    end else begin
-      send_valid_reg <= load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load) begin
-      send_flit_reg <= flit;
-    end
-  end
-
-  assign m_fwd_valid = send_valid_reg;
-  assign m_fwd_flit  = send_flit_reg;
-
-  bbl_credit_tx #(
-      .POOLS  (1),
+  // Stage the next flit of the head forward
+  bbl_send_stage #(
+      .WIDTH  (`BBL_HALF_FLIT_W),
       .CREDITS(CREDITS)
-  ) link (
+  ) send_stage (
       .clk       (clk),
       .rst       (rst),
       .s_valid   (head_valid),
-      .s_pool    (1'b0),
+      .s_flit    (flit),
       .s_ready   (send_ready),
-      .m_valid   (load),
+      .load      (load),
+      .m_valid   (m_fwd_valid),
+      .m_flit    (m_fwd_flit),
       .m_tx_ready(m_fwd_tx_ready),
       .m_credit  (m_fwd_credit),
-      .m_rx_ready(m_fwd_rx_ready),
-      .link_up   (link_up),
-      .credits   (credits)
+      .m_rx_ready(m_fwd_rx_ready)
   );
 
   assign head_pop = load && last;
@@ -135,6 +112,6 @@ module bbl_acc_fwdq #(
     end
   end
 
-  assign empty = !head_valid && !send_valid_reg;
+  assign empty = !head_valid && !m_fwd_valid;
 
 endmodule

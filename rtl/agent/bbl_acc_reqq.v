@@ -44,7 +44,6 @@ module bbl_acc_reqq #(
   localparam [1:0] FROM_WCB = 2'd1;
   localparam [1:0] FROM_VICTIM = 2'd2;
   localparam HDR_W = `BBL_MSG_W + `BBL_LINE_ADDR_W + `BBL_MASK_W + `BBL_TXN_W + 2 + IDX_W;
-  localparam CREDIT_W = $clog2(CREDITS + 1);
 
   wire    [           HDR_W-1:0] head_hdr;
   wire                           head_valid;
@@ -57,9 +56,10 @@ module bbl_acc_reqq #(
   wire    [           IDX_W-1:0] read_idx;
   wire                           direct_want;
   wire                           load_want;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The load strobe is seen only by the checker
   wire                           load;
-  reg                            send_valid_reg;
-  reg     [ `BBL_REQ_FLIT_W-1:0] send_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire    [      `BBL_MSG_W-1:0] fetch_type;
   wire    [`BBL_LINE_ADDR_W-1:0] fetch_line;
@@ -72,12 +72,8 @@ module bbl_acc_reqq #(
   reg     [     `BBL_MASK_W-1:0] flit_poison;
   reg     [ `BBL_REQ_FLIT_W-1:0] flit;
   reg     [ `BBL_REQ_FLIT_W-1:0] direct_flit;
+  wire    [ `BBL_REQ_FLIT_W-1:0] send_flit;
   wire                           send_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Link state and counts are seen only by the checkers
-  wire                           link_up;
-  wire    [        CREDIT_W-1:0] credits;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   integer                        word;
 
@@ -175,46 +171,27 @@ module bbl_acc_reqq #(
     direct_flit[`BBL_REQ_POISON_MSB:`BBL_REQ_POISON_LSB] = s_poison;
   end
 
-  // Spend the credit when the send stage is loaded, so the port is driven
-  // straight from the stage's flops and each flit leaves one cycle later
+  // Load the send stage from P2 or from the fetch stage, which never offer together
   assign load_want = fetch_valid_reg || direct_want;
+  assign send_flit = direct_want ? direct_flit : flit;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      send_valid_reg <= 1'b0;
-    end else begin
-      send_valid_reg <= load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (direct) begin
-      send_flit_reg <= direct_flit;
-    end else if (fetch_move) begin
-      send_flit_reg <= flit;
-    end
-  end
-
-  assign m_req_valid = send_valid_reg;
-  assign m_req_flit  = send_flit_reg;
-
-  bbl_credit_tx #(
-      .POOLS  (1),
+  bbl_send_stage #(
+      .WIDTH  (`BBL_REQ_FLIT_W),
       .CREDITS(CREDITS)
-  ) link (
+  ) send_stage (
       .clk       (clk),
       .rst       (rst),
       .s_valid   (load_want),
-      .s_pool    (1'b0),
+      .s_flit    (send_flit),
       .s_ready   (send_ready),
-      .m_valid   (load),
+      .load      (load),
+      .m_valid   (m_req_valid),
+      .m_flit    (m_req_flit),
       .m_tx_ready(m_req_tx_ready),
       .m_credit  (m_req_credit),
-      .m_rx_ready(m_req_rx_ready),
-      .link_up   (link_up),
-      .credits   (credits)
+      .m_rx_ready(m_req_rx_ready)
   );
 
-  assign empty = !head_valid && !fetch_valid_reg && !send_valid_reg;
+  assign empty = !head_valid && !fetch_valid_reg && !m_req_valid;
 
 endmodule

@@ -41,7 +41,6 @@ module bbl_acc_rspq #(
 
   localparam MSG_W = 1 + `BBL_MSG_W + `BBL_NODE_W + `BBL_MASK_W + 1;
   localparam JOB_W = 2 * MSG_W + `BBL_LINE_ADDR_W + `BBL_AGENT_W + 2 * `BBL_TXN_W + ROW_W;
-  localparam CREDIT_W = $clog2(CREDITS + 1);
 
   wire    [           JOB_W-1:0] push_data;
   wire    [           JOB_W-1:0] head_data;
@@ -69,16 +68,12 @@ module bbl_acc_rspq #(
   reg     [     `BBL_HALF_W-1:0] payload;
   reg     [ `BBL_HALF_WORDS-1:0] poison;
   reg     [`BBL_HALF_FLIT_W-1:0] flit;
-  reg                            send_valid_reg;
-  reg     [`BBL_HALF_FLIT_W-1:0] send_flit_reg;
   wire                           load_want;
   wire                           load;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Link state, counts and readiness are seen only by the checkers
+  // Readiness is seen only by the checkers
   wire                           job_ready;
   wire                           send_ready;
-  wire                           link_up;
-  wire    [        CREDIT_W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer                        word;
@@ -186,42 +181,24 @@ module bbl_acc_rspq #(
     flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB] = poison;
   end
 
-  // Spend the credit when the send stage is loaded, so the port is driven
-  // straight from the stage's flops and each flit leaves one cycle later
+  // Stage the next flit of the head job
   assign load_want = head_valid && (current != 4'b0000);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      send_valid_reg <= 1'b0;
-    end else begin
-      send_valid_reg <= load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load) begin
-      send_flit_reg <= flit;
-    end
-  end
-
-  assign m_rsp_valid = send_valid_reg;
-  assign m_rsp_flit  = send_flit_reg;
-
-  bbl_credit_tx #(
-      .POOLS  (1),
+  bbl_send_stage #(
+      .WIDTH  (`BBL_HALF_FLIT_W),
       .CREDITS(CREDITS)
-  ) link (
+  ) send_stage (
       .clk       (clk),
       .rst       (rst),
       .s_valid   (load_want),
-      .s_pool    (1'b0),
+      .s_flit    (flit),
       .s_ready   (send_ready),
-      .m_valid   (load),
+      .load      (load),
+      .m_valid   (m_rsp_valid),
+      .m_flit    (m_rsp_flit),
       .m_tx_ready(m_rsp_tx_ready),
       .m_credit  (m_rsp_credit),
-      .m_rx_ready(m_rsp_rx_ready),
-      .link_up   (link_up),
-      .credits   (credits)
+      .m_rx_ready(m_rsp_rx_ready)
   );
 
   assign head_pop = head_valid && ((load && ((needed & ~sent_next) == 4'b0000)) || needed == 4'b0000);
@@ -244,6 +221,6 @@ module bbl_acc_rspq #(
     end
   end
 
-  assign empty = !head_valid && !send_valid_reg;
+  assign empty = !head_valid && !m_rsp_valid;
 
 endmodule

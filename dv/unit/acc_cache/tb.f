@@ -7,6 +7,7 @@ rtl/common/bbl_fifo.v
 rtl/common/bbl_ram_fifo.v
 rtl/common/bbl_credit_tx.v
 rtl/common/bbl_credit_rx.v
+rtl/common/bbl_send_stage.v
 rtl/common/bbl_ram_1r1w.v
 rtl/common/bbl_ram_2r1w.v
 rtl/agent/bbl_acc_regs.v
