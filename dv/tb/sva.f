@@ -26,5 +26,6 @@ dv/sva/bbl_acc_issue_sva.sv
 dv/sva/bbl_acc_lookup_sva.sv
 dv/sva/bbl_acc_wb_sva.sv
 dv/sva/bbl_acc_rspq_sva.sv
+dv/sva/bbl_acc_reqq_sva.sv
 dv/sva/bbl_acc_fwdq_sva.sv
 dv/sva/bbl_acc_flush_sva.sv
