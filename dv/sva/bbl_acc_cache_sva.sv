@@ -124,6 +124,17 @@ module bbl_acc_cache_sva #(
   quiesced_closed :
   assert property (@(posedge clk) disable iff (rst) quiesce_ack |-> !s_fwd_rx_ready && idle);
 
+  // A forward can land up to a cycle after rx_ready falls, so the ack waits
+  // three cycles, until such a forward shows in idle
+  logic [2:0] rx_ready_history_reg;
+
+  always_ff @(posedge clk) begin
+    rx_ready_history_reg <= {rx_ready_history_reg[1:0], s_fwd_rx_ready};
+  end
+
+  quiesce_after_landing :
+  assert property (@(posedge clk) disable iff (rst) quiesce_ack |-> rx_ready_history_reg == 3'b000);
+
   quiesce_stops_datapath :
   assert property (@(posedge clk) disable iff (rst) quiesce_req |-> !s_dp_ready);
 

@@ -373,6 +373,7 @@ module bbl_acc_cache #(
   wire                          fwd_tx_gated;
   reg                           fwd_stop_reg;
   wire                          fwd_stop_next;
+  reg  [                   1:0] fwd_closed_reg;
   reg                           quiesce_ack_reg;
 
   // Responses in and out
@@ -1223,16 +1224,21 @@ module bbl_acc_cache #(
   assign idle = quiet && fwd_empty && rspq_empty && !rsp_valid_reg;
   assign fwd_stop_next = quiesce_req && (fwd_stop_reg || quiet);
 
+  // Hold the ack until rx_ready has been low for three cycles. A forward can
+  // still land in the cycle rx_ready falls and the one after, and it only
+  // shows in idle a cycle after it lands.
   always @(posedge clk) begin
     if (rst) begin
       fwd_stop_reg    <= 1'b0;
       fwd_open_reg    <= 1'b0;
+      fwd_closed_reg  <= 2'b00;
       quiesce_ack_reg <= 1'b0;
       idle_reg        <= 1'b0;
     end else begin
       fwd_stop_reg    <= fwd_stop_next;
       fwd_open_reg    <= !fwd_stop_next;
-      quiesce_ack_reg <= quiesce_req && fwd_stop_reg && idle;
+      fwd_closed_reg  <= {fwd_closed_reg[0], fwd_stop_reg} & {2{fwd_stop_next}};
+      quiesce_ack_reg <= quiesce_req && fwd_closed_reg[1] && idle;
       idle_reg        <= idle;
     end
   end
