@@ -2978,6 +2978,50 @@ module tb_acc_cache #(
     report("forward behind a deferred one", start_errors);
   endtask
 
+  // Quiesce with a forward landing around the fall of rx_ready
+  task automatic test_quiesce_landing();
+    int    start_errors = errors;
+    word_t none                  [16];
+    int    waited;
+    for (int word = 0; word < 16; word++) none[word] = 0;
+    fresh_start(32'h0000_0100);
+    latency_max = 1;
+
+    for (int lead = -5; lead <= 3; lead++) begin
+      longint line = lines[(lead+5)%LINES];
+
+      // Queue the forward lead cycles after quiesce_req rises
+      if (lead < 0) begin
+        void'(forward(`BBL_FWD_INV, line, 16'h00FF, AGENT, none));
+        wait_cycles(-lead);
+        quiesce_req <= 1'b1;
+      end else begin
+        quiesce_req <= 1'b1;
+        wait_cycles(lead);
+        void'(forward(`BBL_FWD_INV, line, 16'h00FF, AGENT, none));
+      end
+
+      // Wait for the ack, then hold the quiesce and watch the link
+      waited = 0;
+      while (!quiesce_ack && waited < WAIT_LIMIT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!quiesce_ack) error($sformatf("lead %0d: no quiesce_ack", lead));
+      for (int step = 0; step < 12; step++) begin
+        if (!quiesce_ack) error($sformatf("lead %0d: quiesce_ack fell while held", lead));
+        if (s_fwd_valid) error($sformatf("lead %0d: forward landed after quiesce_ack", lead));
+        @(negedge clk);
+      end
+
+      // Reopen and let a forward still in the network finish
+      quiesce_req <= 1'b0;
+      wait_records($sformatf("lead %0d: forward around quiesce", lead));
+      wait_cycles(10);
+    end
+    report("forward landing as quiesce closes the link", start_errors);
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
 
@@ -3026,6 +3070,7 @@ module tb_acc_cache #(
     test_random(seed + 4, 32'h0000_E7D3, 1500);
     test_random(seed + 5, 32'h0000_0500, 1500);
     test_deferred_behind();
+    test_quiesce_landing();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
