@@ -1047,8 +1047,16 @@ nacked ReqWTfwd or owner-predicted FwdWTfwd is re-sent to the home as ReqWTfwd
 and, after the same limit, as ReqWT.
 
 An owner forward that covers any word still pending at the agent is deferred
-whole and answered after the agent's own response and any store waiting on
-it. A FwdInv that reaches the translation unit in its write-back window, or
+whole. It is answered as soon as the response has been applied together with
+the operation that the request was sent for, which is the atomic of a
+ReqOdata or the buffered stores of a ReqO in the accelerator cache, and the
+L2's own access once the line has reached the L2 in the translation unit.
+Younger requests of the agent that wait for the same response are not served
+first. They run after the answer and request the words again. Otherwise a
+deferred forward, and the home entry that sent it, could wait behind an
+unbounded stream of the agent's own requests to the line.
+
+A FwdInv that reaches the translation unit in its write-back window, or
 during an upgrade whose ownership request has been ordered before it (a stale
 FwdInv), is acknowledged and changes nothing else.
 
@@ -1139,11 +1147,10 @@ datapath. Once nothing is outstanding (an open write-back still needs its
 FwdWBAck from the forward link) it keeps its forward ``rx_ready`` low, so new
 forwards wait in the NoC, finishes every forward it has accepted, and raises
 ``quiesce_ack``. The ack comes at least three cycles after ``rx_ready``
-falls, so a forward that lands in the two cycles after the fall is finished
-first. After
-reset it acknowledges every FwdInv, including one for a line it does not hold,
-and nacks FwdReqV and FwdWTfwd for words it does not own. Its links come up
-again as described under Links.
+falls, so a forward that lands in the cycle ``rx_ready`` falls or in the
+cycle after is finished first. After reset it acknowledges every FwdInv,
+including one for a line it does not hold, and nacks FwdReqV and FwdWTfwd for
+words it does not own. Its links come up again as described under Links.
 
 Performance figures
 -------------------
