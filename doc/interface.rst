@@ -1048,13 +1048,14 @@ and, after the same limit, as ReqWT.
 
 An owner forward that covers any word still pending at the agent is deferred
 whole. It is answered as soon as the response has been applied together with
-the operation that the request was sent for, which is the atomic of a
-ReqOdata or the buffered stores of a ReqO in the accelerator cache, and the
-L2's own access once the line has reached the L2 in the translation unit.
-Younger requests of the agent that wait for the same response are not served
-first. They run after the answer and request the words again. Otherwise a
-deferred forward, and the home entry that sent it, could wait behind an
-unbounded stream of the agent's own requests to the line.
+the operation that the request was sent for. In the accelerator cache that
+operation is the atomic or load of a ReqOdata or the buffered stores of a
+ReqO. The translation unit replays the forward to the L2 once the line has
+reached the L2. The forward does not wait for younger requests of the agent
+that wait for the same response, and such a request that runs after the
+answer requests the words again. Otherwise a deferred forward, and the home
+entry that sent it, could wait behind an unbounded stream of the agent's own
+requests to the line.
 
 A FwdInv that reaches the translation unit in its write-back window, or
 during an upgrade whose ownership request has been ordered before it (a stale

@@ -1034,6 +1034,13 @@ state change, write-back copy update) from ``bbl_acc_snoop``. In P2
 row, the predicted forward flit and the response job from the rows read in
 P1, and a request header is queued.
 
+A deferred forward is held in ``bbl_acc_fwd`` until its MSHR entry retires
+after the install, which has already run the entry's atomic or merged its
+buffered stores. It then issues as a forward, which the issue stage takes
+ahead of datapath requests. It does not wait for a datapath request that
+waited for the same install, and such a request that issues after the answer
+finds the words gone and requests them again.
+
 An install, a buffer write-out, a flush set visit and an atomic write data or
 make a write-back copy in P2, so the issue stage leaves P1 empty behind each
 of them. A data-array read in P1 therefore never comes with a write, which
