@@ -340,15 +340,19 @@ XINIT_CHECKS := $(addprefix xinit/unit/,$(XINIT_UNIT_RUNS)) $(addprefix xinit/sy
 
 .PHONY: xinit xinit-runs
 
+# Build the two system testbenches one after the other, because each build
+# takes about 3 GB. The runs then find both up to date, since Verilator skips
+# a testbench whose sources and outputs are unchanged.
 xinit:
 	@rm -rf $(XINIT)/logs
 	@date +%s > $(XINIT).start
+	+@$(MAKE) --no-print-directory sys-build || true
+	+@$(MAKE) --no-print-directory opt-sys-build/off || true
 	+@$(MAKE) -k --no-print-directory xinit-runs || true
 	@LOG_DIR=$(XINIT)/logs scripts/summary.sh $(XINIT_CHECKS)
 	@echo "xinit: took $$(( $$(date +%s) - $$(cat $(XINIT).start) )) s"
 
-# Start both system testbench builds first, because every system run waits for
-# one, and keep the system runs ahead of the unit builds, which make 4.4 would
+# Keep the system runs ahead of the unit builds, which make 4.4 would
 # otherwise start first as explicit targets
 .NOTINTERMEDIATE: opt-sys-build/off $(addprefix xinit-sys-,$(XINIT_SYS_RUNS)) \
 	$(addprefix xinit-off-sys-,$(XINIT_OFF_SYS_RUNS))
