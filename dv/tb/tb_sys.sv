@@ -662,6 +662,7 @@ module tb_sys #(
   `include "tb_sys_atomics.svh"
   `include "tb_sys_soak.svh"
   `include "tb_sys_coverage.svh"
+  `include "tb_sys_closure_home.svh"
   `include "tb_sys_probe.svh"
 
 endmodule

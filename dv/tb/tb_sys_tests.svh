@@ -1276,6 +1276,14 @@ initial begin
     "reset_acc_alone": fork test_reset_acc_alone(); join
     "walk_owned_words": fork test_walk_owned_words(); join
     "walk_commands": fork test_walk_commands(); join
+    "wb_miss_victims": fork test_wb_miss_victims(); join
+    "miss_victim_states": fork test_miss_victim_states(); join
+    "walk_owned_held": fork test_walk_owned_held(); join
+    "tag_error_clean_set": fork test_tag_error_clean_set(); join
+    "acc_replay": fork test_acc_replay(); join
+    "odata_half_fatal": fork test_odata_half_fatal(); join
+    "class_code_three": fork test_class_code_three(); join
+    "way_mask_zero": fork test_way_mask_zero(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
