@@ -318,10 +318,18 @@ task automatic test_tag_error_clean_set();
     set_class_ways(1, 16'hFFFF);
     check_injection_used($sformatf("tag of way %0d", way));
     read_count(s, double ? `BBL_SREG_UE_COUNT : `BBL_SREG_CE_COUNT, count_before);
+    foreach (lines[k])
+      check(owned_words(lines[k]) == 0, $sformatf("line %h of the set has owned words", lines[k]));
 
-    // Look the set up again, which finds the flipped tag
+    // Look the set up again, which finds the flipped tag. Misses from six more compute units
+    // to other sets run beside that lookup, so that the operations around it in the pipeline
+    // read clean directory entries too.
     note_used(incoming);
+    add_idle(5, 24);
     load_words(5, incoming, 16'h0001, VAR_WORD);
+    for (int a = 6; a < 12; a++)
+      for (int k = 0; k < 4; k++)
+        load_words(a, make_line(s, 4 * (a - 6) + k, 5960 + round), 16'h0001, VAR_WORD);
     run_round();
     read_count(s, double ? `BBL_SREG_UE_COUNT : `BBL_SREG_CE_COUNT, count_after);
     note($sformatf("%s tag flip in a set of clean lines: %s moved by %0d",
