@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/acc_cache
 +define+BBL_ASAP7_MACROS
 dv/unit/common/fakeregfile_32x46.sv
 dv/unit/common/fakeregfile_64x64.sv

@@ -246,6 +246,10 @@ module tb_acc_cache #(
 
   logic req_freed = 1'b0;
   logic rsp_freed = 1'b0;
+  bit req_credit_hold = 1'b0;
+  bit rsp_credit_hold = 1'b0;
+  int req_owed = 0;
+  int rsp_owed = 0;
   logic fwd_out_freed = 1'b0;
   logic fwd_offer = 1'b0;
   flit_t fwd_offer_flit = '0;
@@ -1250,8 +1254,14 @@ module tb_acc_cache #(
   function automatic void network_step();
     // Answers and requests from the cache
     if (m_rsp_valid) cache_answer(m_rsp_flit);
-    rsp_freed <= m_rsp_valid;
-    req_freed <= m_req_valid;
+
+    // Return each credit at once, or keep it while a test holds the link full
+    if (m_rsp_valid) rsp_owed++;
+    if (m_req_valid) req_owed++;
+    rsp_freed <= !rsp_credit_hold && rsp_owed > 0;
+    req_freed <= !req_credit_hold && req_owed > 0;
+    if (!rsp_credit_hold && rsp_owed > 0) rsp_owed--;
+    if (!req_credit_hold && req_owed > 0) req_owed--;
     fwd_out_freed <= m_fwd_valid;
     if (m_fwd_valid) predicted_forward(m_fwd_flit);
     if (PRED_EN == 0 && m_fwd_tx_ready && !rst) error("forward injection link raised");
@@ -1676,6 +1686,10 @@ module tb_acc_cache #(
     home_hold = 1'b0;
     wback_hold = 1'b0;
     wb_request_hold = 1'b0;
+    req_credit_hold = 1'b0;
+    rsp_credit_hold = 1'b0;
+    req_owed = 0;
+    rsp_owed = 0;
     nack_all = 1'b0;
     nack_percent = 0;
     race_percent = 0;
@@ -2978,6 +2992,8 @@ module tb_acc_cache #(
     report("forward behind a deferred one", start_errors);
   endtask
 
+  `include "tb_acc_cache_closure.svh"
+
   // ---------------------------------------------------------------------
   // Main
 
@@ -3026,6 +3042,12 @@ module tb_acc_cache #(
     test_random(seed + 4, 32'h0000_E7D3, 1500);
     test_random(seed + 5, 32'h0000_0500, 1500);
     test_deferred_behind();
+    test_full_response_queue();
+    test_install_without_victim();
+    test_resend_request_link_full();
+    test_second_write_back();
+    test_nack_count_limit();
+    test_partial_register_writes();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");

@@ -1,0 +1,544 @@
+// Full queues, write-back copies, retry limits and register strobes
+
+// ---------------------------------------------------------------------
+// Internal events counted as evidence
+
+int forward_retried[32];
+int install_rejects = 0;
+int resend_refused = 0;
+
+always @(posedge clk) begin
+  if (!rst) begin
+    // Forward taken into P1 while the cache holds no response credit
+    if (dut.fwd.result_valid && !dut.fwd.result_accept && !dut.fwd.result_defer &&
+          rsp_owed >= `BBL_RSP_CREDITS) begin
+      forward_retried[dut.fwd.cur_type]++;
+    end
+
+    if (dut.mshr.install_reject) install_rejects++;
+
+    // Re-send of refused write-through words while the request link is full
+    if (dut.mshr.resend_result && !dut.mshr.resend_accept &&
+          req_owed >= `BBL_REQ_POOL_CREDITS) begin
+      resend_refused++;
+    end
+  end
+end
+
+function automatic void clear_evidence();
+  foreach (forward_retried[kind]) forward_retried[kind] = 0;
+  install_rejects = 0;
+  resend_refused  = 0;
+endfunction
+
+// Return one held response credit
+task automatic return_response_credit();
+  @(negedge clk);
+  rsp_credit_hold = 1'b0;
+  @(negedge clk);
+  rsp_credit_hold = 1'b1;
+endtask
+
+// Let the held FwdWBAck of every line but one go
+function automatic void release_acks_except(longint keep_line);
+  for (int index = wback_held.size() - 1; index >= 0; index--) begin
+    longint line = longint'(wback_held[index].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]);
+    if (line != keep_line) begin
+      int src = field(wback_held[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+      fwd_q[src].push_back(wback_held[index]);
+      wback_held.delete(index);
+    end
+  end
+endfunction
+
+function automatic void release_all_acks();
+  release_acks_except(-1);
+endfunction
+
+// ---------------------------------------------------------------------
+// Forwards against a full response queue
+
+task automatic test_full_response_queue();
+  int     start_errors = errors;
+  word_t  none                           [16];
+  word_t  values                         [16];
+  longint owned_line = 34'h0_4101;
+  longint pending_line = 34'h0_4202;
+  longint absent_base = 34'h0_4400;
+  int     home = home_node(pending_line);
+  longint since;
+  int     waited = 0;
+  int     answers = 0;
+  for (int word = 0; word < 16; word++) begin
+    none[word]   = 0;
+    values[word] = 0;
+  end
+  fresh_start(32'h0000_0005);
+  clear_evidence();
+
+  // Own the whole line by an owning read
+  load(owned_line, 1);
+  drain("owning read");
+  if (acc_owned_mask(owned_line) != 16'hFFFF) error("owning read did not own the line");
+
+  // Defer two owner forwards behind a held grant
+  hold_rsp[home] = 1'b1;
+  store(pending_line, 0);
+  store(pending_line, 2);
+  fence(2'b10, 2'b00);
+  wait_cycles(40);
+  since = cycle;
+  void'(forward(`BBL_FWD_RVK_O, pending_line, 16'h0001, AGENT, none));
+  void'(forward(`BBL_FWD_REQ_ODATA, pending_line, 16'h0004, 7, none));
+  wait_cycles(40);
+  if (count_answers(`BBL_RSP_RVK_O, since) + count_answers(`BBL_RSP_ODATA, since) != 0) begin
+    error("owner forward answered before the grant");
+  end
+
+  // Hold the response credits and queue invalidations and forwarded writes
+  rsp_credit_hold = 1'b1;
+  since = cycle;
+  for (int index = 0; index < 8; index++) begin
+    void'(forward(`BBL_FWD_INV, absent_base + index, 16'h00FF, AGENT, none));
+  end
+  values[3] = fresh_value();
+  void'(forward(`BBL_FWD_WTFWD, owned_line, 16'h0008, 4, values));
+  void'(forward(`BBL_FWD_INV, absent_base + 8, 16'hFF00, AGENT, none));
+  void'(forward(`BBL_FWD_WTFWD, absent_base + 9, 16'h0001, 5, values));
+  for (int index = 10; index < 13; index++) begin
+    void'(forward(`BBL_FWD_INV, absent_base + index, 16'h0F0F, AGENT, none));
+  end
+  wait_cycles(120);
+  $display("  response credits held: %0d flits sent, %0d answers logged", rsp_owed,
+           answer_log.size());
+
+  // Wake the deferred forwards while the queue is still full
+  hold_rsp[home] = 1'b0;
+  wait_cycles(120);
+
+  // Return one credit at a time, so that each head forward finds the queue full
+  while (active_records() > 0 && waited < 400) begin
+    return_response_credit();
+    wait_cycles(24);
+    waited++;
+  end
+  rsp_credit_hold = 1'b0;
+  wait_records("forwards behind the full response queue");
+  drain("release behind the deferred forwards");
+  answers = count_answers(`BBL_RSP_INV_ACK, since);
+  $display(
+      "  answers after the hold: %0d RspInvAck, %0d RspWT, %0d RspNack, %0d RspRvkO, %0d RspOdata",
+      answers, count_answers(`BBL_RSP_WT, since), count_answers(`BBL_RSP_NACK, since),
+      count_answers(`BBL_RSP_RVK_O, since), count_answers(`BBL_RSP_ODATA, since));
+  if (answers != 12) error($sformatf("%0d RspInvAck for 12 FwdInv", answers));
+  if (count_answers(`BBL_RSP_WT, since) != 1 || count_answers(`BBL_RSP_NACK, since) != 1) begin
+    error("forwarded writes not answered once each");
+  end
+  if (count_answers(`BBL_RSP_RVK_O, since) != 1 || count_answers(`BBL_RSP_ODATA, since) != 1) begin
+    error("deferred owner forwards not answered once each");
+  end
+
+  // Evidence of each full-queue case
+  $display("  FwdInv taken with the response queue full: %0d", forward_retried[`BBL_FWD_INV]);
+  $display("  FwdWTfwd taken with the response queue full: %0d", forward_retried[`BBL_FWD_WTFWD]);
+  $display("  woken FwdRvkO and FwdReqOdata taken with the response queue full: %0d",
+           forward_retried[`BBL_FWD_RVK_O] + forward_retried[`BBL_FWD_REQ_ODATA]);
+  if (forward_retried[`BBL_FWD_INV] == 0) error("no FwdInv met a full response queue");
+  if (forward_retried[`BBL_FWD_WTFWD] == 0) error("no FwdWTfwd met a full response queue");
+  if (forward_retried[`BBL_FWD_RVK_O] + forward_retried[`BBL_FWD_REQ_ODATA] == 0) begin
+    error("no woken forward met a full response queue");
+  end
+
+  // The forwarded write landed in the owned word, the others moved as asked
+  ext_write(word_key(owned_line, 3), values[3]);
+  set_home(word_key(owned_line, 3), values[3]);
+  fence(2'b01, 2'b11);
+  load(owned_line, 3);
+  load(pending_line, 0);
+  load(pending_line, 2);
+  drain("loads after the full queue");
+  report("forwards taken while the response queue is full", start_errors);
+endtask
+
+// ---------------------------------------------------------------------
+// Install into a set with no usable way
+
+task automatic test_install_without_victim();
+  int     start_errors = errors;
+  longint fill_lines            [9];
+  longint pinned_set            [5];
+  longint since;
+  for (int index = 0; index < 9; index++) fill_lines[index] = 34'h0_5000 + 64 * index + 21;
+  for (int index = 0; index < 5; index++) pinned_set[index] = 34'h0_5C00 + 64 * index + 23;
+  fresh_start(32'h0);
+  clear_evidence();
+
+  // Own eight lines of one set; the last four evict owned lines whose acks wait
+  wback_hold = 1'b1;
+  for (int index = 0; index < 8; index++) begin
+    store(fill_lines[index], 0);
+    fence(2'b10, 2'b10);
+  end
+  drain("owned lines");
+  wait_cycles(60);
+  $display("  write-backs waiting for FwdWBAck: %0d", wback_held.size());
+  if (wback_held.size() != 4)
+    error($sformatf("%0d write-backs held, expected 4", wback_held.size()));
+
+  // A read fill then finds every way owned and no free copy
+  since = cycle;
+  load(fill_lines[8], 1);
+  drain("read fill into a set of owned ways");
+  wait_cycles(60);
+  $display("  read fill with every way owned and the copies full: %0d ReqV, %0d ReqWB",
+           count_requests(`BBL_REQ_V, fill_lines[8], since), count_requests(`BBL_REQ_WB, -1, since
+           ));
+  if (count_requests(`BBL_REQ_V, fill_lines[8], since) != 1) error("read miss not sent once");
+  if (count_requests(`BBL_REQ_WB, -1, since) != 0) error("write-back sent with no free copy");
+
+  wback_hold = 1'b0;
+  release_all_acks();
+  wait_cycles(60);
+
+  // An ownership miss is allocated while its set has valid ways, and its
+  // grant is held at the owner. Three atomics upgrade resident lines and a
+  // load reads a missing word of the fourth, all with their answers held, so
+  // every way is pinned when the first grant arrives.
+  store(pinned_set[4], 0);
+  fence(2'b10, 2'b10);
+  for (int index = 1; index < 4; index++) load(pinned_set[index], 1);
+  drain("resident lines");
+  give_to(pinned_set[0], 16'h0001, 5);
+  for (int index = 1; index < 4; index++) give_to(pinned_set[index], 16'h0001, 6);
+  hold_rsp[5] = 1'b1;
+  hold_rsp[6] = 1'b1;
+  amo(pinned_set[0], 0, `BBL_AMO_ADD, 32'd3, 1'b0, 1'b0);
+  wait_cycles(40);
+  since = cycle;
+  for (int index = 1; index < 4; index++)
+    amo(pinned_set[index], 0, `BBL_AMO_ADD, 32'd4, 1'b0, 1'b0);
+  wait_cycles(60);
+  hold_rsp[home_node(pinned_set[4])] = 1'b1;
+  load(pinned_set[4], 1);
+  wait_cycles(100);
+  $display("  upgrades and re-reads held: %0d ReqOdata, %0d ReqV", count_requests(
+           `BBL_REQ_ODATA, -1, since), count_requests(`BBL_REQ_V, -1, since));
+  hold_rsp[5] = 1'b0;
+  wait_cycles(300);
+  $display("  installs rejected with every way pinned: %0d", install_rejects);
+  if (install_rejects == 0) error("no install rejected with every way pinned");
+  hold_rsp[6] = 1'b0;
+  hold_rsp[home_node(pinned_set[4])] = 1'b0;
+  drain("atomics after the upgrades");
+  wait_cycles(60);
+
+  // Every word reads back its last value
+  for (int index = 0; index < 9; index++) load(fill_lines[index], 0);
+  for (int index = 0; index < 5; index++) load(pinned_set[index], 0);
+  drain("reload");
+  report("installs into a set with no usable way", start_errors);
+endtask
+
+// ---------------------------------------------------------------------
+// Re-send of refused write-through words against a full request link
+
+task automatic test_resend_request_link_full();
+  int     start_errors = errors;
+  longint base = 34'h0_6000;
+  longint line_w = 34'h0_6201;
+  longint key = word_key(line_w, 0);
+  longint since;
+  int     waited = 0;
+  // Only ReqWTfwd and FwdWTfwd are refused, and neither exists without prediction
+  if (PRED_EN == 0) begin
+    $display("  no write-through can be refused with PRED_EN 0, so the re-send case is not run");
+    return;
+  end
+  fresh_start(32'h0000_0500);
+  clear_evidence();
+  latency_max = 1;
+
+  // ACC14 owns word 0 of the first buffered line and refuses it once
+  give_to(line_w, 16'h0001, 14);
+  refuse_once[key] = 1'b1;
+  hold_rsp[14] = 1'b1;
+  store(line_w, 0);
+  for (int index = 1; index < 8; index++) store(base + 64 * index, 0);
+  drain("fill the buffer");
+
+  // A ninth line writes out the first, whose refusal is held at ACC14
+  req_credit_hold = 1'b1;
+  since = cycle;
+  store(base + 64 * 8, 0);
+  while (count_requests(
+      `BBL_REQ_WTFWD, line_w, since
+  ) == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(40);
+
+  // Read misses take the remaining credits and fill the request queue
+  for (int index = 0; index < 20; index++) load(base + 64 * (9 + index) + index, 1);
+  waited = 0;
+  while (req_owed < `BBL_REQ_POOL_CREDITS && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(60);
+  $display("  request link full: %0d flits without credit", req_owed);
+  if (req_owed < `BBL_REQ_POOL_CREDITS) error("request link never filled");
+  if (count_requests(`BBL_REQ_WTFWD, line_w, since) != 1) error("first line not written out");
+
+  // The refusal arrives and the re-send finds no place
+  hold_rsp[14] = 1'b0;
+  wait_cycles(120);
+  $display("  re-sends refused while the request link was full: %0d", resend_refused);
+  if (resend_refused == 0) error("no re-send met a full request link");
+  req_credit_hold = 1'b0;
+  drain("traffic behind the re-send");
+  fence(2'b10, 2'b00);
+  drain("release");
+  $display("  ReqWTfwd of the refused line: %0d", count_requests(`BBL_REQ_WTFWD, line_w, since));
+  if (count_requests(`BBL_REQ_WTFWD, line_w, since) != 2) error("refused word not re-sent once");
+  if (xval[key] != acc_latest(key)) error("re-sent word did not reach its owner");
+  report("write-through re-send while the request link is full", start_errors);
+endtask
+
+// ---------------------------------------------------------------------
+// Second write-back of a line whose first copy still waits
+
+task automatic test_second_write_back();
+  int     start_errors = errors;
+  word_t  none                  [16];
+  longint set_lines             [ 6];
+  longint line_a;
+  longint since;
+  longint key;
+  longint start;
+  for (int word = 0; word < 16; word++) none[word] = 0;
+  for (int index = 0; index < 6; index++) set_lines[index] = 34'h0_7000 + 64 * index + 9;
+  line_a = set_lines[0];
+  key = word_key(line_a, 2);
+  fresh_start(32'h0);
+  start = cycle;
+  wback_hold = 1'b1;
+
+  // Ways 0 to 3 fill in order, and the fifth line evicts way 0
+  for (int index = 0; index < 5; index++) begin
+    store(set_lines[index], 2);
+    fence(2'b10, 2'b10);
+    drain("own a line");
+  end
+  wait_cycles(60);
+  if (wback_held.size() != 1 || count_requests(`BBL_REQ_WB, line_a, start) != 1) begin
+    error("first write-back is not of line A");
+  end
+
+  // Own line A again while its first copy waits; its install evicts way 2
+  since = cycle;
+  store(line_a, 2);
+  fence(2'b10, 2'b10);
+  drain("own line A again");
+  wait_cycles(60);
+  release_acks_except(line_a);
+
+  // Use ways 3 and 0, so that the tree names way 2 (line A)
+  load(set_lines[3], 2);
+  drain("use way 3");
+  load(set_lines[4], 2);
+  drain("use way 0");
+
+  // The next owned line writes line A back a second time
+  wb_request_hold = 1'b1;
+  store(set_lines[5], 2);
+  fence(2'b10, 2'b10);
+  drain("own the sixth line");
+  wait_cycles(60);
+  $display("  write-backs of line A: %0d, first still waiting: %0d", count_requests(
+           `BBL_REQ_WB, line_a, start) + (requests.size() > 0 ? 1 : 0), wback_held.size());
+  if (requests.size() != 1 ||
+        int'(requests[0].flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB]) != `BBL_REQ_WB ||
+        longint'(requests[0].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) != line_a) begin
+    error("second write-back is not of line A");
+  end
+
+  // The home still names the cache, so an owner forward takes the newest copy
+  void'(forward(`BBL_FWD_REQ_ODATA, line_a, 16'h0004, 3, none));
+  wait_records("owner forward answered from the newest copy");
+  if (xval[key] != acc_latest(key)) begin
+    error($sformatf("copy answered %08h, latest write %08h", xval[key], acc_latest(key)));
+  end
+
+  // Both write-backs end
+  wb_request_hold = 1'b0;
+  wait_cycles(60);
+  wback_hold = 1'b0;
+  release_all_acks();
+  wait_cycles(60);
+  since = cycle;
+  load(line_a, 2);
+  drain("reload line A");
+  if (count_requests(`BBL_REQ_V, line_a, since) != 1) error("line A still cached");
+  report("second write-back of a line while its first copy waits", start_errors);
+endtask
+
+// ---------------------------------------------------------------------
+// Nack count at the top of the retry limit
+
+task automatic test_nack_count_limit();
+  int     start_errors = errors;
+  longint line = 34'h0_7400;
+  longint key = word_key(line, 3);
+  longint since;
+  int     reads;
+  int     waited = 0;
+  fresh_start(32'h0);
+  apb_write(`BBL_ACC_REG_CTRL, 32'd255);
+  latency_max = 1;
+
+  // An owner that nacks every round, with the highest limit
+  touch(key);
+  owner[key] = 2;
+  xval[key] = home_val[key];
+  nack_all = 1'b1;
+  since = cycle;
+  load(line, 3);
+  drain("read at retry limit 255");
+  reads = count_requests(`BBL_REQ_V, line, since);
+  $display("  nacked rounds before ReqOdata: %0d", reads);
+  if (reads != 255) error($sformatf("%0d ReqV before escalation, expected 255", reads));
+  if (count_requests(`BBL_REQ_ODATA, line, since) != 1) error("no ReqOdata after 255 rounds");
+
+  // A limit lowered below the rounds already nacked escalates at the next round
+  line = 34'h0_7500;
+  key  = word_key(line, 5);
+  touch(key);
+  owner[key] = 3;
+  xval[key] = home_val[key];
+  since = cycle;
+  load(line, 5);
+  while (count_requests(
+      `BBL_REQ_V, line, since
+  ) < 20 && waited < WAIT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  apb_write(`BBL_ACC_REG_CTRL, 32'd8);
+  reads  = count_requests(`BBL_REQ_V, line, since);
+  waited = 0;
+  while (count_requests(
+      `BBL_REQ_ODATA, line, since
+  ) == 0 && count_requests(
+      `BBL_REQ_V, line, since
+  ) < 300 && waited < WAIT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("  ReqV when the limit fell to 8: %0d, ReqV in all: %0d, ReqOdata: %0d", reads,
+           count_requests(`BBL_REQ_V, line, since), count_requests(`BBL_REQ_ODATA, line, since));
+  if (count_requests(
+          `BBL_REQ_ODATA, line, since
+      ) != 1 || count_requests(
+          `BBL_REQ_V, line, since
+      ) > reads + 2) begin
+    error("read not escalated after the limit fell below its nacked rounds");
+  end
+  nack_all = 1'b0;
+  drain("read after the limit fell");
+
+  // Limit 0 escalates at the first re-send
+  apb_write(`BBL_ACC_REG_CTRL, 32'd0);
+  line = 34'h0_7600;
+  key  = word_key(line, 7);
+  touch(key);
+  owner[key] = 3;
+  xval[key] = home_val[key];
+  nack_all = 1'b1;
+  since = cycle;
+  load(line, 7);
+  waited = 0;
+  while (count_requests(
+      `BBL_REQ_ODATA, line, since
+  ) == 0 && count_requests(
+      `BBL_REQ_V, line, since
+  ) < 300 && waited < WAIT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("  limit 0: ReqV %0d, ReqOdata %0d", count_requests(`BBL_REQ_V, line, since),
+           count_requests(`BBL_REQ_ODATA, line, since));
+  if (count_requests(
+          `BBL_REQ_ODATA, line, since
+      ) != 1 || count_requests(
+          `BBL_REQ_V, line, since
+      ) > 1) begin
+    error("read at limit 0 not escalated at its first re-send");
+  end
+  nack_all = 1'b0;
+  drain("read at limit 0");
+  report("nack count at the retry limit", start_errors);
+endtask
+
+// ---------------------------------------------------------------------
+// Byte strobes and unmapped offsets
+
+task automatic check_register(logic [3:0] address, logic [31:0] expect_value, string what);
+  logic [31:0] value;
+  logic        slverr;
+  apb_read(address, value, slverr);
+  if (slverr || value != expect_value) begin
+    error($sformatf("%s: reads %08h (pslverr %0b), expected %08h", what, value, slverr, expect_value
+          ));
+  end
+endtask
+
+task automatic strobe_write(logic [3:0] address, logic [31:0] data, logic [3:0] strobe);
+  apb_pstrb <= strobe;
+  apb_write(address, data);
+  apb_pstrb <= 4'hF;
+endtask
+
+task automatic test_partial_register_writes();
+  int          start_errors = errors;
+  logic [31:0] stored = (PRED_EN != 0) ? 32'h0000_FFFF : 32'h0000_0D0D;
+  logic [31:0] value;
+  logic        slverr;
+  int          unmapped = 0;
+  fresh_start(32'h0);
+
+  // CONFIG takes only the bytes whose strobe is set
+  strobe_write(`BBL_ACC_REG_CONFIG, 32'hFFFF_FFFF, 4'b0001);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_00FF & stored, "CONFIG after byte 0 alone");
+  strobe_write(`BBL_ACC_REG_CONFIG, 32'h0000_A5C3, 4'b0010);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_A5FF & stored, "CONFIG after byte 1 alone");
+  strobe_write(`BBL_ACC_REG_CONFIG, 32'h0000_0000, 4'b1100);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_A5FF & stored, "CONFIG after bytes 2 and 3");
+  strobe_write(`BBL_ACC_REG_CONFIG, 32'h0000_1234, 4'b1101);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_A534 & stored, "CONFIG with byte 1 clear");
+  strobe_write(`BBL_ACC_REG_CONFIG, 32'h0000_5678, 4'b1110);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_5634 & stored, "CONFIG with byte 0 clear");
+
+  // A write of CTRL byte 0 alone starts no flush
+  strobe_write(`BBL_ACC_REG_CTRL, 32'h0000_0310, 4'b0001);
+  check_register(`BBL_ACC_REG_CTRL, 32'h0000_0010, "CTRL after byte 0 alone");
+  apb_write(`BBL_ACC_REG_CTRL, 32'(`BBL_ACC_RETRY_RESET));
+
+  // Offsets that name no register read as zero with pslverr and change nothing
+  for (int offset = 0; offset < 16; offset++) begin
+    if (offset % 4 == 0) continue;
+    apb_read(4'(offset), value, slverr);
+    if (!slverr || value != 0) begin
+      error($sformatf("offset %0h reads %08h with pslverr %0b", offset, value, slverr));
+    end
+    apb_write(4'(offset), 32'hFFFF_FFFF);
+    unmapped++;
+  end
+  $display("  unmapped offsets read and written: %0d", unmapped);
+  check_register(`BBL_ACC_REG_CONFIG, 32'h0000_5634 & stored, "CONFIG after unmapped writes");
+  check_register(`BBL_ACC_REG_CTRL, 32'(`BBL_ACC_RETRY_RESET), "CTRL after unmapped writes");
+  apb_write(`BBL_ACC_REG_CONFIG, 32'h0);
+  load(lines[0], 1);
+  drain("load after the register writes");
+  report("register byte strobes and unmapped offsets", start_errors);
+endtask
