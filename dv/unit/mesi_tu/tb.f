@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/mesi_tu
 +define+BBL_ASAP7_MACROS
 rtl/common/bbl_fifo.v
 rtl/common/bbl_credit_tx.v

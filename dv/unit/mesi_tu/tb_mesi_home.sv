@@ -125,6 +125,7 @@ module tb_mesi_home
   int       fwd_delay = -1;
   int       rsp_delay = -1;
   bit       answer_error = 0;
+  bit       answer_wb_error = 0;
   int       source_delay         [   32];
 
   // Observations
@@ -705,6 +706,26 @@ module tb_mesi_home
         end
       end
       default: begin
+        // A write-back that reached a slice which does not home its line
+        if (answer_wb_error) begin
+          answer_wb_error = 0;
+          rsp_queue.push_back(packet(
+                              `BBL_RSP_ERR,
+                              home_node(
+                                  line
+                              ) ^ 5'd1,
+                              line,
+                              FULL,
+                              DUT_AGENT,
+                              request.txn,
+                              0,
+                              0,
+                              '0,
+                              '0,
+                              rsp_delay
+                              ));
+          return;
+        end
         for (int word = 0; word < WORDS; word++) begin
           if (dut_words[word]) begin
             if (check_poison(

@@ -304,6 +304,7 @@ module tb_mesi_tu;
     u_home.fwd_delay      = -1;
     u_home.rsp_delay      = -1;
     u_home.answer_error   = 0;
+    u_home.answer_wb_error = 0;
     tb_rst  <= 1'b0;
     dut_rst <= 1'b0;
     repeat (4) tick();
@@ -821,6 +822,8 @@ module tb_mesi_tu;
              run, u_home.nacks_seen, u_home.reads_seen, u_home.acks_seen, stalls);
   endtask
 
+  `include "tb_mesi_tu_closure.svh"
+
   function automatic string case_name(int index);
     case (index)
       0: return "fwdinv_in_is";
@@ -839,6 +842,7 @@ module tb_mesi_tu;
       13 + RANDOM_RUNS: return "request_after_use_once";
       14 + RANDOM_RUNS: return "request_after_replay";
       15 + RANDOM_RUNS: return "writeback_released";
+      16 + RANDOM_RUNS: return "writeback_error";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -867,6 +871,7 @@ module tb_mesi_tu;
       13 + RANDOM_RUNS: case_request_after_use_once();
       14 + RANDOM_RUNS: case_request_after_replay();
       15 + RANDOM_RUNS: case_writeback_released();
+      16 + RANDOM_RUNS: case_writeback_error();
       default: case_random(index - 11);
     endcase
     drain();
@@ -889,7 +894,7 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 16 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < 17 + RANDOM_RUNS; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
     end
     $display("%0d passed, %0d failed", passed, failed);
