@@ -3048,6 +3048,7 @@ module tb_acc_cache #(
     test_second_write_back();
     test_nack_count_limit();
     test_partial_register_writes();
+    test_deferred_behind_waiting();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");

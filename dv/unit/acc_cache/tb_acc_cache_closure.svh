@@ -542,3 +542,48 @@ task automatic test_partial_register_writes();
   drain("load after the register writes");
   report("register byte strobes and unmapped offsets", start_errors);
 endtask
+
+// ---------------------------------------------------------------------
+// Deferred forward behind requests that wait for the same install
+
+task automatic test_deferred_behind_waiting();
+  int     start_errors = errors;
+  word_t  none                    [16];
+  longint line = 34'h0_7802;
+  int     home = home_node(line);
+  longint key = word_key(line, 4);
+  longint since;
+  word_t  first_result;
+  for (int word = 0; word < 16; word++) none[word] = 0;
+  fresh_start(32'h0);
+
+  // An atomic's grant is held while a second atomic and a store to the word
+  // wait for its install, and a revoke of the word is deferred
+  hold_rsp[home] = 1'b1;
+  amo(line, 4, `BBL_AMO_ADD, 32'd5, 1'b0, 1'b0);
+  amo(line, 4, `BBL_AMO_ADD, 32'd7, 1'b0, 1'b0);
+  store(line, 4);
+  amo(line, 4, `BBL_AMO_XOR, 32'h0000_0F0F, 1'b0, 1'b0);
+  wait_cycles(40);
+  first_result = acc_hist[key][1];
+  since = cycle;
+  void'(forward(`BBL_FWD_RVK_O, line, 16'h0010, AGENT, none));
+  wait_cycles(40);
+  if (count_answers(`BBL_RSP_RVK_O, since) != 0) error("owner forward answered before the data");
+
+  // The revoke carries at least the first atomic's result
+  hold_rsp[home] = 1'b0;
+  drain("requests behind the install");
+  wait_records("deferred revoke");
+  $display("  deferred revoke answered with %08h, writes %p", home_val[key], acc_hist[key]);
+  if (acc_index[value_key(key, home_val[key])] < 1) begin
+    error($sformatf(
+          "revoke answered %08h, older than the first atomic's %08h", home_val[key], first_result));
+  end
+
+  // Every write lands in order, wherever the word is owned at the end
+  load(line, 4);
+  fence(2'b10, 2'b10);
+  drain("load after the revoke");
+  report("deferred forward behind requests waiting for the install", start_errors);
+endtask
