@@ -482,6 +482,11 @@ COVERAGE_SYS := $(COVERAGE_FIRST) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_SEED
 COVERAGE := $(BUILD)/coverage
 COVERAGE_RUNS := $(addprefix unit/,$(UNITS)) $(addprefix sys/,$(COVERAGE_SYS))
 
+# Toggle coverage slows the longest system tests past the 1,200 s limit of a
+# test run on a loaded machine, so coverage runs get a limit of their own.
+# The cycle watchdog of the testbench is unchanged.
+COVERAGE_TIMEOUT ?= 3600
+
 # Runs keep going past a failing test, and the report then judges every run
 coverage:
 	@rm -rf $(COVERAGE)/data $(COVERAGE)/logs
@@ -501,7 +506,7 @@ cov-unit-build-%:
 # dv/known_failures.txt applies and the logs of make test stay untouched
 cov-unit-%: cov-unit-build-%
 	@mkdir -p $(COVERAGE)/data
-	@LOG_DIR=$(COVERAGE)/logs scripts/run_test.sh unit/$* $(COVERAGE)/unit/$*/Vtb_$* +seed=1 \
+	@LOG_DIR=$(COVERAGE)/logs TEST_TIMEOUT=$(COVERAGE_TIMEOUT) scripts/run_test.sh unit/$* $(COVERAGE)/unit/$*/Vtb_$* +seed=1 \
 	  +verilator+coverage+file+$(COVERAGE)/data/unit_$*.dat
 
 cov-sys-build:
@@ -511,7 +516,7 @@ cov-sys-build:
 cov-sys-%: cov-sys-build
 	@mkdir -p $(COVERAGE)/data
 	@test=$*; seed=$${test##*-}; name=$${test%-*}; \
-	LOG_DIR=$(COVERAGE)/logs scripts/run_test.sh sys/$* $(COVERAGE)/sys/Vtb_sys +test=$$name +seed=$$seed \
+	LOG_DIR=$(COVERAGE)/logs TEST_TIMEOUT=$(COVERAGE_TIMEOUT) scripts/run_test.sh sys/$* $(COVERAGE)/sys/Vtb_sys +test=$$name +seed=$$seed \
 	  +verilator+coverage+file+$(COVERAGE)/data/sys_$*.dat
 
 clean:
