@@ -242,13 +242,14 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
        +95 ps setup slack, and global routing 130,069 um of wire.
    * - ``bbl_ingress``
      - macros on the M4 tracks
-     - +78 ps setup slack after clock tree synthesis, in global routing
+     - +78 ps setup slack after clock tree synthesis, +50 ps and 130,470 um
+       of wire after global routing, in detailed routing
    * - ``bbl_fwd_engine``
      - ``fwd_slot_free`` from a flop
      - 28,854 cells, 6,344 flops, no macros. ``fwd_slot_free`` has +813 ps
        before placement, where it had -278 ps, and the worst path is
-       ``m_fwd_valid`` at +215 ps. +150 ps after global placement, in
-       placement
+       ``m_fwd_valid`` at +215 ps. +148 ps after placement and +117 ps after
+       clock tree synthesis, with no negative slack, in global routing
    * - ``bbl_mem_unit``
      - macros on the row grid
      - 41,168 cells. +12 ps setup slack after clock tree synthesis, in global
@@ -258,7 +259,10 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
      - Misses setup after placement by 143 ps (TNS -6,230 ps) on
        ``victim_data``, which leaves the data array's SECDED correction
        without a flop and settles 1,054 ps after the edge, where 911 ps is
-       due. In clock tree synthesis
+       due. After clock tree synthesis it misses by 503 ps (TNS -5,282 ps) on
+       the path from the input ``s4_data_wmask`` straight to the output
+       ``inject_applied``, with the clock reaching its sinks 549 to 846 ps
+       after the clock port. In global routing
 
 ``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
 units were not reached. On the shared machine a unit of 9,000 cells took about
