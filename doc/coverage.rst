@@ -54,8 +54,13 @@ file               contents
 ``logs/``          one log and verdict per run
 =================  ==========================================================
 
-The time of a whole run is given under "Measured run". The run is not part
-of ``make ci``.
+Coverage runs have a time limit of their own, ``COVERAGE_TIMEOUT`` (3,600 s
+by default), because toggle coverage slows the longest system tests past the
+1,200 s of ``scripts/run_test.sh``. The cycle watchdog of the testbench is
+unchanged. Under "Measured run", ``flush_under_traffic`` took 851 s,
+``quota_flood`` 1,028 s and ``class_share`` 1,924 s, and ``reader_progress``
+had not finished after 3,420 s. A whole run takes longer than the 138 min of
+that run, which did not finish, and it is not part of ``make ci``.
 
 Exclusions
 ----------
@@ -73,136 +78,114 @@ only during elaboration.
 Measured run
 ------------
 
-The figures in this document come from one whole run of ``taskset -c 0-5
-make -j2 JOBS=2 coverage`` on the current RTL and testbench, with a cold
-compiler cache. It took 5,939 s (99 min) of wall time on the shared machine
-at a load average of 18 to 32 on eight cores, of which the system testbench
-build took 2,040 s. It named 70 runs: the nine unit tests at seed 1, the
-first seed of each of the 55 system tests of ``dv/tb/tests.txt``, and
-mixed_soak 103, owner_split, walk_held, walk_fatal, tsb_quota and
-write_escalation from ``dv/tests/cases/coverage_seeds.txt``.
+The figures in this document come from an incomplete run on the current RTL,
+in two parts that share one RTL. The first part, a whole run, was started as ``nice -n 5
+make -j2 JOBS=2 coverage`` with a warm compiler cache, at a load average of 20
+to 45 on eight cores. The system testbench build took 2,547 s and the nine
+unit builds 2,163 s together, in two job slots. After 81 min only
+28 of the 77 runs of that tree had finished (the nine unit tests and 19
+system tests), so make was stopped. The other runs were then started with the
+command of the ``cov-sys-%`` rule and the same build, up to seven at a time,
+and stopped after a further 57 min. 27 of them passed, six were stopped while
+running and 16 were never started. No run failed.
 
-67 runs are counted. Three are not:
+The second part is the tests of ``dv/tb/tb_sys_closure_home.svh`` and the new
+cases of the accelerator cache and translation unit testbenches, which came
+into the tree during the run. They were run in a coverage build of the tree
+that contains them, with ``make -k -j2 JOBS=2 COVERAGE=build/cov_merged`` and
+the targets ``cov-sys-<test>-1`` of the eight new system tests,
+``cov-unit-acc_cache`` and ``cov-unit-mesi_tu``. That took 40 min, of which
+the system testbench build took 1,589 s, and all ten runs passed. The RTL and
+the monitors of ``dv/cov/`` are the same in both trees.
 
-* ``tag_error_one_lookup`` 1 failed as listed in ``dv/known_failures.txt`` and
-  wrote no data.
-* ``reader_progress`` 1 and ``flush_under_traffic`` 1 were stopped by the
-  1,200 s limit of ``scripts/run_test.sh`` and left no data. The target
-  therefore ended with a failure after printing the report.
+The report was made by ``scripts/coverage.sh`` over the 85 runs that ``make
+coverage`` names on the tree with the new tests, taking the unit runs of the
+accelerator cache and the translation unit from the second part. 63 runs are
+counted:
 
-The tests walk_fatal_held, tsb_reserved and walk_flush_fatal were added
-after this run started and are not counted. They were run alone in a coverage build of the same tree (below).
+* the nine unit tests (two of them from the second part),
+* 46 system tests at their first listed seed from the first part,
+* the eight new system tests.
 
-=============================  ====================  =======================
-unit                           line and branch       toggle
-=============================  ====================  =======================
-acc_cache                      97.1% (643 of 662)    98.1% (28,653 of 29,212)
-common                         100% (74 of 74)       95.9% (15,784 of 16,456)
-datapath                       100% (137 of 137)     99.9% (10,527 of 10,540)
-fwd_engine                     100% (45 of 45)       99.3% (3,018 of 3,038)
-mem_unit                       100% (152 of 152)     97.1% (10,848 of 11,168)
-mesi_tu                        99.1% (219 of 221)    98.9% (6,826 of 6,902)
-regs                           100% (155 of 155)     93.6% (11,894 of 12,706)
-slice                          98.0% (489 of 499)    97.2% (27,618 of 28,414)
-tsb                            100% (108 of 108)     99.0% (18,492 of 18,670)
-other (``bbl_llc.v``)          no line points        82.8% (3,327 of 4,020)
-all                            98.5% (2,022 of       97.1% (136,987 of
-                               2,053)                141,126)
-=============================  ====================  =======================
+These 22 runs are not counted:
+
+* stopped while running: ``error_tag_fatal``, ``scrub_race``,
+  ``counters``, ``poison_mesi``, ``drf_atomics`` and ``reader_progress``
+  (this one had run 3,420 s of its 3,600 s limit),
+* never started: ``tag_error_count``, ``tag_error_one_lookup``,
+  ``mixed_soak`` 101, ``reset_llc_traffic``, ``reset_acc_alone``,
+  ``walk_owned_words``, ``walk_commands``, ``walk_flush_fatal``, and the
+  eight rows of ``dv/tests/cases/coverage_seeds.txt`` (``mixed_soak`` 103,
+  ``owner_split``, ``walk_held``, ``walk_fatal``, ``tsb_quota``,
+  ``write_escalation``, ``walk_fatal_held``, ``tsb_reserved``).
+
+The report lists them as not included and therefore fails, and the bins that
+only they reach are not hit here (see "Bins not hit").
+
+The table gives the line and branch figures of the first part alone and of
+all counted runs, and the toggle figures of all counted runs.
+
+=====================  =====================  =====================  ========================
+unit                   line and branch,       line and branch,       toggle, all counted
+                       first part             all counted
+=====================  =====================  =====================  ========================
+acc_cache              96.9% (692 of 714)     99.4% (710 of 714)     98.3% (33,241 of 33,814)
+common                 100% (82 of 82)        100% (82 of 82)        92.2% (20,420 of 22,150)
+datapath               100% (137 of 137)      100% (137 of 137)      99.9% (10,527 of 10,540)
+fwd_engine             100% (45 of 45)        100% (45 of 45)        99.3% (3,018 of 3,038)
+mem_unit               100% (160 of 160)      100% (160 of 160)      97.3% (11,478 of 11,798)
+mesi_tu                99.6% (232 of 233)     100% (233 of 233)      99.3% (6,898 of 6,948)
+regs                   100% (161 of 161)      100% (161 of 161)      93.3% (11,920 of 12,778)
+slice                  98.8% (500 of 506)     99.6% (504 of 506)     96.9% (27,079 of 27,936)
+tsb                    100% (108 of 108)      100% (108 of 108)      99.1% (18,689 of 18,862)
+other (``bbl_llc.v``)  no line points         no line points         80.4% (3,233 of 4,020)
+all                    98.6% (2,117 of        99.7% (2,140 of        96.5% (146,503 of
+                       2,146)                 2,146)                 151,884)
+=====================  =====================  =====================  ========================
 
 The table leaves out 12 line and branch points through
 ``dv/coverage_exclusions.tsv``. All 7 cover properties were hit (two in
-common, four in mem_unit, one in slice), and 449 of the 523 covergroup bins.
+common, four in mem_unit, one in slice). Of the 523 covergroup bins, the
+first part hit 417 and all counted runs 425.
 
 Lines and branches not reached
 ------------------------------
 
-These are the 31 line and branch points that no run reached in the measured
-run below. The line numbers are those of the RTL of that run. "Reachable"
-means that a legal stimulus can produce the case and a test is missing.
+These are the line and branch points that no counted run reached. The line
+numbers are those of the current RTL. "Reachable" means that a legal stimulus
+can produce the case and a test is missing.
 
-acc_cache
-~~~~~~~~~
+=============================  ==============  ==========  ====================================================
+file and line                  point           reachable   case
+=============================  ==============  ==========  ====================================================
+``bbl_acc_fwd.v:220``          ``if``          yes         A woken deferred forward that is deferred again,
+                                                           because the words it needs are pending on a
+                                                           further miss. The unit test now reaches the
+                                                           ``else`` arm (woken, then neither taken nor
+                                                           deferred).
+``bbl_acc_mshr.v:426``         ``else``        yes         The nack count of one miss entry saturating at 255.
+                                                           It needs an entry that is refused 255 times without
+                                                           escalating, which no test drives.
+``bbl_acc_snoop.v:109``        ``else``        no          A FwdWBAck whose transaction number names no
+                                                           write-back slot. The home only echoes numbers that
+                                                           the cache sent, so this is a defensive check.
+``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
+                                                           this is a defensive default.
+``bbl_protocol.v:338``         ``elsif``       yes         An atomic to a fatal line. ``walk_fatal`` sends
+                                                           atomics to fatal lines and was not counted.
+``bbl_protocol.v:343``         ``?`` then      yes         A ReqO to a fatal line. ``odata_half_fatal``
+                                                           sends ReqOdata there, and no test sends ReqO.
+=============================  ==============  ==========  ====================================================
 
-=========================  ===========  ==========  ==========================================================
-file and line              point        reachable   case
-=========================  ===========  ==========  ==========================================================
-``bbl_acc_fwd.v:220``      both arms    yes         A deferred forward that is woken and then neither
-                                                    taken nor deferred again. Every woken forward was
-                                                    taken at once.
-``bbl_acc_lookup.v:753``   both arms    yes         An install that finds no usable victim, or an owned
-                                                    victim while the write-back buffer has no room.
-``bbl_acc_lookup.v:759``   ``if``       yes         The rejected install that follows from the case above.
-                                                    The tests never fill every way of a set with pinned
-                                                    or owned lines at once.
-``bbl_acc_mshr.v:387``     ``if``       yes         The back-off timer after a rejected install. Reached
-``bbl_acc_mshr.v:389``     both arms    yes         with the rejected install above.
-``bbl_acc_mshr.v:446``     ``if``       yes         Recording a rejected install, as above.
-``bbl_acc_mshr.v:406``     ``else``     yes         The nack count of one entry saturating at 255. It
-                                                    needs an entry that is refused 255 times without
-                                                    escalating, which no test drives.
-``bbl_acc_lookup.v:857``   ``else``     yes         A re-send of refused write-through words while the
-                                                    request link is full.
-``bbl_acc_lookup.v:901``   ``else``     yes         A FwdInv taken while the response queue is full.
-``bbl_acc_lookup.v:987``   ``else``     yes         A FwdWTfwd taken while the response queue is full.
-``bbl_acc_lookup.v:911``   ``else``     no          A FwdWBAck whose transaction number names no
-                                                    write-back slot. The home only echoes numbers that
-                                                    the cache sent, so this is a defensive check.
-``bbl_acc_lookup.v:1002``  ``default``  no          A forward of an unknown type. The home sends none, so
-                                                    this is a defensive default.
-``bbl_acc_regs.v:86``      ``else``     yes         A ``CONFIG`` write with byte 0 or byte 1 of
-``bbl_acc_regs.v:89``      ``else``     yes         ``pstrb`` clear. No test writes ``CONFIG`` in part.
-``bbl_acc_regs.v:108``     ``else``     yes         An APB read of an offset that names no register of the
-                                                    accelerator cache. No test reads one.
-``bbl_acc_wb.v:111``       ``if``       yes         A second write-back of a line allocated while an older
-                                                    copy of the same line still waits for its FwdWBAck.
-=========================  ===========  ==========  ==========================================================
-
-No test fills the response queue of an accelerator cache while forwards keep
-arriving, which the three full-queue cases above need.
-
-mesi_tu
-~~~~~~~
-
-===========================  ========  ==========  ========================================================
-file and line                point     reachable   case
-===========================  ========  ==========  ========================================================
-``bbl_mesi_tu_mshr.v:387``   ``if``    yes         A write-back answered with RspErr. The system NoC model
-                                                   can misroute one write-back (``knob_misroute_wb``), but
-                                                   ``reset_agents`` uses it on accelerator 13 only.
-``bbl_mesi_tu_fwd.v:469``    ``if``    no          An owner forward that finds no M copy in the L2. This is
-                                                   a protocol error that a correct home never causes, and
-                                                   the words are answered poisoned so that the home can
-                                                   still retire the request.
-===========================  ========  ==========  ========================================================
-
-slice
-~~~~~
-
-==============================  ==============  ==========  ===================================================
-file and line                   point           reachable   case
-==============================  ==============  ==========  ===================================================
-``bbl_ingress.v:213``           ``?`` then      yes         A request from an agent whose ``CLASS_MAP`` code is
-                                                            3, which ingress treats as ACC. The registers test
-                                                            writes code 3 but sends no request under it.
-``bbl_dir_way_choice.v:84``     ``?`` then      yes         A fill under a way mask of zero, which acts as all
-                                                            ones. No test fills while a mask is zero.
-``bbl_protocol.v:342``          ``?`` else      yes         A ReqOdata to a fatal line. Every other request
-                                                            type reached a fatal line.
-``bbl_protocol.v:289``          ``else``        unclear     The last pass of a walked line that no longer hits.
-                                                            A way held by a TSB entry is never a victim, and
-                                                            the walk holds an entry on the line between its
-                                                            passes, so this arm is expected to be unreachable.
-                                                            It has not been proved.
-``bbl_tag_array.v:71`` to 80    six points      no          The constant function ``data_position``, whose
-                                                            statements run only during elaboration. The tag
-                                                            array now uses ``bbl_secded_correct``, and
-                                                            ``dv/coverage_exclusions.tsv`` lists the
-                                                            function there.
-==============================  ==============  ==========  ===================================================
-
-Every line and branch of common, datapath, fwd_engine, mem_unit, regs and tsb
-was reached. ``bbl_llc.v`` has toggle points only.
+``way_mask_zero`` reaches the fill under a way mask of zero
+(``bbl_dir_way_choice.v:84``), and the first part already reached the request
+under ``CLASS_MAP`` code 3 in ``bbl_ingress.v``. ``odata_half_fatal`` reaches
+the ReqOdata to a fatal line at ``bbl_protocol.v:341``. The new unit cases of
+the accelerator cache reach the rejected install and its back-off, the full
+request link, the response queue under FwdInv and FwdWTfwd, the
+partial ``CONFIG`` writes, the read of an unused APB offset and the second
+write-back copy of a line. The new case of the translation unit reaches the
+write-back answered with RspErr (``bbl_mesi_tu_mshr.v:393``).
 
 Functional coverage
 -------------------
@@ -380,43 +363,69 @@ Bins not hit
 These are the bins of the measured run above. "Reachable" means that a legal
 stimulus can produce the bin and a test is missing.
 
-==========================  ========  =====
-covergroup                  bins hit  total
-==========================  ========  =====
-``cg_acc_escalation``              2      2
-``cg_acc_op``                     27     27
-``cg_acc_predict``                11     11
-``cg_acc_wcb``                    15     17
-``cg_errors``                     17     19
-``cg_home_amo``                   49     49
-``cg_home_fwd``                   33     35
-``cg_home_lookup``                67     78
-``cg_home_mask``                  38     44
-``cg_home_owner``                 51     53
-``cg_home_retry``                 21     23
-``cg_home_walk``                  24     29
-``cg_mesi_fwd``                   42     53
-``cg_mesi_l2``                    11     39
-``cg_tsb_quota``                  38     41
-``cg_tsb_wake``                    3      3
-all                              449    523
-==========================  ========  =====
+==========================  ===========  ===========  =====
+covergroup                  first part   all counted  total
+==========================  ===========  ===========  =====
+``cg_acc_escalation``                 2            2      2
+``cg_acc_op``                        27           27     27
+``cg_acc_predict``                   11           11     11
+``cg_acc_wcb``                       15           15     17
+``cg_errors``                        15           15     19
+``cg_home_amo``                      49           49     49
+``cg_home_fwd``                      29           29     35
+``cg_home_lookup``                   60           64     78
+``cg_home_mask``                     35           36     44
+``cg_home_owner``                    50           50     53
+``cg_home_retry``                    20           21     23
+``cg_home_walk``                     16           18     29
+``cg_mesi_fwd``                      42           42     53
+``cg_mesi_l2``                       11           11     39
+``cg_tsb_quota``                     32           32     41
+``cg_tsb_wake``                       3            3      3
+all                                 417          425    523
+==========================  ===========  ===========  =====
 
-Four bins that the earlier measurements hit were not hit in this run:
-``req_wb_x_owned_x_miss`` of ``cg_home_lookup``, ``req_odata_x_one_half`` of
-``cg_home_mask``, and ``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held``
-of ``cg_home_walk``. They are listed below. The two runs that timed out may
-have reached them, which has not been checked.
+The new system tests hit eight bins that the first part missed:
+``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
+``req_wb_x_owned_x_miss`` and ``req_wtfwd_x_valid_x_miss`` of
+``cg_home_lookup`` (``wb_miss_victims`` and ``miss_victim_states``),
+``req_odata_x_one_half`` of ``cg_home_mask`` (``odata_half_fatal``),
+``replay_x_acc`` of ``cg_home_retry`` (``acc_replay``), and
+``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held`` of
+``cg_home_walk`` (``walk_owned_held``). ``req_o_x_shared_x_miss`` was already
+hit in the first part. ``tag_error_clean_set`` passes but does not hit the two
+``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` that it aims at.
 
-The tests added after the run were run alone with ``taskset -c 0-5 make -j2
-JOBS=2 COVERAGE=build/cov_extra cov-sys-walk_fatal_held-1
-cov-sys-tsb_reserved-1 cov-sys-walk_flush_fatal-1``, which took 2,484 s, most
-of it the build. walk_fatal_held (58 s) and tsb_reserved (50 s) pass, and
-their data hit ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held`` and
-the three ``cg_tsb_quota.x_busy_*.reserved_x_open`` bins. walk_flush_fatal
-failed in that build, because a flush dropped a line that turned fatal while
-the walk waited. The design now keeps such a line, and the test runs in
-``make test``. These four bins are not counted in the table above.
+98 bins are not hit. 67 of them are explained in the tables below. The other
+31 were hit by the earlier whole run on older RTL and are left without a
+reason here, so the report lists them and fails. The runs not counted include
+the tests aimed at these cases: forwards to two or more owners
+(``owner_split``), walks over held, clean, dirty and fatal lines
+(``walk_held``, ``walk_fatal``, ``walk_commands``, ``walk_owned_words``), the
+quota crosses (``tsb_quota``) and directory errors (``error_tag_fatal``,
+``scrub_race``). Which
+uncounted run reaches each of them has not been checked here. These are the
+31:
+
+* ``cg_errors``: ``directory_x_correctable_x_no_owned_words``,
+  ``directory_x_uncorrectable_x_no_owned_words``
+* ``cg_home_fwd``: ``fwd_req_o_x_several``, ``fwd_req_o_x_two``,
+  ``fwd_wtfwd_x_several``, ``fwd_wtfwd_x_two``
+* ``cg_home_lookup``: ``req_wtdata_x_owned_x_miss``,
+  ``req_wtdata_x_shared_x_miss``, ``req_wtdata_x_valid_x_miss``,
+  ``req_wtfwd_x_owned_x_miss``, ``req_wtfwd_x_shared_x_hit``,
+  ``req_wtfwd_x_shared_x_miss``
+* ``cg_home_mask``: ``req_wt_x_whole_line``, ``req_wtfwd_x_both_halves``,
+  ``req_wtfwd_x_whole_line``
+* ``cg_home_owner``: ``req_wtfwd_x_requester``
+* ``cg_home_retry``: ``set_wait_x_cpu``
+* ``cg_home_walk``: ``cp_line.fatal``, ``flush_x_clean_x_free``,
+  ``flush_x_clean_x_held``, ``flush_x_dirty_x_held``,
+  ``invalidate_x_clean_x_held``, ``invalidate_x_dirty_x_held``,
+  ``invalidate_x_fatal_x_free``, ``invalidate_x_shared_x_held``
+* ``cg_tsb_quota``: ``empty_x_reached`` and ``low_x_reached`` of ACC,
+  ``empty_x_reached``, ``low_x_reached`` and ``mid_x_reached`` of CPU, and
+  ``empty_x_reached`` of CU
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -454,8 +463,9 @@ cg_errors
      - yes
      - A tag error where the directory entry read in S1 names no owned word.
        That entry is the one of the way the lookup read, which need not be
-       the line with the error, and in every tag error of the tests it named
-       owned words.
+       the line with the error. ``tag_error_clean_set`` fills a set with
+       lines that no agent owns before the tag errors and passes, but it
+       does not hit these bins, and why has not been found.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -486,24 +496,6 @@ cg_home_lookup
      - no
      - A hit reads a directory entry in Valid, Shared or Owned, so ``none``
        goes only with a miss.
-   * - ``cg_home_lookup.x_type_state_hit.req_o_x_shared_x_miss``
-     - yes
-     - A ReqO that misses and evicts a Shared line. No test fills a set with
-       Shared lines before an accelerator's ReqO misses in it.
-   * - ``cg_home_lookup.x_type_state_hit.req_wb_x_none_x_miss``,
-       ``cg_home_lookup.x_type_state_hit.req_wb_x_shared_x_miss``
-     - yes
-     - A ReqWB that misses, which needs the line to leave the LLC while its
-       owner's write-back is on the way. Only the owned victim case occurred.
-   * - ``cg_home_lookup.x_type_state_hit.req_wtfwd_x_valid_x_miss``
-     - yes
-     - A miss of this type whose victim way holds a line in this state. No
-       test fills the set before this request type misses in it.
-
-   * - ``cg_home_lookup.x_type_state_hit.req_wb_x_owned_x_miss``
-     - yes
-     - A ReqWB that misses while its victim way holds an Owned line. The
-       earlier measurements hit it, but no run counted here did.
 
 cg_home_mask
 ^^^^^^^^^^^^
@@ -527,11 +519,6 @@ cg_home_mask
      - no
      - A ReqWTdata covers one word or an aligned pair, which is one half. Any
        other mask is illegal and is not sampled.
-
-   * - ``cg_home_mask.x_type_shape.req_odata_x_one_half``
-     - yes
-     - A ReqOdata for two to eight words of one half. The earlier
-       measurements hit it, but no run counted here did.
 
 cg_home_owner
 ^^^^^^^^^^^^^
@@ -567,11 +554,6 @@ cg_home_retry
      - no
      - An escalation is defined as a ReqOdata from an ACC-class agent or a
        ReqS from a CU-class agent.
-   * - ``cg_home_retry.x_event_class.replay_x_acc``
-     - yes
-     - A replay after a corrected tag or directory entry of an accelerator
-       request. The error tests look up the injected lines from CPU clusters
-       and compute units.
 
 cg_home_walk
 ^^^^^^^^^^^^
@@ -601,14 +583,8 @@ cg_home_walk
        write that waits for an ack held in the NoC. The write corrects a
        single flip in the entry and writes the entry back, and that write
        takes a double flip, so the walk reads the entry as uncorrectable
-       and its replay finds the line fatal and held. The test was added
-       after the measured run.
-
-   * - ``cg_home_walk.x_op_line_held.flush_x_owned_x_held``,
-       ``cg_home_walk.x_op_line_held.invalidate_x_owned_x_held``
-     - yes
-     - A walk pass over an Owned line that a TSB entry holds. The earlier
-       measurements hit both, but no run counted here did.
+       and its replay finds the line fatal and held. The run of
+       ``walk_fatal_held`` was not counted here.
 
 cg_mesi_fwd
 ^^^^^^^^^^^
@@ -740,5 +716,5 @@ cg_tsb_quota
        takes its second entry at that moment. Every quota is 28 and a
        write to a Shared line waits for an ack held in the NoC with 27
        requests behind it, and a FLUSH walk over two Shared lines, whose
-       acks are held too, takes two entries. The test was added after the
-       measured run.
+       acks are held too, takes two entries. The run of ``tsb_reserved`` was
+       not counted here.
