@@ -163,9 +163,12 @@ file and line                  point           reachable   case
                                                            further miss. The unit test now reaches the
                                                            ``else`` arm (woken, then neither taken nor
                                                            deferred).
-``bbl_acc_mshr.v:426``         ``else``        yes         The nack count of one miss entry saturating at 255.
-                                                           It needs an entry that is refused 255 times without
-                                                           escalating, which no test drives.
+``bbl_acc_mshr.v:426``         ``else``        no          The nack count of one miss entry saturating at 255.
+                                                           The retry limit is eight bits and the entry
+                                                           escalates at its limit-th nacked round, and an
+                                                           escalated ReqOdata or ReqWT is never nacked, so no
+                                                           entry takes a 256th nack. ``test_nack_count_limit``
+                                                           runs the limit of 255 to its escalation.
 ``bbl_acc_snoop.v:109``        ``else``        no          A FwdWBAck whose transaction number names no
                                                            write-back slot. The home only echoes numbers that
                                                            the cache sent, so this is a defensive check.
@@ -178,8 +181,12 @@ file and line                  point           reachable   case
 =============================  ==============  ==========  ====================================================
 
 ``way_mask_zero`` reaches the fill under a way mask of zero
-(``bbl_dir_way_choice.v:84``), and the first part already reached the request
-under ``CLASS_MAP`` code 3 in ``bbl_ingress.v``. ``odata_half_fatal`` reaches
+(``bbl_dir_way_choice.v:84``). The arm of ``bbl_ingress.v`` that maps an agent
+class code of 3 to ACC counts as reached, but its one count per run comes from
+the random state before the first reset. The register block already stores a
+written code of 3 as ACC, so ingress never sees 3 and the arm is a defensive
+check. ``class_code_three`` moves two agents to code 3 and checks that their
+requests count as ACC. ``odata_half_fatal`` reaches
 the ReqOdata to a fatal line at ``bbl_protocol.v:341``. The new unit cases of
 the accelerator cache reach the rejected install and its back-off, the full
 request link, the response queue under FwdInv and FwdWTfwd, the
@@ -465,7 +472,13 @@ cg_errors
        That entry is the one of the way the lookup read, which need not be
        the line with the error. ``tag_error_clean_set`` fills a set with
        lines that no agent owns before the tag errors and passes, but it
-       does not hit these bins, and why has not been found.
+       does not hit these bins. The monitor is the likely cause. Its delay
+       registers and the error pulses are sampled before the first reset,
+       so every run counts about 21 error samples without any error, and
+       it reads the directory entry of S3 one cycle after the operation
+       that found a tag error has left S3. The monitor
+       (``dv/cov/bbl_cov_errors.sv``) has not been changed, so the
+       ``cg_errors`` figures count these false samples.
 
 cg_home_fwd
 ^^^^^^^^^^^
