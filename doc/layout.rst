@@ -262,7 +262,8 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
        due. After clock tree synthesis it misses by 503 ps (TNS -5,282 ps) on
        the path from the input ``s4_data_wmask`` straight to the output
        ``inject_applied``, with the clock reaching its sinks 549 to 846 ps
-       after the clock port. In global routing
+       after the clock port. The run was stopped in global routing, because
+       these paths need registers in the RTL
 
 ``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
 units were not reached. On the shared machine a unit of 9,000 cells took about

@@ -35,7 +35,7 @@ netlist checks that a release needs (see Known issues).
 | Four slices, 512 KiB and 16 ways each, 64-byte lines, line interleave on address bits 7:6 | built |
 | Home protocol for ReqV, ReqS, ReqWT, ReqO, ReqOdata and ReqWB, hit and miss, in every line state | built |
 | Ingress with three class credit pools, legality checks, per-link class queues, a weighted deficit arbiter that charges grants beyond the deficit as debt and gives them to the class with the least debt, per-class TSB quotas and S0 reservations | built |
-| Directory pipeline S0 to S7 with SECDED tags and directory, same-set hazard hold, NRU victims within class way masks | built |
+| Directory pipeline S0 to S7 with SECDED tags and directory, same-set hazard hold, NRU victims within class way masks; the directory set is read as one row at an address from a flop and the way is picked after the read | built |
 | 32-entry TSB with per-line and per-set waiters, age-ordered wakeup through a registered wake pick, exact ack counting and a response sink that never stalls | built |
 | Forward engine: FwdInv multicast, owner forwards split by owner, FwdRvkO, FwdWBAck | built |
 | Data path with SECDED (39,32) words, per-word poison, two response links | built |
@@ -44,7 +44,7 @@ netlist checks that a release needs (see Known issues).
 | Error injection into the tag, directory and data arrays of each slice (`ERR_INJECT`) | built |
 | Per-class counters of lookups, hits, misses, forwards, retries and errors, with freeze and clear | built |
 | Maintenance registers (`MAINT_*`) and a walker per slice that flushes or invalidates a line range under traffic | built |
-| `bbl_mesi_tu`: MESI translation with the Invalid-to-Shared fix, deferred owner forwards, write-back window, quiesce, poison in both directions | built |
+| `bbl_mesi_tu`: MESI translation with the Invalid-to-Shared fix, deferred owner forwards, write-back window, quiesce, poison in both directions, an L2 port that takes one request and one answer per cycle | built |
 | `bbl_acc_cache`: word-owning cache with write-coalescing buffer, epoch self-invalidation with background sweep, retry escalation, configuration word | built |
 | `bbl_acc_cache`: owner prediction from the configuration word (FwdReqV and FwdWTfwd on the forward injection link), ReqWTfwd with re-send and escalation to ReqWT, `CTRL.FLUSH`, write errors in `STATUS.WRITE_ERROR` and on the next fence | built |
 | Home atomics (ReqWTdata) on a word or an aligned pair through a two-stage ALU, ReqWTfwd with FwdWTfwd to accelerator owners | built |
@@ -231,6 +231,7 @@ were not repeated on the final one.
 | Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 29 at 1:14:1 (ACC; CPU 22), 16 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
 | CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 76 (1.36x); under a miss flood 63 (1.12x) | 4x | `make test-sys` (`quota_flood`) |
 | ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 145 escalations over 145 reads; limit 8, at most 8 nacked rounds and 147 escalations over 147 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 102 escalations over 150 reads; limit 8, at most 8 nacked rounds and 57 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
+| L2 port of `bbl_mesi_tu`, bursts of six GetS, six GetM and six PutM offered one per cycle, then four held answers | each burst taken in 6 cycles; the first three answers in 3 consecutive cycles, the four in 5 (the old RTL took 11 cycles a burst and an answer every third cycle) | one per cycle | `make test-units` (`mesi_tu`, case `l2_port_rate`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home (not run again on the final tree; the models do not read the RTL) | 4,984,199 states, no error | passes | `make model` |
@@ -245,10 +246,11 @@ were not repeated on the final one.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below) | 2 of 20 units laid out to the end, both clean | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
-| Full-size `bbl_llc`, four 512 KiB slices, RTL before the output registers and the flop arrays | 461,716 cells, 43,814 flops, 1,296 macros; worst setup slack before placement -5,207 ps with 19,283 endpoints failing; synthesis 1,547 s of CPU at a peak of 1.61 GB | positive slack | `make synth` |
-| Synthesized netlists in simulation, RTL before the output registers and the flop arrays | `req_classes` seed 1 passes on the netlists of `bbl_llc` (64 KiB slices, 378,674 cells), `bbl_mesi_tu` and `bbl_acc_cache` in Verilator (871 checks); every Icarus reset check from unknown state passes. On the final RTL the reset checks of `bbl_mesi_tu` and `bbl_acc_cache` pass | passes | `make gate` |
-| Coverage, RTL before the output registers, the registered wake pick, the flop arrays and the bound checkers (67 of 70 runs counted) | line and branch 98.5% (2,022 of 2,053 points, 12 excluded with their reason); toggle 97.1%; cover properties 7 of 7; covergroup bins 449 of 523, every bin not hit listed with its reason in `doc/coverage.rst` | 90% of lines and branches | `make coverage` |
+| Layout, unit by unit (table below), second round | 2 of 20 units laid out to the end, both clean; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC was still in synthesis at release; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
+| Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
+| Coverage, RTL of the previous release with this release's new tests, 63 of 85 runs counted | line and branch 99.7% (2,140 of 2,146 points, 12 excluded with their reason); toggle 96.5%; cover properties 7 of 7; covergroup bins 425 of 523; the lines and bins not hit are listed in `doc/coverage.rst`, 31 bins without a reason because only uncounted runs may reach them | 90% of lines and branches | `make coverage` (stopped and finished by hand, `doc/coverage.rst`) |
+| Initial values, RTL of the previous release, 113 of 164 runs finished | every unit test of the default and `off` builds passes at reset seeds 11 and 23 (the slice with 484,682 checks); system runs 110 passed, 1 listed, 2 timed out at 1,200 s, 51 not run | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
@@ -267,21 +269,23 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. In the first round of the unit-by-unit layout, `bbl_scrub` and `bbl_maint_walk` finished clean. `bbl_ingress` failed detailed routing twice (DRT-0255, register-file pins not reached), which led to pins on the top and bottom edges and a 4 um row halo at the macros, and its third run was stopped in global routing with setup +95 ps and hold +0.1 ps after clock tree synthesis. `bbl_fwd_engine` misses its port budget at `fwd_slot_free` (-278 ps before placement, -292 ps after), which settles about 1,190 ps after the edge through about 20 levels from the job queue's head register. `bbl_mem_unit` was stopped in synthesis, and `bbl_dir_pipe`, `bbl_datapath`, `bbl_tsb`, `bbl_mesi_tu` and the eleven accelerator cache units were not reached | the runs shared the machine with the builds of this round's RTL changes; `fwd_slot_free` needs a register in the forward engine, although in the whole slice its path ends at `ingress.fwd_used_reg` with +935 ps |
-| `make synth` of the full-size `bbl_llc` (four 512 KiB slices, 461,716 cells, 43,814 flops, 1,296 macros) fails timing before placement by 5,207 ps at 2,604 ps, with 19,283 endpoints failing, on the RTL before the output registers and the flop arrays. The run on the final RTL was stopped during synthesis | at 512 sets logic drives RAM pins directly: the directory read address comes from the S1 way choice and reaches 129 register-file pins, the tag array's write mask and data reach more than 1,000, and `s1_op_reg` feeds 136 compares. The read address must come from a flop and the tag write must be registered before the wrapper |
-| `make gate` has not run on the final RTL in full. On the RTL before the output registers and the flop arrays, `req_classes` seed 1 passed on the netlists of all three tops in Verilator, and every Icarus reset check passed. On the final RTL the reset checks of `bbl_mesi_tu` and `bbl_acc_cache` pass, and the `bbl_llc` reset check and the system test were not run. `m_dp_error` of `bbl_acc_cache` stays unknown after reset and is left out of its check | the netlist builds take over an hour each on the shared machine; `m_dp_error` is read from a per-entry error flag without reset, which is harmless because `m_dp_valid` qualifies it |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks its fourth run had +50 ps after global routing and no violation at 10% of detailed routing when this was written. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and `bbl_mem_unit` +12 ps, both in global routing. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_mesi_tu`, `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
+| `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` was still running when this release was cut. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
+| `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| The whole `make coverage` and `make xinit` were last run on the RTL before the output registers, the registered wake pick, the flop arrays, the macro models and the bound checkers, so their figures are not refreshed. 74 of 523 covergroup bins were not hit in that run. Of them, the 28 bins of the translation unit's L2 requests are unreachable, because the L2 must not send a request for a line before it has taken the answer to the previous one. Reachable bins without a test are atomics on poisoned words, ReqO and ReqWTfwd with two or more owners, whole-line write-throughs, walks that meet TSB-held or fatal lines, the quota crosses and write escalation. Every unit test passes at reset seeds 11 and 23 with the checkers held off until the first reset, measured before the RTL changes were merged | a whole coverage run takes about 100 minutes and a whole xinit run about 90 on the shared machine, and neither fitted beside the layout runs |
+| The whole `make coverage` and `make xinit` have not run to the end on this RTL. Coverage counted 63 of its 85 runs on the RTL of the previous release plus the new tests (line and branch 99.7%, toggle 96.5%, 425 of 523 bins); 22 runs were stopped or not started, and 31 bins not hit have no reason in `doc/coverage.rst` because the earlier whole run hit them and the uncounted runs probably do. `make xinit` finished 113 of its 164 runs on that RTL: every unit test of both builds passed at reset seeds 11 and 23, and of the system runs 110 passed, `tag_error_one_lookup` failed as listed and `flush_under_traffic` and `mixed_soak` 101 timed out at 1,200 s at reset seed 11. Neither was run on the RTL changes merged into this release | the machine ran at a load of 24 to 45 on eight cores beside the layout and synthesis runs; the long system tests need more than the 1,200 s limit of a test run under that load |
 | The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
-| `bbl_mesi_tu` takes at most one L2 request and one L2 answer every second cycle | its L2 readies are driven from flops computed a cycle ahead, without a skid buffer; a two-entry skid buffer on each would restore one per cycle |
+| A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
 | The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles. The next path into `tsb.fields_bypass_reg` (+1,037 ps before placement, from the sink's field register file through the count to the offer query) has not been timed after placement | the TSB layout had not finished |
-| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine, and under coverage at a load of 25 to 45 `reader_progress` needs more than 3,420 s | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
+| The error covergroup `cg_errors` counts about 21 error samples in every run before the first reset, and for a tag error it reads the directory entry of S3 one cycle after the operation that found the error has left S3. `tag_error_clean_set` makes tag errors in a set with no owned word and passes, but the two `tag_x_*_x_no_owned_words` bins are not hit | the monitor in `dv/cov/bbl_cov_errors.sv` is not gated by reset and its delays assume the error leaves S1; it has not been changed, so the `cg_errors` figures include these samples |
+| No test reaches the arm of `bbl_acc_fwd.v` in which a woken deferred forward is deferred again | two stimuli were tried; the case needs the words of a woken forward to be pending on a further miss, which no legal sequence of the unit testbench produced |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
 | M16, M20 and M67 are proved equivalent from reset by Yosys and abc, not by eqy or mcy | eqy's sequential strategy starts the mutated copy from an arbitrary state, so it cannot use the reset that makes the change invisible |
