@@ -218,19 +218,19 @@ way.
 
 ## Measured results
 
-The figures from system tests were read from the logs of `make test-sys` on the
-final tree, with every checker bound and the macro models, and the CI times
-from a `.ci/run` of a clean clone on 2 cores. Rows that name an earlier tree
-were not repeated on the final one.
+The figures from system tests were read from the logs of a `.ci/run` of a
+clean clone of this release on 8 cores, with every checker bound and the macro
+models. The 2-core CI times are those of the previous release. Rows that name
+an earlier tree were not repeated on this one.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
 | Shared-read hit latency, accepted to second response flit | 10 cycles (16 samples) | 10 | `make test-sys` (`perf_latency`) |
-| Lookups per cycle of one slice, sixteen agents, all hits, 70.0% reads and 30.0% one-word writes in the window | 0.991 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
-| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 24.99%, 50.01%, 25.01%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.49%, 37.51%, 25.00%; 1:12:3 gives 6.25%, 75.01%, 18.75%. The compute units were eligible in 99.89% of the 1:14:1 window (11 cycles held by a set in flight) and 99.98% of the 1:12:3 window, and every class in at least 99.94% of the 6:6:4 window (cycles with a response link full) | within 5% of each programmed share | `make test-sys` (`class_share`) |
-| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 29 at 1:14:1 (ACC; CPU 22), 16 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
-| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 76 (1.36x); under a miss flood 63 (1.12x) | 4x | `make test-sys` (`quota_flood`) |
-| ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 145 escalations over 145 reads; limit 8, at most 8 nacked rounds and 147 escalations over 147 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 102 escalations over 150 reads; limit 8, at most 8 nacked rounds and 57 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
+| Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window (9,882 lookups) | 0.988 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
+| Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 25.00%, 50.01%, 25.00%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.50%, 37.50%, 24.99%; 1:12:3 gives 6.26%, 74.99%, 18.76%. Every class was eligible in at least 99.99% of each window (the compute units missed one cycle with a response link full in three windows) | within 5% of each programmed share | `make test-sys` (`class_share`) |
+| Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 18 at 1:14:1 (ACC; CPU 15), 16 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
+| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 73 (1.30x); under a miss flood 64 (1.14x) | 4x | `make test-sys` (`quota_flood`) |
+| ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 145 escalations over 145 reads; limit 8, at most 8 nacked rounds and 149 escalations over 149 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 93 escalations over 150 reads; limit 8, at most 8 nacked rounds and 55 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
 | L2 port of `bbl_mesi_tu`, bursts of six GetS, six GetM and six PutM offered one per cycle, then four held answers | each burst taken in 6 cycles; the first three answers in 3 consecutive cycles, the four in 5 (the old RTL took 11 cycles a burst and an answer every third cycle) | one per cycle | `make test-units` (`mesi_tu`, case `l2_port_rate`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
@@ -240,7 +240,8 @@ were not repeated on the final one.
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), the tree before the bound checkers and the macro models | passed in 4,159 s (69.3 min) with 7,592 s of user and 325 s of system CPU: 124 checks passed, 0 failed, 1 listed known failure; system testbench built at 929 s (851 s of CPU), `off` system testbench at 1,357 s, mutant proofs done at 1,685 s, TSB proof at 2,254 s, mutant table at 3,437 s, system tests at 3,744 s, unit tests, lint and elab at 4,129 s, `off` build tests at 4,158 s | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of the tree with every checker bound and the macro models, on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), before two testbench fixes | 5,049 s (84.2 min) with 9,671 s of user and 345 s of system CPU: 122 checks passed, 2 failed, 1 listed known failure. The two failures (`mixed_soak` seed 102 and `reset_llc_traffic`) were a compute-unit model that sent an atomic behind its own refusable ReqWTfwd and a register checker stricter than the specification; both were fixed afterwards. With the compute-unit fix, `make test-sys` gave 73 passed, 1 listed and `reset_llc_traffic` still failing on the register checker; after the checker fix `reset_llc_traffic` and the six other reset and register tests passed, and the `off` system tests passed 13 of 13. Stages: system testbench built at 954 s, `off` system testbench at 1,477 s, mutant proofs done at 1,933 s, TSB proof at 2,566 s, mutant table at 4,181 s, system tests at 4,691 s, lint and elab at 5,024 s, unit tests at 5,039 s, `off` build tests at 5,048 s | 60 min on 2 cores | `make ci` |
-| CPU of that 2-core run by kind | product testbench builds 2,410 s (the two system testbenches 1,557 s); mutant copies 1,256 s (the slice's shared copy at `-O1` 565 s, M79's own copy 298 s); system tests about 1,780 s; unit tests 167 s; mutant proofs about 960 s (M59 560 s, M20 149 s, M16 123 s); lint and elab about 420 s | none | `make ci` |
+| CI run of a clean clone of this release on 8 cores (`.ci/run`, empty compiler cache and HOME), not timed on 2 cores | passed in 1,976 s with 12,005 s of user and 386 s of system CPU: 132 checks passed, 0 failed, 1 listed known failure; mutants 86 rows, 77 killed, 8 proved equivalent, M62 waived | 60 min on 2 cores | `make ci` |
+| CPU of the 2-core run with every checker bound, by kind | product testbench builds 2,410 s (the two system testbenches 1,557 s); mutant copies 1,256 s (the slice's shared copy at `-O1` 565 s, M79's own copy 298 s); system tests about 1,780 s; unit tests 167 s; mutant proofs about 960 s (M59 560 s, M20 149 s, M16 123 s); lint and elab about 420 s | none | `make ci` |
 | Mutants, 86 rows (M01 to M87; M12 unused since its row became M31; M87 new on the registered wake pick) | 86 rows, 77 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above; M87 is killed by the TSB checker | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models, in the 2-core CI run | 954 s (900 s of CPU), and 969 s (915 s) for the `off` build; the runs of `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
@@ -272,7 +273,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks its fourth run had +50 ps after global routing and no violation at 10% of detailed routing when this was written. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and `bbl_mem_unit` +12 ps, both in global routing. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_mesi_tu`, `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` was still running when this release was cut. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
-| `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | The whole `make coverage` and `make xinit` have not run to the end on this RTL. Coverage counted 63 of its 85 runs on the RTL of the previous release plus the new tests (line and branch 99.7%, toggle 96.5%, 425 of 523 bins); 22 runs were stopped or not started, and 31 bins not hit have no reason in `doc/coverage.rst` because the earlier whole run hit them and the uncounted runs probably do. `make xinit` finished 113 of its 164 runs on that RTL: every unit test of both builds passed at reset seeds 11 and 23, and of the system runs 110 passed, `tag_error_one_lookup` failed as listed and `flush_under_traffic` and `mixed_soak` 101 timed out at 1,200 s at reset seed 11. Neither was run on the RTL changes merged into this release | the machine ran at a load of 24 to 45 on eight cores beside the layout and synthesis runs; the long system tests need more than the 1,200 s limit of a test run under that load |
 | The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
