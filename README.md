@@ -248,7 +248,7 @@ an earlier tree were not repeated on this one.
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), second round | 2 of 20 units laid out to the end, both clean; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
-| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC was still in synthesis at release; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
+| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
 | Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
 | Coverage, RTL of the previous release with this release's new tests, 63 of 85 runs counted | line and branch 99.7% (2,140 of 2,146 points, 12 excluded with their reason); toggle 96.5%; cover properties 7 of 7; covergroup bins 425 of 523; the lines and bins not hit are listed in `doc/coverage.rst`, 31 bins without a reason because only uncounted runs may reach them | 90% of lines and branches | `make coverage` (stopped and finished by hand, `doc/coverage.rst`) |
 | Initial values, RTL of the previous release, 113 of 164 runs finished | every unit test of the default and `off` builds passes at reset seeds 11 and 23 (the slice with 484,682 checks); system runs 110 passed, 1 listed, 2 timed out at 1,200 s, 51 not run | every run passes | `make xinit` |
@@ -271,7 +271,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | issue | reason |
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks its fourth run had +50 ps after global routing and no violation at 10% of detailed routing when this was written. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and `bbl_mem_unit` +12 ps, both in global routing. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_mesi_tu`, `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
-| `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` was still running when this release was cut. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
+| `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | The whole `make coverage` and `make xinit` have not run to the end on this RTL. Coverage counted 63 of its 85 runs on the RTL of the previous release plus the new tests (line and branch 99.7%, toggle 96.5%, 425 of 523 bins); 22 runs were stopped or not started, and 31 bins not hit have no reason in `doc/coverage.rst` because the earlier whole run hit them and the uncounted runs probably do. `make xinit` finished 113 of its 164 runs on that RTL: every unit test of both builds passed at reset seeds 11 and 23, and of the system runs 110 passed, `tag_error_one_lookup` failed as listed and `flush_under_traffic` and `mixed_soak` 101 timed out at 1,200 s at reset seed 11. Neither was run on the RTL changes merged into this release | the machine ran at a load of 24 to 45 on eight cores beside the layout and synthesis runs; the long system tests need more than the 1,200 s limit of a test run under that load |
