@@ -243,17 +243,21 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
    * - ``bbl_ingress``
      - macros on the M4 tracks
      - +78 ps setup slack after clock tree synthesis, +50 ps and 130,470 um
-       of wire after global routing, in detailed routing
+       of wire after global routing. Detailed routing had reached 10% with
+       no violation and no DRT-0255 when the run was stopped
    * - ``bbl_fwd_engine``
      - ``fwd_slot_free`` from a flop
      - 28,854 cells, 6,344 flops, no macros. ``fwd_slot_free`` has +813 ps
        before placement, where it had -278 ps, and the worst path is
        ``m_fwd_valid`` at +215 ps. +148 ps after placement and +117 ps after
-       clock tree synthesis, with no negative slack, in global routing
+       clock tree synthesis, with no negative slack. Stopped in global
+       routing
    * - ``bbl_mem_unit``
      - macros on the row grid
-     - 41,168 cells. +12 ps setup slack after clock tree synthesis, in global
-       routing
+     - 41,168 cells. +12 ps setup slack after clock tree synthesis. Failed
+       in detailed routing after 32 minutes (peak 11.3 GB) with DRT-0255 on
+       register-file pins of the write-back buffer, as ``bbl_ingress`` did
+       before its macros were put on the M4 tracks
    * - ``bbl_datapath``
      - macros on the row grid
      - Misses setup after placement by 143 ps (TNS -6,230 ps) on
