@@ -78,75 +78,48 @@ only during elaboration.
 Measured run
 ------------
 
-The figures in this document come from an incomplete run on the current RTL,
-in two parts that share one RTL. The first part, a whole run, was started as ``nice -n 5
-make -j2 JOBS=2 coverage`` with a warm compiler cache, at a load average of 20
-to 45 on eight cores. The system testbench build took 2,547 s and the nine
-unit builds 2,163 s together, in two job slots. After 81 min only
-28 of the 77 runs of that tree had finished (the nine unit tests and 19
-system tests), so make was stopped. The other runs were then started with the
-command of the ``cov-sys-%`` rule and the same build, up to seven at a time,
-and stopped after a further 57 min. 27 of them passed, six were stopped while
-running and 16 were never started. No run failed.
+The figures in this document come from the RTL of the previous release with
+the tests of this one, in two coverage builds. The first, of the tree before
+the new tests, ran every run of that tree: ``nice -n 5 make -j2 JOBS=2
+coverage`` was started at a load average of 20 to 45 on eight cores and
+stopped after 81 minutes with 28 runs done, and the remaining runs were made
+with the command of the ``cov-sys-%`` rule in the same build, a few at a time
+(``reader_progress`` needed a second try, because it ran out of its 3,600 s
+under load, and took 701 s alone). The second build, of the tree with the new
+tests, ran the eight new system tests and the accelerator cache and
+translation unit tests (``make -k -j2 JOBS=2 COVERAGE=build/cov_merged`` with
+their ``cov-sys-<test>-1`` and ``cov-unit-*`` targets). The RTL and the
+monitors of ``dv/cov/`` are the same in both. ``scripts/coverage.sh`` then
+reported the 85 runs that ``make coverage`` names on the tree with the new
+tests, taking the unit runs of the accelerator cache and the translation unit
+from the second build. The RTL changes of this release (the directory row
+read, the registered forward slot, the translation unit's L2 stages, the
+shared send stage, the accelerator cache's quiesce ack and reset error flags)
+are not in these figures.
 
-The second part is the tests of ``dv/tb/tb_sys_closure_home.svh`` and the new
-cases of the accelerator cache and translation unit testbenches, which came
-into the tree during the run. They were run in a coverage build of the tree
-that contains them, with ``make -k -j2 JOBS=2 COVERAGE=build/cov_merged`` and
-the targets ``cov-sys-<test>-1`` of the eight new system tests,
-``cov-unit-acc_cache`` and ``cov-unit-mesi_tu``. That took 40 min, of which
-the system testbench build took 1,589 s, and all ten runs passed. The RTL and
-the monitors of ``dv/cov/`` are the same in both trees.
+84 runs are counted. ``tag_error_one_lookup`` failed as listed in
+``dv/known_failures.txt`` and wrote no data. No run failed.
 
-The report was made by ``scripts/coverage.sh`` over the 85 runs that ``make
-coverage`` names on the tree with the new tests, taking the unit runs of the
-accelerator cache and the translation unit from the second part. 63 runs are
-counted:
-
-* the nine unit tests (two of them from the second part),
-* 46 system tests at their first listed seed from the first part,
-* the eight new system tests.
-
-These 22 runs are not counted:
-
-* stopped while running: ``error_tag_fatal``, ``scrub_race``,
-  ``counters``, ``poison_mesi``, ``drf_atomics`` and ``reader_progress``
-  (this one had run 3,420 s of its 3,600 s limit),
-* never started: ``tag_error_count``, ``tag_error_one_lookup``,
-  ``mixed_soak`` 101, ``reset_llc_traffic``, ``reset_acc_alone``,
-  ``walk_owned_words``, ``walk_commands``, ``walk_flush_fatal``, and the
-  eight rows of ``dv/tests/cases/coverage_seeds.txt`` (``mixed_soak`` 103,
-  ``owner_split``, ``walk_held``, ``walk_fatal``, ``tsb_quota``,
-  ``write_escalation``, ``walk_fatal_held``, ``tsb_reserved``).
-
-The report lists them as not included and therefore fails, and the bins that
-only they reach are not hit here (see "Bins not hit").
-
-The table gives the line and branch figures of the first part alone and of
-all counted runs, and the toggle figures of all counted runs.
-
-=====================  =====================  =====================  ========================
-unit                   line and branch,       line and branch,       toggle, all counted
-                       first part             all counted
-=====================  =====================  =====================  ========================
-acc_cache              96.9% (692 of 714)     99.4% (710 of 714)     98.3% (33,241 of 33,814)
-common                 100% (82 of 82)        100% (82 of 82)        92.2% (20,420 of 22,150)
-datapath               100% (137 of 137)      100% (137 of 137)      99.9% (10,527 of 10,540)
-fwd_engine             100% (45 of 45)        100% (45 of 45)        99.3% (3,018 of 3,038)
-mem_unit               100% (160 of 160)      100% (160 of 160)      97.3% (11,478 of 11,798)
-mesi_tu                99.6% (232 of 233)     100% (233 of 233)      99.3% (6,898 of 6,948)
-regs                   100% (161 of 161)      100% (161 of 161)      93.3% (11,920 of 12,778)
-slice                  98.8% (500 of 506)     99.6% (504 of 506)     96.9% (27,079 of 27,936)
-tsb                    100% (108 of 108)      100% (108 of 108)      99.1% (18,689 of 18,862)
-other (``bbl_llc.v``)  no line points         no line points         80.4% (3,233 of 4,020)
-all                    98.6% (2,117 of        99.7% (2,140 of        96.5% (146,503 of
-                       2,146)                 2,146)                 151,884)
-=====================  =====================  =====================  ========================
+=====================  =====================  ========================
+unit                   line and branch        toggle
+=====================  =====================  ========================
+acc_cache              99.4% (710 of 714)     98.4% (33,263 of 33,814)
+common                 100% (82 of 82)        92.3% (20,448 of 22,150)
+datapath               100% (137 of 137)      99.9% (10,527 of 10,540)
+fwd_engine             100% (45 of 45)        99.3% (3,018 of 3,038)
+mem_unit               100% (160 of 160)      97.3% (11,478 of 11,798)
+mesi_tu                100% (233 of 233)      99.3% (6,899 of 6,948)
+regs                   100% (161 of 161)      93.9% (11,997 of 12,778)
+slice                  100% (506 of 506)      97.4% (27,205 of 27,936)
+tsb                    100% (108 of 108)      99.1% (18,700 of 18,862)
+other (``bbl_llc.v``)  no line points         83.8% (3,370 of 4,020)
+all                    99.8% (2,142 of        96.7% (146,905 of
+                       2,146)                 151,884)
+=====================  =====================  ========================
 
 The table leaves out 12 line and branch points through
 ``dv/coverage_exclusions.tsv``. All 7 cover properties were hit (two in
-common, four in mem_unit, one in slice). Of the 523 covergroup bins, the
-first part hit 417 and all counted runs 425.
+common, four in mem_unit, one in slice), and 456 of the 523 covergroup bins.
 
 Lines and branches not reached
 ------------------------------
@@ -174,10 +147,6 @@ file and line                  point           reachable   case
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
-``bbl_protocol.v:338``         ``elsif``       yes         An atomic to a fatal line. ``walk_fatal`` sends
-                                                           atomics to fatal lines and was not counted.
-``bbl_protocol.v:343``         ``?`` then      yes         A ReqO to a fatal line. ``odata_half_fatal``
-                                                           sends ReqOdata there, and no test sends ReqO.
 =============================  ==============  ==========  ====================================================
 
 ``way_mask_zero`` reaches the fill under a way mask of zero
@@ -187,7 +156,8 @@ the random state before the first reset. The register block already stores a
 written code of 3 as ACC, so ingress never sees 3 and the arm is a defensive
 check. ``class_code_three`` moves two agents to code 3 and checks that their
 requests count as ACC. ``odata_half_fatal`` reaches
-the ReqOdata to a fatal line at ``bbl_protocol.v:341``. The new unit cases of
+the ReqOdata to a fatal line, and the runs counted also reach the atomic and
+the ReqO to a fatal line in ``bbl_protocol.v``. The new unit cases of
 the accelerator cache reach the rejected install and its back-off, the full
 request link, the response queue under FwdInv and FwdWTfwd, the
 partial ``CONFIG`` writes, the read of an unused APB offset and the second
@@ -370,69 +340,39 @@ Bins not hit
 These are the bins of the measured run above. "Reachable" means that a legal
 stimulus can produce the bin and a test is missing.
 
-==========================  ===========  ===========  =====
-covergroup                  first part   all counted  total
-==========================  ===========  ===========  =====
-``cg_acc_escalation``                 2            2      2
-``cg_acc_op``                        27           27     27
-``cg_acc_predict``                   11           11     11
-``cg_acc_wcb``                       15           15     17
-``cg_errors``                        15           15     19
-``cg_home_amo``                      49           49     49
-``cg_home_fwd``                      29           29     35
-``cg_home_lookup``                   60           64     78
-``cg_home_mask``                     35           36     44
-``cg_home_owner``                    50           50     53
-``cg_home_retry``                    20           21     23
-``cg_home_walk``                     16           18     29
-``cg_mesi_fwd``                      42           42     53
-``cg_mesi_l2``                       11           11     39
-``cg_tsb_quota``                     32           32     41
-``cg_tsb_wake``                       3            3      3
-all                                 417          425    523
-==========================  ===========  ===========  =====
+==========================  ========  =====
+covergroup                  bins hit  total
+==========================  ========  =====
+``cg_acc_escalation``              2      2
+``cg_acc_op``                     27     27
+``cg_acc_predict``                11     11
+``cg_acc_wcb``                    15     17
+``cg_errors``                     15     19
+``cg_home_amo``                   49     49
+``cg_home_fwd``                   33     35
+``cg_home_lookup``                69     78
+``cg_home_mask``                  39     44
+``cg_home_owner``                 51     53
+``cg_home_retry``                 21     23
+``cg_home_walk``                  27     29
+``cg_mesi_fwd``                   42     53
+``cg_mesi_l2``                    11     39
+``cg_tsb_quota``                  41     41
+``cg_tsb_wake``                    3      3
+all                              456    523
+==========================  ========  =====
 
-The new system tests hit eight bins that the first part missed:
-``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
+The new system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
 ``req_wb_x_owned_x_miss`` and ``req_wtfwd_x_valid_x_miss`` of
 ``cg_home_lookup`` (``wb_miss_victims`` and ``miss_victim_states``),
 ``req_odata_x_one_half`` of ``cg_home_mask`` (``odata_half_fatal``),
 ``replay_x_acc`` of ``cg_home_retry`` (``acc_replay``), and
 ``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held`` of
-``cg_home_walk`` (``walk_owned_held``). ``req_o_x_shared_x_miss`` was already
-hit in the first part. ``tag_error_clean_set`` passes but does not hit the two
-``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` that it aims at.
+``cg_home_walk`` (``walk_owned_held``). ``tag_error_clean_set`` passes but
+does not hit the two ``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` that
+it aims at (see the table of ``cg_errors``).
 
-98 bins are not hit. 67 of them are explained in the tables below. The other
-31 were hit by the earlier whole run on older RTL and are left without a
-reason here, so the report lists them and fails. The runs not counted include
-the tests aimed at these cases: forwards to two or more owners
-(``owner_split``), walks over held, clean, dirty and fatal lines
-(``walk_held``, ``walk_fatal``, ``walk_commands``, ``walk_owned_words``), the
-quota crosses (``tsb_quota``) and directory errors (``error_tag_fatal``,
-``scrub_race``). Which
-uncounted run reaches each of them has not been checked here. These are the
-31:
-
-* ``cg_errors``: ``directory_x_correctable_x_no_owned_words``,
-  ``directory_x_uncorrectable_x_no_owned_words``
-* ``cg_home_fwd``: ``fwd_req_o_x_several``, ``fwd_req_o_x_two``,
-  ``fwd_wtfwd_x_several``, ``fwd_wtfwd_x_two``
-* ``cg_home_lookup``: ``req_wtdata_x_owned_x_miss``,
-  ``req_wtdata_x_shared_x_miss``, ``req_wtdata_x_valid_x_miss``,
-  ``req_wtfwd_x_owned_x_miss``, ``req_wtfwd_x_shared_x_hit``,
-  ``req_wtfwd_x_shared_x_miss``
-* ``cg_home_mask``: ``req_wt_x_whole_line``, ``req_wtfwd_x_both_halves``,
-  ``req_wtfwd_x_whole_line``
-* ``cg_home_owner``: ``req_wtfwd_x_requester``
-* ``cg_home_retry``: ``set_wait_x_cpu``
-* ``cg_home_walk``: ``cp_line.fatal``, ``flush_x_clean_x_free``,
-  ``flush_x_clean_x_held``, ``flush_x_dirty_x_held``,
-  ``invalidate_x_clean_x_held``, ``invalidate_x_dirty_x_held``,
-  ``invalidate_x_fatal_x_free``, ``invalidate_x_shared_x_held``
-* ``cg_tsb_quota``: ``empty_x_reached`` and ``low_x_reached`` of ACC,
-  ``empty_x_reached``, ``low_x_reached`` and ``mid_x_reached`` of CPU, and
-  ``empty_x_reached`` of CU
+67 bins are not hit, each listed below with its reason.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -479,6 +419,12 @@ cg_errors
        that found a tag error has left S3. The monitor
        (``dv/cov/bbl_cov_errors.sv``) has not been changed, so the
        ``cg_errors`` figures count these false samples.
+   * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_no_owned_words``,
+       ``cg_errors.x_array_kind_owned.directory_x_uncorrectable_x_no_owned_words``
+     - yes
+     - A directory error on a line with no owned word. No test aims at
+       them, and the earlier whole run may have counted them only through
+       the monitor's samples before reset described above.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -509,6 +455,11 @@ cg_home_lookup
      - no
      - A hit reads a directory entry in Valid, Shared or Owned, so ``none``
        goes only with a miss.
+   * - ``cg_home_lookup.x_type_state_hit.req_wtdata_x_valid_x_miss``
+     - yes
+     - A compute unit's atomic that misses while its victim way holds a
+       Valid line. No test fills the set with Valid lines before an atomic
+       misses in it. The earlier whole run hit it.
 
 cg_home_mask
 ^^^^^^^^^^^^
@@ -567,6 +518,11 @@ cg_home_retry
      - no
      - An escalation is defined as a ReqOdata from an ACC-class agent or a
        ReqS from a CU-class agent.
+   * - ``cg_home_retry.x_event_class.set_wait_x_cpu``
+     - yes
+     - A CPU request that waits because no way of its class's mask is free
+       of TSB entries. No test holds every CPU way of a set when a CPU
+       request misses in it. The earlier whole run hit it.
 
 cg_home_walk
 ^^^^^^^^^^^^

@@ -250,7 +250,7 @@ an earlier tree were not repeated on this one.
 | Layout, unit by unit (table below), second round | 2 of 20 units laid out to the end, both clean; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
 | Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
-| Coverage, RTL of the previous release with this release's new tests, 63 of 85 runs counted | line and branch 99.7% (2,140 of 2,146 points, 12 excluded with their reason); toggle 96.5%; cover properties 7 of 7; covergroup bins 425 of 523; the lines and bins not hit are listed in `doc/coverage.rst`, 31 bins without a reason because only uncounted runs may reach them | 90% of lines and branches | `make coverage` (stopped and finished by hand, `doc/coverage.rst`) |
+| Coverage, RTL of the previous release with this release's tests, 84 of 85 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,142 of 2,146 points, 12 excluded with their reason; the 4 missed are listed in `doc/coverage.rst`); toggle 96.7%; cover properties 7 of 7; covergroup bins 456 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage`, stopped under load and finished run by run in the same build (`doc/coverage.rst`) |
 | Initial values, this release, random-reset seeds 11 and 23 | 180 runs: every unit test and the first seed of each system test of the default and `off` builds, 178 passed, 0 failed, `tag_error_one_lookup` failing at both seeds as listed; 793 s on 8 cores with the CI builds in place | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
@@ -274,7 +274,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| The whole `make coverage` has not run on this release's RTL. It counted 63 of its 85 runs on the RTL of the previous release plus the new tests (line and branch 99.7%, toggle 96.5%, 425 of 523 bins); of the other 22 runs, 20 passed afterwards in the same build, `tag_error_one_lookup` failed as listed and `reader_progress` timed out at 3,600 s, and those runs are not yet in the figures. 31 bins not hit have no reason in `doc/coverage.rst` because the earlier whole run hit them and the uncounted runs probably do | a whole coverage run takes 100 to 140 minutes; on this release the machine ran at a load of 24 to 45 beside the layout and synthesis runs |
+| `make coverage` has not run on this release's RTL. Its figures come from the RTL of the previous release with this release's tests, where the target was stopped under load and its runs were finished one by one in the same build. The `cg_errors` monitor counts samples before the first reset (see below) | a whole coverage run takes 100 to 140 minutes; on this release the machine ran at a load of 24 to 45 beside the layout and synthesis runs |
 | The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
