@@ -73,6 +73,7 @@ bind bbl_tsb bbl_cov_tsb_wake cov_tsb_wake (
 // Array errors at the slice's ports
 bind bbl_slice bbl_cov_errors cov_errors (
     .clk     (clk),
+    .rst     (rst),
     .tag_ce  (tag_ce_pulse),
     .tag_ue  (tag_ue_pulse),
     .dir_ce  (dir_ce_pulse),

@@ -5,6 +5,7 @@
 
 module bbl_cov_errors (
     input logic                  clk,
+    input logic                  rst,
     input logic                  tag_ce,
     input logic                  tag_ue,
     input logic                  dir_ce,
@@ -35,11 +36,11 @@ module bbl_cov_errors (
   cg_errors       error_cov = new();
 
   // Align each error pulse with the directory entry of its line. A tag error
-  // is flagged in S1 and a directory error in S2, and the entry reaches S3
-  // two and one cycles later. A data error is flagged two cycles after its
-  // read in S4.
-  logic     [1:0] tag_ce_delay;
-  logic     [1:0] tag_ue_delay;
+  // is flagged from a flop while its operation is in S2 and a directory error
+  // in S2, and the entry reaches S3 one cycle later. A data error is flagged
+  // two cycles after its read in S4.
+  logic           tag_ce_delay;
+  logic           tag_ue_delay;
   logic           dir_ce_delay;
   logic           dir_ue_delay;
   logic     [1:0] data_owned_delay;
@@ -48,8 +49,8 @@ module bbl_cov_errors (
   assign s3_owned = (s3_dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB] != '0);
 
   always @(posedge clk) begin
-    tag_ce_delay <= {tag_ce_delay[0], tag_ce};
-    tag_ue_delay <= {tag_ue_delay[0], tag_ue};
+    tag_ce_delay <= tag_ce;
+    tag_ue_delay <= tag_ue;
     dir_ce_delay <= dir_ce;
     dir_ue_delay <= dir_ue;
     data_owned_delay <= {
@@ -58,13 +59,24 @@ module bbl_cov_errors (
     };
   end
 
+  // Count nothing until the first reset, because the pulses are unknown
+  // or random before it
+  logic reset_seen;
+
   always @(posedge clk) begin
-    if (tag_ce_delay[1]) error_cov.sample(ARRAY_TAG, 1'b1, s3_owned);
-    if (tag_ue_delay[1]) error_cov.sample(ARRAY_TAG, 1'b0, s3_owned);
-    if (dir_ce_delay) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
-    if (dir_ue_delay) error_cov.sample(ARRAY_DIR, 1'b0, s3_owned);
-    if (data_ce) error_cov.sample(ARRAY_DATA, 1'b1, data_owned_delay[1]);
-    if (data_ue) error_cov.sample(ARRAY_DATA, 1'b0, data_owned_delay[1]);
+    if (rst) reset_seen <= 1'b1;
+    else if (reset_seen !== 1'b1) reset_seen <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (reset_seen === 1'b1 && !rst) begin
+      if (tag_ce_delay) error_cov.sample(ARRAY_TAG, 1'b1, s3_owned);
+      if (tag_ue_delay) error_cov.sample(ARRAY_TAG, 1'b0, s3_owned);
+      if (dir_ce_delay) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
+      if (dir_ue_delay) error_cov.sample(ARRAY_DIR, 1'b0, s3_owned);
+      if (data_ce) error_cov.sample(ARRAY_DATA, 1'b1, data_owned_delay[1]);
+      if (data_ue) error_cov.sample(ARRAY_DATA, 1'b0, data_owned_delay[1]);
+    end
   end
 
 endmodule
