@@ -247,7 +247,7 @@ an earlier tree were not repeated on this one.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), second round | 2 of 20 units laid out to the end, both clean; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
 | Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
 | Coverage, RTL of the previous release with this release's tests, 84 of 85 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,142 of 2,146 points, 12 excluded with their reason; the 4 missed are listed in `doc/coverage.rst`); toggle 96.7%; cover properties 7 of 7; covergroup bins 456 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage`, stopped under load and finished run by run in the same build (`doc/coverage.rst`) |
@@ -255,13 +255,14 @@ an earlier tree were not repeated on this one.
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
-`syn/config.mk` and one `syn/constraint.sdc`. Two units have been laid out to
+`syn/config.mk` and one `syn/constraint.sdc`. Three units have been laid out to
 the end on the final flow.
 
 | unit | setup WNS / TNS (slow) | hold WNS (fast) | cells | flops | macros | core | std-cell utilization | wire | DRC, antenna |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bbl_scrub` | +237 ps / 0 | +32 ps | 1,121 | 162 | 0 | 358 um2 | 41.9% | 3,199 um | 0, 0 |
 | `bbl_maint_walk` | +716 ps / 0 | +37 ps | 1,705 | 152 | 0 | 568 um2 | 38.2% | 5,429 um | 0, 0 |
+| `bbl_ingress` | +73 ps / 0 | -2 ps | 11,763 | 1,527 | 14 | 9,198 um2 | 19.4% | 111,810 um | 0, 0 |
 
 The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 1.2 and 1.5 GB. The state of every other unit is in the known issues.
@@ -270,7 +271,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks its fourth run had +50 ps after global routing and no violation at 10% of detailed routing when it was stopped. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_mesi_tu`, `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
@@ -285,7 +286,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine, and under coverage at a load of 25 to 45 `reader_progress` needs more than 3,420 s | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
-| The error covergroup `cg_errors` counts about 21 error samples in every run before the first reset, and for a tag error it reads the directory entry of S3 one cycle after the operation that found the error has left S3. `tag_error_clean_set` makes tag errors in a set with no owned word and passes, but the two `tag_x_*_x_no_owned_words` bins are not hit | the monitor in `dv/cov/bbl_cov_errors.sv` is not gated by reset and its delays assume the error leaves S1; it has not been changed, so the `cg_errors` figures include these samples |
+| The error covergroup `cg_errors` of the last coverage figures counted about 21 error samples in every run before the first reset, and read the S3 directory entry one cycle late for a tag error, so the two `tag_x_*_x_no_owned_words` bins were not hit by `tag_error_clean_set` | `dv/cov/bbl_cov_errors.sv` now samples only after the first reset and reads S3 one cycle after the tag error pulse; the change passes a Verilator lint of the coverage build of the system testbench, but no coverage run has used it yet |
 | No test reaches the arm of `bbl_acc_fwd.v` in which a woken deferred forward is deferred again | two stimuli were tried; the case needs the words of a woken forward to be pending on a further miss, which no legal sequence of the unit testbench produced |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
