@@ -61,15 +61,14 @@ module bbl_cov_errors (
 
   // Count nothing until the first reset, because the pulses are unknown
   // or random before it
-  logic reset_seen;
+  logic reset_seen_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) reset_seen <= 1'b1;
-    else if (reset_seen !== 1'b1) reset_seen <= 1'b0;
+    if (rst) reset_seen_reg <= 1'b1;
   end
 
   always @(posedge clk) begin
-    if (reset_seen === 1'b1 && !rst) begin
+    if (reset_seen_reg && !rst) begin
       if (tag_ce_delay) error_cov.sample(ARRAY_TAG, 1'b1, s3_owned);
       if (tag_ue_delay) error_cov.sample(ARRAY_TAG, 1'b0, s3_owned);
       if (dir_ce_delay) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
