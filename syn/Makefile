@@ -16,8 +16,9 @@ SLICE_UNITS = bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit b
   bbl_datapath bbl_tsb
 ACC_UNITS   = bbl_acc_array bbl_acc_reqq bbl_acc_fwdq bbl_acc_fwd bbl_acc_dpq bbl_acc_finish \
   bbl_acc_rspq bbl_acc_wb bbl_acc_lookup bbl_acc_wcb bbl_acc_mshr
-PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) bbl_mesi_tu
-FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache
+MESI_UNITS  = bbl_mesi_tu_fwd bbl_mesi_tu_mshr
+PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) $(MESI_UNITS)
+FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache bbl_mesi_tu
 
 # One unit's folders
 UNIT        ?= bbl_slice
@@ -30,9 +31,10 @@ FLOW_ARGS    = -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WO
 
 # The block that holds a unit and its size there
 WHOLE_BLOCKS = bbl_slice bbl_acc_cache bbl_mesi_tu
-block_of = $(if $(filter $(1),$(WHOLE_BLOCKS)),,$(if $(filter bbl_acc_%,$(1)),bbl_acc_cache,bbl_slice))
+block_of = $(if $(filter $(1),$(WHOLE_BLOCKS)),,$(if $(filter bbl_mesi_tu_%,$(1)),bbl_mesi_tu,$(if \
+  $(filter bbl_acc_%,$(1)),bbl_acc_cache,bbl_slice)))
 BLOCK       = $(call block_of,$(UNIT))
-BLOCK_ARGS  = $(if $(filter bbl_slice,$(BLOCK)),--file-list rtl/bbl_slice.f --param SETS=64,--file-list rtl/bbl_acc_cache.f)
+BLOCK_ARGS  = $(if $(filter bbl_slice,$(BLOCK)),--file-list rtl/bbl_slice.f --param SETS=64,--file-list rtl/$(BLOCK).f)
 
 # ABC can hang on a long temporary path
 export TMPDIR := /tmp

@@ -19,7 +19,7 @@ PARAMS_bbl_datapath   = SETS 64
 PARAMS_bbl_maint_walk = SETS 64
 
 # Pick the file list of the block that holds the unit
-ifeq ($(UNIT),bbl_mesi_tu)
+ifneq ($(filter bbl_mesi_tu%,$(UNIT)),)
 BBL_FILE_LIST = rtl/bbl_mesi_tu.f
 else ifneq ($(filter bbl_acc_%,$(UNIT)),)
 BBL_FILE_LIST = rtl/bbl_acc_cache.f
@@ -94,6 +94,13 @@ export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 # clock_report.tcl records the clock arrival at macros and flops of every run
 # in 4_clock_arrival.rpt.
 export POST_CTS_TCL = $(BBL_ROOT)/syn/clock_report.tcl
+
+# Hold repair
+#
+# Hold is repaired to 20 ps above zero. Detailed routing adds wire after the
+# last repair, and with no margin bbl_ingress ended 2 ps short at the fast
+# corner.
+export HOLD_SLACK_MARGIN = 20
 
 # Slack per corner for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
