@@ -2,10 +2,10 @@ Layout on ASAP7
 ===============
 
 The block is laid out one unit at a time with OpenROAD-flow-scripts on the
-ASAP7 platform, at 2,604 ps (384 MHz). A unit is a module that ``bbl_slice``
-or ``bbl_acc_cache`` instantiates, and ``bbl_mesi_tu`` is laid out whole.
-The paths between units are checked on the whole slice and the whole
-accelerator cache, which are floorplanned and timed before placement. The
+ASAP7 platform, at 2,604 ps (384 MHz). A unit is a module that ``bbl_slice``,
+``bbl_acc_cache`` or ``bbl_mesi_tu`` instantiates. The paths between units
+are checked on the whole slice, the whole accelerator cache and the whole
+translation unit, which are floorplanned and timed before placement. The
 flow is used where ``FLOW_HOME`` points, and nothing of it is copied into the
 repository.
 
@@ -31,11 +31,13 @@ parameters from ``syn/config.mk``.
      - the units of more than 1,000 cells (``PNR_UNITS`` in ``syn/Makefile``)
      - defaults, which are the sizes the cache gives them
    * - ``bbl_mesi_tu``
-     - the whole module
+     - ``bbl_mesi_tu_fwd``, ``bbl_mesi_tu_mshr``
      - defaults
 
 The credit links have fewer than 1,000 cells each and have no run of their
-own.
+own. The translation unit is laid out by units because the whole block
+(45,568 cells) had 9,704 routing violations at half of detailed routing and
+used 16.4 GB.
 
 Running
 -------
@@ -53,8 +55,9 @@ has its own work folder, ``build/pnr/<unit>``.
    * - ``make -C syn pnr-unit UNIT=bbl_tsb``
      - one unit
    * - ``make -C syn floorplan``
-     - the whole slice and the whole accelerator cache, synthesized,
-       floorplanned and timed before placement, with their worst paths
+     - the whole slice, the whole accelerator cache and the whole translation
+       unit, synthesized, floorplanned and timed before placement, with their
+       worst paths
    * - ``make -C syn pnr-report``
      - one row of results per unit, then the time and peak memory of every
        stage
@@ -144,7 +147,9 @@ and latest clock arrival at its macros and flops to
 
 The write ports of a register file need 50 ps of hold, so the flow adds hold
 buffers where a port or a flop drives the write data with less delay than
-that.
+that. Hold is repaired to 20 ps above zero (``HOLD_SLACK_MARGIN``), because
+detailed routing adds wire after the last repair. With no margin
+``bbl_ingress`` ended 2 ps short of hold at the fast corner.
 
 Reports
 -------
