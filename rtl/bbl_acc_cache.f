@@ -14,6 +14,9 @@ rtl/agent/bbl_acc_issue.v
 rtl/agent/bbl_acc_array.v
 rtl/agent/bbl_acc_match.v
 rtl/agent/bbl_acc_snoop.v
+rtl/agent/bbl_acc_access.v
+rtl/agent/bbl_acc_line.v
+rtl/agent/bbl_acc_reply.v
 rtl/agent/bbl_acc_lookup.v
 rtl/agent/bbl_acc_finish.v
 rtl/agent/bbl_acc_mshr.v

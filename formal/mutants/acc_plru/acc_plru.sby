@@ -19,8 +19,8 @@ depth 2
 smtbmc yices
 
 [script]
-pred1: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_send_stage.v bbl_ram_1r1w.v bbl_ram_2r1w.v bbl_acc_regs.v bbl_acc_alu.v bbl_acc_epoch.v bbl_acc_dpq.v bbl_acc_issue.v bbl_acc_array.v bbl_acc_match.v bbl_acc_snoop.v bbl_acc_lookup.v bbl_acc_finish.v bbl_acc_mshr.v bbl_acc_wcb.v bbl_acc_wb.v bbl_acc_fwd.v bbl_acc_rspq.v bbl_acc_reqq.v bbl_acc_fwdq.v bbl_acc_flush.v bbl_acc_cache.v acc_plru_formal.sv --top acc_plru_formal
-pred0: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_send_stage.v bbl_ram_1r1w.v bbl_ram_2r1w.v bbl_acc_regs.v bbl_acc_alu.v bbl_acc_epoch.v bbl_acc_dpq.v bbl_acc_issue.v bbl_acc_array.v bbl_acc_match.v bbl_acc_snoop.v bbl_acc_lookup.v bbl_acc_finish.v bbl_acc_mshr.v bbl_acc_wcb.v bbl_acc_wb.v bbl_acc_fwd.v bbl_acc_rspq.v bbl_acc_reqq.v bbl_acc_fwdq.v bbl_acc_flush.v bbl_acc_cache.v acc_plru_formal.sv --top acc_plru_formal -G PRED_EN=0
+pred1: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_send_stage.v bbl_ram_1r1w.v bbl_ram_2r1w.v bbl_acc_regs.v bbl_acc_alu.v bbl_acc_epoch.v bbl_acc_dpq.v bbl_acc_issue.v bbl_acc_array.v bbl_acc_match.v bbl_acc_snoop.v bbl_acc_access.v bbl_acc_line.v bbl_acc_reply.v bbl_acc_lookup.v bbl_acc_finish.v bbl_acc_mshr.v bbl_acc_wcb.v bbl_acc_wb.v bbl_acc_fwd.v bbl_acc_rspq.v bbl_acc_reqq.v bbl_acc_fwdq.v bbl_acc_flush.v bbl_acc_cache.v acc_plru_formal.sv --top acc_plru_formal
+pred0: read_slang -I. bbl_fifo.v bbl_ram_fifo.v bbl_credit_tx.v bbl_credit_rx.v bbl_send_stage.v bbl_ram_1r1w.v bbl_ram_2r1w.v bbl_acc_regs.v bbl_acc_alu.v bbl_acc_epoch.v bbl_acc_dpq.v bbl_acc_issue.v bbl_acc_array.v bbl_acc_match.v bbl_acc_snoop.v bbl_acc_access.v bbl_acc_line.v bbl_acc_reply.v bbl_acc_lookup.v bbl_acc_finish.v bbl_acc_mshr.v bbl_acc_wcb.v bbl_acc_wb.v bbl_acc_fwd.v bbl_acc_rspq.v bbl_acc_reqq.v bbl_acc_fwdq.v bbl_acc_flush.v bbl_acc_cache.v acc_plru_formal.sv --top acc_plru_formal -G PRED_EN=0
 prep -top acc_plru_formal
 flatten
 memory_map t:$mem_v2 t:$mem_v2 r:MEMID=*flop_gen.mem* %i %d
@@ -43,6 +43,9 @@ setundef -anyseq
 ../../../rtl/agent/bbl_acc_array.v
 ../../../rtl/agent/bbl_acc_match.v
 ../../../rtl/agent/bbl_acc_snoop.v
+../../../rtl/agent/bbl_acc_access.v
+../../../rtl/agent/bbl_acc_line.v
+../../../rtl/agent/bbl_acc_reply.v
 ../../../rtl/agent/bbl_acc_lookup.v
 ../../../rtl/agent/bbl_acc_finish.v
 ../../../rtl/agent/bbl_acc_mshr.v
