@@ -1037,12 +1037,32 @@ re-send, a buffer write-out, a ``CTRL.FLUSH`` set visit, and then the epoch
 sweep and datapath requests in turn. In P1 ``bbl_acc_lookup`` decides the
 protocol action, writes tags and states, reads or writes the data array,
 reads the write-coalescing buffer and the write-back copies, and allocates
-MSHR entries. It takes the hit, the word states, the victim and the flush
-walk's way from ``bbl_acc_match``, and the answer to a forward (response job,
-state change, write-back copy update) from ``bbl_acc_snoop``. In P2
-``bbl_acc_finish`` builds the completion word, the atomic result, the install
-row, the predicted forward flit and the response job from the rows read in
-P1, and a request header is queued.
+MSHR entries. In P2 ``bbl_acc_finish`` builds the completion word, the atomic
+result, the install row, the predicted forward flit and the response job from
+the rows read in P1, and a request header is queued.
+
+``bbl_acc_lookup`` contains three units, one for each group of operation
+kinds:
+
+===================  ==========================================================
+Unit                 Decides
+===================  ==========================================================
+``bbl_acc_access``   loads, stores, atomics, buffer flushes and write-through
+                     re-sends, from the configuration word and its prediction
+                     fields
+``bbl_acc_line``     installs, the flush walk, the set walk and the state
+                     change of a forward, with every tag and state write and
+                     the P2 register
+``bbl_acc_reply``    the answer to a forward, its response job for P2 and the
+                     data-array write row
+===================  ==========================================================
+
+``bbl_acc_line`` takes the hit, the word states, the victim and the flush
+walk's way from ``bbl_acc_match``, and ``bbl_acc_reply`` takes the answer to a
+forward (response job, state change, write-back copy update) from
+``bbl_acc_snoop``. Only one operation is in P1, so the access unit leaves every
+shared field (array enables, buffer read, request and completion) idle unless
+its own kind is in P1, and the line unit starts from those values.
 
 A deferred forward is held in ``bbl_acc_fwd`` until its MSHR entry retires
 after the install, which has already run the entry's atomic or merged its
