@@ -66,7 +66,7 @@ module bbl_acc_access #(
     output reg  [          IDX_W-1:0] wcb_release_idx,
     output reg                        resend_result,
     output reg                        resend_accept,
-    // Array and buffer reads, which line operations may still change
+    // Shared array and buffer controls
     output reg                        touch_en,
     output reg                        data_rd_en,
     output reg                        data_wr_en,
@@ -74,7 +74,7 @@ module bbl_acc_access #(
     output reg                        wcb_read_en,
     output reg  [          IDX_W-1:0] wcb_read_idx,
     output reg                        wcb_release,
-    // P2 next values, which line operations may still change
+    // Shared P2 next values
     output reg                        complete_next,
     output reg  [                1:0] complete_src_next,
     output reg                        amo_next,
