@@ -1,3 +1,4 @@
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv

@@ -30,6 +30,7 @@ rtl/agent/bbl_acc_reqq.v
 rtl/agent/bbl_acc_fwdq.v
 rtl/agent/bbl_acc_flush.v
 rtl/agent/bbl_acc_cache.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv

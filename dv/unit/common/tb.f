@@ -11,6 +11,7 @@ rtl/common/bbl_secded_enc.v
 rtl/common/bbl_secded_syndrome.v
 rtl/common/bbl_secded_correct.v
 rtl/common/bbl_secded_dec.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv

@@ -13,6 +13,7 @@ rtl/slice/bbl_data_array.v
 rtl/slice/bbl_amo_alu.v
 rtl/slice/bbl_rsp_links.v
 rtl/slice/bbl_datapath.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv

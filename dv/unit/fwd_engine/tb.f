@@ -5,6 +5,7 @@ rtl/common/bbl_credit_rx.v
 rtl/common/bbl_ram_1r1w.v
 rtl/common/bbl_ram_fifo.v
 rtl/slice/bbl_fwd_engine.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv

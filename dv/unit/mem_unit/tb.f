@@ -6,6 +6,7 @@ rtl/common/bbl_ram_fifo.v
 rtl/slice/bbl_read_tracker.v
 rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_mem_unit_sva.sv

@@ -9,6 +9,7 @@ rtl/agent/bbl_mesi_tu_skid.v
 rtl/agent/bbl_mesi_tu_mshr.v
 rtl/agent/bbl_mesi_tu_fwd.v
 rtl/agent/bbl_mesi_tu.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
 dv/sva/bbl_credit_rx_sva.sv

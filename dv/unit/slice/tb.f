@@ -35,6 +35,7 @@ rtl/slice/bbl_wb_buffer.v
 rtl/slice/bbl_mem_unit.v
 rtl/slice/bbl_maint_walk.v
 rtl/slice/bbl_slice.v
+dv/sva/bbl_sva_reset.sv
 dv/sva/bbl_fifo_sva.sv
 dv/sva/bbl_ram_fifo_sva.sv
 dv/sva/bbl_credit_tx_sva.sv
