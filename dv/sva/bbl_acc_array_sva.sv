@@ -21,19 +21,15 @@ module bbl_acc_array_sva #(
     input logic [       WAY_W-1:0] touch_way
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen()
+  );
 
   localparam SETS = 1 << SET_W;
 

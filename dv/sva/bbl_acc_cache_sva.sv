@@ -40,19 +40,16 @@ module bbl_acc_cache_sva #(
     input logic                        fwd_stop_reg
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   logic [ `BBL_NODE_W-1:0] fwd_src;
   logic [ `BBL_NODE_W-1:0] fwd_dst;
@@ -66,14 +63,14 @@ module bbl_acc_cache_sva #(
 
   // Nothing is accepted in reset, and no flit leaves after its first cycle
   quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !s_dp_ready && !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |-> !s_dp_ready && !s_apb_pready);
 
   quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_req_valid && !m_rsp_valid && !m_fwd_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !m_req_valid && !m_rsp_valid && !m_fwd_valid);
 
   // The link receivers drive their levels from flops, which fall a cycle later
   levels_low_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !s_fwd_rx_ready && !s_rsp_rx_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !s_fwd_rx_ready && !s_rsp_rx_ready);
 
   // A predicted forward goes from this agent to another agent, under an MSHR tag
   predicted_header :
@@ -140,7 +137,7 @@ module bbl_acc_cache_sva #(
 
   // The registered rx_ready is the link's own, closed by the quiesce stop
   rx_ready_follows_link :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
 
 endmodule

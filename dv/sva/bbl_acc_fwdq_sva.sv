@@ -18,19 +18,16 @@ module bbl_acc_fwdq_sva (
     input logic [`BBL_HALF_FLIT_W-1:0] flit
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   logic [`BBL_MSG_W-1:0] flit_type;
   logic [`BBL_TXN_W-1:0] flit_htxn;
@@ -43,7 +40,7 @@ module bbl_acc_fwdq_sva (
   assert property (@(posedge clk) disable iff (rst) push_valid |-> push_ready);
 
   quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_fwd_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !m_fwd_valid);
 
   // Only predicted valid-reads and write-throughs leave, with no home tag
   predicted_types :

@@ -15,26 +15,23 @@ module bbl_acc_reqq_sva (
     input logic [`BBL_REQ_FLIT_W-1:0] m_req_flit
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   // Headers are pushed only with room reserved in P1
   push_fits :
   assert property (@(posedge clk) disable iff (rst) s_valid |-> s_ready);
 
   quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_req_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !m_req_valid);
 
   // The fetch stage keeps its header until the send stage takes it
   fetch_filled :

@@ -17,23 +17,20 @@ module bbl_credit_rx_sva #(
     input logic              link_up
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   // Level and credits are low from the cycle after reset
   quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !s_rx_ready && s_credit == 0);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !s_rx_ready && s_credit == 0);
 
   // A flit may land up to two cycles after the own level falls
   arrive_needs_level :

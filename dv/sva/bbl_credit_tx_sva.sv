@@ -18,26 +18,23 @@ module bbl_credit_tx_sva #(
     input logic [POOLS*CREDIT_W-1:0] credits
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   // Nothing is sent in reset, and the level is low from the cycle after
   quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |-> !m_valid && !link_up);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |-> !m_valid && !link_up);
 
   level_low_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_tx_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !m_tx_ready);
 
   // The partner level is seen one cycle late
   link_needs_partner_level :

@@ -8,17 +8,15 @@ module bbl_inject_sva (
     input logic applied
 );
 
-  // Hold the checks off until the first reset, as in every other checker
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen()
+  );
 
   // An injection is taken only by a write while armed
   applied_needs_armed_write_a :

@@ -65,19 +65,16 @@ module bbl_mem_unit_sva #(
     input logic                         m_axi_rready
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   localparam READS = `BBL_AXI_READS;
   localparam WRITES = `BBL_AXI_WRITES;
@@ -147,7 +144,7 @@ module bbl_mem_unit_sva #(
 
   // Quiet from the cycle after reset
   reset_quiet_a :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       rst_in |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
 
   // Valid held until ready, payload stable

@@ -16,22 +16,19 @@ module bbl_mesi_tu_skid_sva #(
     input logic             spare_valid_reg
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   quiet_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !s_ready && !m_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !s_ready && !m_valid);
 
   // The spare entry fills only behind the head, and a full buffer takes nothing
   spare_behind_head :

@@ -63,19 +63,16 @@ module bbl_mesi_tu_sva #(
     input logic                                answers_pending
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_WAIT = 3'd1;
@@ -126,7 +123,7 @@ module bbl_mesi_tu_sva #(
 
   // Quiet from the cycle after reset
   reset_quiet :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !m_req_valid && !m_rsp_valid && !m_l2rsp_valid &&
       !m_l2fwd_valid && !s_l2req_ready && !s_l2ans_ready && !quiesce_ack && !m_req_tx_ready &&
       !m_rsp_tx_ready && !s_fwd_rx_ready && !s_rsp_rx_ready);
 
@@ -153,19 +150,19 @@ module bbl_mesi_tu_sva #(
   // A flit is sent only while the own level is high and the partner level
   // was high a cycle before, and arrives at most two cycles after it falls
   req_link_up :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       m_req_valid |-> m_req_tx_ready && $past(m_req_rx_ready));
 
   rsp_out_link_up :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       m_rsp_valid |-> m_rsp_tx_ready && $past(m_rsp_rx_ready));
 
   fwd_in_link_up :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       s_fwd_valid |-> s_fwd_tx_ready && $past(s_fwd_rx_ready, 2));
 
   rsp_in_link_up :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       s_rsp_valid |-> s_rsp_tx_ready && $past(s_rsp_rx_ready, 2));
 
   fwd_fifo_room :

@@ -28,19 +28,16 @@ module bbl_regs_sva #(
     input logic                         clear_reg
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen(reset_seen)
+  );
 
   logic inject_write;
 
@@ -62,7 +59,7 @@ module bbl_regs_sva #(
 
   // Completer side
   ready_low_in_reset_a :
-  assert property (@(posedge clk) disable iff (!reset_seen_reg) rst_in |=> !s_apb_pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |=> !s_apb_pready);
   // The ready rises in the second cycle after reset, so an access whose setup
   // phase fell in reset waits one cycle
   zero_wait_a :
@@ -123,19 +120,15 @@ module bbl_class_counters_sva #(
     input logic [COUNTERS*COUNT_W-1:0] count_flat
 );
 
-  // Treat the time before the first reset as reset, because a registered
-  // reset keeps its power-up value until the first clock edge. The flop that
-  // records the first reset starts at zero and is never cleared.
-  logic reset_seen_reg = 1'b0;
+  // Hold the checks off until the first reset
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) begin
-      reset_seen_reg <= 1'b1;
-    end
-  end
-
-  assign rst = rst_in || !reset_seen_reg;
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst_in),
+      .rst       (rst),
+      .reset_seen()
+  );
 
   // Keep the previous cycle, because $past inside a generate loop is not
   // reliable in the simulator in use
