@@ -61,14 +61,17 @@ module bbl_cov_errors (
 
   // Count nothing until the first reset, because the pulses are unknown
   // or random before it
-  logic reset_seen_reg = 1'b0;
+  logic sample_rst;
+
+  bbl_sva_reset sva_reset (
+      .clk       (clk),
+      .rst_in    (rst),
+      .rst       (sample_rst),
+      .reset_seen()
+  );
 
   always @(posedge clk) begin
-    if (rst) reset_seen_reg <= 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (reset_seen_reg && !rst) begin
+    if (!sample_rst) begin
       if (tag_ce_delay) error_cov.sample(ARRAY_TAG, 1'b1, s3_owned);
       if (tag_ue_delay) error_cov.sample(ARRAY_TAG, 1'b0, s3_owned);
       if (dir_ce_delay) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
