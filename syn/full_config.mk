@@ -1,7 +1,8 @@
 # Full-size synthesis on ASAP7
 
-BBL_TOP  ?= bbl_llc
-BBL_SETS ?=
+BBL_TOP   ?= bbl_llc
+BBL_SETS  ?=
+BBL_BOXES ?=
 
 # Start from the unit layout's setup, then replace the design
 UNIT := $(BBL_TOP)
@@ -12,9 +13,16 @@ BBL_SOURCES := $(shell cd $(BBL_ROOT) && awk '/^-f/ {while ((getline line < $$2)
 	if (line !~ /^[+-]/) print line; next} !/^[+-]/ && NF' rtl/$(BBL_TOP).f | awk '!seen[$$0]++')
 
 export DESIGN_NAME        = $(BBL_TOP)
-export DESIGN_NICKNAME    = $(BBL_TOP)$(if $(BBL_SETS),_sets$(BBL_SETS))
+export DESIGN_NICKNAME    = $(BBL_TOP)$(if $(BBL_SETS),_sets$(BBL_SETS))$(if $(BBL_BOXES),_boxed)
 export VERILOG_FILES      = $(addprefix $(BBL_ROOT)/,$(BBL_SOURCES))
 export VERILOG_TOP_PARAMS = $(if $(BBL_SETS),SETS $(BBL_SETS))
+
+# Leave the modules of BBL_BOXES out as black boxes. full_synth.sh builds
+# the LLC with its slices boxed and synthesizes the slice once on its own.
+ifneq ($(BBL_BOXES),)
+export SYNTH_BLACKBOXES  = $(BBL_BOXES)
+export SYNTH_CANONICALIZE_TCL = $(BBL_ROOT)/syn/box_cost.tcl
+endif
 
 # Keep every module of more than 10,000 gates, so that ABC maps each one
 # alone. Yosys alone with ABC on the flat design did not finish in 50 minutes.
