@@ -21,7 +21,7 @@ export VERILOG_TOP_PARAMS = $(if $(BBL_SETS),SETS $(BBL_SETS))
 # the LLC with its slices boxed and synthesizes the slice once on its own.
 ifneq ($(BBL_BOXES),)
 export SYNTH_BLACKBOXES  = $(BBL_BOXES)
-export SYNTH_CANONICALIZE_TCL = $(BBL_ROOT)/syn/box_cost.tcl
+export SYNTH_CANONICALIZE_TCL = $(BBL_ROOT)/syn/keep_boxes.tcl
 endif
 
 # Keep every module of more than 10,000 gates, so that ABC maps each one
