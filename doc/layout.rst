@@ -146,6 +146,51 @@ The write ports of a register file need 50 ps of hold, so the flow adds hold
 buffers where a port or a flop drives the write data with less delay than
 that.
 
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes the whole ``bbl_llc`` at its full size (four
+512 KiB slices) in the flow and times it before placement. The flow's
+Verilog front end elaborates one module per instance, and Yosys would map
+the four identical slices one after the other. The slice is therefore
+synthesized once:
+
+#. The flow synthesizes ``bbl_llc`` with ``bbl_slice`` as a black box
+   (``BBL_BOXES=bbl_slice`` in ``syn/full_config.mk``), which leaves the
+   register block and the top's own logic.
+#. The flow synthesizes ``bbl_slice`` alone at the parameters that
+   ``bbl_llc`` gives it.
+#. ``syn/full_timing.tcl`` reads both netlists in one OpenROAD run, links
+   ``bbl_llc`` and reads the LLC's copy of ``syn/constraint.sdc``. It stops
+   if the ``SETS`` of the slice instances differs from the size of the slice
+   netlist. It times the netlist as synthesized, buffers fanout, slew and
+   capacitance with ``repair_design -pre_placement`` (no wire, no timing
+   repair) and times it again at the slow corner.
+
+Every run starts from scratch in ``build/full``. Set ``BBL_SETS`` for a
+smaller slice in both runs, for example ``make synth BBL_SETS=64``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Where
+   * - Wall time and peak memory of both synthesis steps of each run and of
+       the timing
+     - ``synth:`` lines of ``make synth``
+   * - Cells, flops and macros of the slice, of the top and of the whole LLC
+     - ``synth:`` lines, where the whole LLC counts every slice instance
+   * - Worst slack before and after buffering, buffers added, failing
+       endpoints
+     - ``synth:`` lines
+   * - Ten worst endpoints and the worst path
+     - ``build/full/reports/asap7/bbl_llc_boxed/base/1_synth_paths.rpt``
+
+The whole LLC's cells, flops and macros are the top's plus those of the
+slice once per instance. The script checks this sum against the netlist
+that OpenROAD linked and fails if they differ, as it fails on any figure it
+cannot read and on negative slack.
+
 Reports
 -------
 

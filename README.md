@@ -104,7 +104,7 @@ Outside CI:
 | `make xinit` | every unit test and the first seed of each system test (two of `drf_random`) of the default and `off` builds from random-reset seeds 11 and 23, with logs in `build/xinit/logs` |
 | `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
 | `make model` | the rumur models |
-| `make synth` | synthesis of the full-size `bbl_llc` in the layout flow, timed before placement |
+| `make synth` | synthesis of the full-size `bbl_llc` in the layout flow, with the slice synthesized once and timed in its four places before placement (`BBL_SETS=64` for smaller slices) |
 | `make gate` | the flow's netlists of `bbl_llc` (64 KiB slices), `bbl_mesi_tu` and `bbl_acc_cache`: one system test on the netlists in Verilator, and a reset check from unknown state in Icarus |
 | `make timing-units` | synthesis and timing of every unit alone |
 | `make -C syn synth-flow`, `make -C syn floorplan` | the layout flow up to synthesis or the floorplan |
