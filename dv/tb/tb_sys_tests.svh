@@ -1284,6 +1284,10 @@ initial begin
     "odata_half_fatal": fork test_odata_half_fatal(); join
     "class_code_three": fork test_class_code_three(); join
     "way_mask_zero": fork test_way_mask_zero(); join
+    "inject_back_to_back": fork test_inject_back_to_back(); join
+    "inject_back_to_back_tag": fork test_inject_back_to_back_tag(); join
+    "inject_back_to_back_dir": fork test_inject_back_to_back_dir(); join
+    "inject_rearm": fork test_inject_rearm(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
