@@ -17,6 +17,10 @@ module bbl_datapath_sva (
     input logic                   s4_amo_write,
     input logic                   amo_result_valid,
     input logic                   s4_victim_valid,
+    input logic                   victim_valid,
+    input logic                   inject_armed,
+    input logic                   array_inject_applied,
+    input logic                   inject_applied,
     input logic                   s5_read_reg,
     input logic                   ecc_ce_pulse,
     input logic                   ecc_ue_pulse
@@ -62,6 +66,24 @@ module bbl_datapath_sva (
   victim_reads :
   assert property (@(posedge clk) disable iff (rst) s4_victim_valid |-> s4_data_en && !s4_data_we);
 
+  // The victim leaves from its S6 registers, two cycles after its S4 read
+  victim_in_s6 :
+  assert property (@(posedge clk) disable iff (rst) s4_victim_valid |=> ##1 victim_valid);
+
+  victim_from_read :
+  assert property (@(posedge clk) disable iff (rst) victim_valid |-> $past(s4_victim_valid, 2));
+
+  // One flip per arming, flagged from a flop in the next cycle
+  inject_flag_registered :
+  assert property (@(posedge clk) disable iff (rst) array_inject_applied |=> inject_applied);
+
+  inject_flag_from_flip :
+  assert property (@(posedge clk) disable iff (rst) inject_applied |-> $past(array_inject_applied));
+
+  inject_once :
+  assert property (@(posedge clk) disable iff (rst)
+      array_inject_applied |=> !array_inject_applied until !inject_armed);
+
   // Responses are response types, and data responses name some words
   response_type :
   assert property (@(posedge clk) disable iff (rst)
@@ -79,21 +101,25 @@ module bbl_datapath_sva (
 endmodule
 
 bind bbl_datapath bbl_datapath_sva datapath_sva (
-    .clk              (clk),
-    .rst_in           (rst),
-    .s4_data_en       (s4_data_en),
-    .s4_data_we       (s4_data_we),
-    .s4_rsp_valid     (s4_rsp_valid),
-    .s4_rsp_type      (s4_rsp_type),
-    .s4_rsp_mask      (s4_rsp_mask),
-    .s4_rsp_src_array (s4_rsp_src_array),
-    .s4_rsp_line_words(s4_rsp_line_words),
-    .s4_data_wmask    (s4_data_wmask),
-    .s4_amo_read      (s4_amo_read),
-    .s4_amo_write     (s4_amo_write),
-    .amo_result_valid (amo_result_valid),
-    .s4_victim_valid  (s4_victim_valid),
-    .s5_read_reg      (|s5_read_words_reg),
-    .ecc_ce_pulse     (ecc_ce_pulse),
-    .ecc_ue_pulse     (ecc_ue_pulse)
+    .clk                 (clk),
+    .rst_in              (rst),
+    .s4_data_en          (s4_data_en),
+    .s4_data_we          (s4_data_we),
+    .s4_rsp_valid        (s4_rsp_valid),
+    .s4_rsp_type         (s4_rsp_type),
+    .s4_rsp_mask         (s4_rsp_mask),
+    .s4_rsp_src_array    (s4_rsp_src_array),
+    .s4_rsp_line_words   (s4_rsp_line_words),
+    .s4_data_wmask       (s4_data_wmask),
+    .s4_amo_read         (s4_amo_read),
+    .s4_amo_write        (s4_amo_write),
+    .amo_result_valid    (amo_result_valid),
+    .s4_victim_valid     (s4_victim_valid),
+    .victim_valid        (victim_valid),
+    .inject_armed        (inject_armed),
+    .array_inject_applied(array_inject_applied),
+    .inject_applied      (inject_applied),
+    .s5_read_reg         (|s5_read_words_reg),
+    .ecc_ce_pulse        (ecc_ce_pulse),
+    .ecc_ue_pulse        (ecc_ue_pulse)
 );

@@ -61,7 +61,7 @@ module bbl_datapath #(
     input wire [`BBL_WORDS-1:0] s4_victim_mask,
     input wire [           2:0] s4_victim_wb_slot,
 
-    // Victim to the memory unit in S5
+    // Victim to the memory unit in S6
     output wire                   victim_valid,
     output wire [`BBL_LINE_W-1:0] victim_data,
     output wire [ `BBL_WORDS-1:0] victim_poison,
@@ -152,16 +152,39 @@ module bbl_datapath #(
   // Skip the scrub's write when its re-read found the word clean
   assign array_en = s4_data_en && !(s4_scrub_write && !scrub_fix_reg);
 
+  // Injection gate and applied flag
+  wire array_inject_armed;
+  wire array_inject_applied;
+  reg  inject_applied_reg;
+  reg  inject_hold_reg;
+
+  // Hold off a second flip until the slice's enable falls. The slice sees the
+  // applied flag only from this flop, so its enable stays up for a cycle
+  // after the flipped write.
+  assign array_inject_armed = inject_armed && !inject_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_applied_reg <= 1'b0;
+      inject_hold_reg    <= 1'b0;
+    end else begin
+      inject_applied_reg <= array_inject_applied;
+      inject_hold_reg    <= inject_armed && (inject_hold_reg || array_inject_applied);
+    end
+  end
+
+  assign inject_applied = inject_applied_reg;
+
   bbl_data_array #(
       .DEPTH (SETS * WAYS),
       .ADDR_W(INDEX_W)
   ) data_array (
       .clk           (clk),
-      .inject_armed  (inject_armed),
+      .inject_armed  (array_inject_armed),
       .inject_double (inject_double),
       .inject_bit    (inject_bit),
       .inject_word   (inject_word),
-      .inject_applied(inject_applied),
+      .inject_applied(array_inject_applied),
 
       .en       (array_en),
       .we       (s4_data_we),
@@ -238,12 +261,34 @@ module bbl_datapath #(
     end
   end
 
-  // S5 victim
-  assign victim_valid  = s5_victim_valid_reg;
-  assign victim_data   = array_data;
-  assign victim_poison = array_double & s5_victim_mask_reg;
-  assign victim_mask   = s5_victim_mask_reg;
-  assign victim_slot   = s5_victim_slot_reg;
+  // S6 victim. The corrected words are registered at the port, so the
+  // memory unit takes the victim a cycle after S5.
+  reg                   s6_victim_valid_reg;
+  reg [`BBL_LINE_W-1:0] s6_victim_data_reg;
+  reg [ `BBL_WORDS-1:0] s6_victim_poison_reg;
+  reg [ `BBL_WORDS-1:0] s6_victim_mask_reg;
+  reg [            2:0] s6_victim_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s6_victim_valid_reg <= 1'b0;
+    end else begin
+      s6_victim_valid_reg <= s5_victim_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s6_victim_data_reg   <= array_data;
+    s6_victim_poison_reg <= array_double & s5_victim_mask_reg;
+    s6_victim_mask_reg   <= s5_victim_mask_reg;
+    s6_victim_slot_reg   <= s5_victim_slot_reg;
+  end
+
+  assign victim_valid  = s6_victim_valid_reg;
+  assign victim_data   = s6_victim_data_reg;
+  assign victim_poison = s6_victim_poison_reg;
+  assign victim_mask   = s6_victim_mask_reg;
+  assign victim_slot   = s6_victim_slot_reg;
 
   // S5 response words
   wire [`BBL_LINE_W-1:0] word_data;

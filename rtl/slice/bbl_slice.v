@@ -172,16 +172,23 @@ module bbl_slice #(
   wire data_inject_applied;
 
   wire inject_enable;
+  reg  pipe_applied_reg;
   reg  inject_applied_reg;
 
-  // Register the applied flag toward the register block, and hold off a
-  // second flip in the cycle before the disarm arrives
-  assign inject_enable  = inject_armed && !inject_applied_reg;
+  // Report a flip of every array two cycles after its write, because the
+  // data path flags its flip from a flop. The pipe's flag is delayed here to
+  // match, and a second flip is held off until the disarm arrives.
+  assign inject_enable  = inject_armed && !pipe_applied_reg && !inject_applied_reg;
   assign inject_applied = inject_applied_reg;
 
   always @(posedge clk) begin
-    if (rst_reg) inject_applied_reg <= 1'b0;
-    else inject_applied_reg <= pipe_inject_applied || data_inject_applied;
+    if (rst_reg) begin
+      pipe_applied_reg   <= 1'b0;
+      inject_applied_reg <= 1'b0;
+    end else begin
+      pipe_applied_reg   <= pipe_inject_applied;
+      inject_applied_reg <= pipe_applied_reg || data_inject_applied;
+    end
   end
 
   // Register the error events that the ingress and memory unit decode, so
@@ -523,6 +530,10 @@ module bbl_slice #(
   wire [        `BBL_HALF_WORDS-1:0] wbd_poison;
   wire                               wb_ready;
   wire [              WB_SLOT_W-1:0] wb_ready_slot;
+  wire                               tsb_wb_ready;
+  wire [              WB_SLOT_W-1:0] tsb_wb_ready_slot;
+  reg                                wb_ready_reg;
+  reg  [              WB_SLOT_W-1:0] wb_ready_slot_reg;
   wire                               fill_valid;
   wire [         `BBL_TSB_IDX_W-1:0] fill_tsb;
   wire                               fill_half;
@@ -976,8 +987,8 @@ module bbl_slice #(
       .wbd_mask            (wbd_mask),
       .wbd_data            (wbd_data),
       .wbd_poison          (wbd_poison),
-      .wb_ready            (wb_ready),
-      .wb_ready_slot       (wb_ready_slot),
+      .wb_ready            (tsb_wb_ready),
+      .wb_ready_slot       (tsb_wb_ready_slot),
       .fill_valid          (fill_valid),
       .fill_tsb            (fill_tsb),
       .fill_half           (fill_half),
@@ -1115,6 +1126,21 @@ module bbl_slice #(
       .scrub_req_addr (scrub_req_addr),
       .scrub_req_word (scrub_req_word)
   );
+
+  // Pass wb_ready to the memory unit a cycle late. The data path registers
+  // the victim at S6, so the TSB can name the slot in the cycle of its victim
+  // write, and a slot must not complete before that write has landed.
+  always @(posedge clk) begin
+    if (rst_reg) wb_ready_reg <= 1'b0;
+    else wb_ready_reg <= tsb_wb_ready;
+  end
+
+  always @(posedge clk) begin
+    wb_ready_slot_reg <= tsb_wb_ready_slot;
+  end
+
+  assign wb_ready      = wb_ready_reg;
+  assign wb_ready_slot = wb_ready_slot_reg;
 
   // Victim and memory unit
   bbl_mem_unit #(

@@ -138,7 +138,7 @@ module tb_datapath #(
   logic [   `BBL_LINE_ADDR_W-1:0] scrub_req_addr;
   logic [                    3:0] scrub_req_word;
 
-  // Injection port, disarmed by its applied pulse as ERR_INJECT would be
+  // Injection port, disarmed by its applied pulse as the slice's enable is
   logic                           port_armed = 1'b0;
   logic                           port_double = 1'b0;
   logic [     `BBL_INJ_BIT_W-1:0] port_bit = '0;
@@ -146,6 +146,8 @@ module tb_datapath #(
   logic                           port_applied;
   int                             port_applied_seen = 0;
   int                             port_applied_expected = 0;
+  bit                             port_taken = 1'b0;
+  bit                             port_applied_due = 1'b0;
 
   bbl_datapath #(
       .SETS          (SETS),
@@ -307,6 +309,7 @@ module tb_datapath #(
 
   flit_t   expected      [2] [$];
   victim_t victim_s5;
+  victim_t victim_s6;
   ecc_t    ecc_s5;
   ecc_t    ecc_s6;
   int      link_free     [2];
@@ -510,6 +513,19 @@ module tb_datapath #(
   // A scrub writes its word back only when its re-read corrected it
   bit model_scrub_fix = 1'b0;
 
+  // An armed port flips the chosen word of one write. Once it has flipped,
+  // no write flips again until the port has been disarmed.
+  task automatic arm_flip(int index, logic [WORDS-1:0] wmask);
+    bit flip;
+    flip = port_armed && !port_taken && wmask[port_word];
+    if (flip) begin
+      model_flips[index][port_word] = port_flips();
+      port_applied_expected++;
+      port_applied_due = 1'b1;
+    end
+    port_taken = port_armed && (port_taken || flip);
+  endtask
+
   // The array keeps writing while the rest of the data path is in reset
   task automatic apply_write(op_t item);
     logic [`BBL_LINE_W-1:0] line = item.line;
@@ -526,10 +542,9 @@ module tb_datapath #(
         for (int word = 0; word < WORDS; word++) begin
           if (item.wmask[word]) model_flips[item.index][word] = '0;
         end
-        if (port_armed && item.wmask[port_word]) begin
-          model_flips[item.index][port_word] = port_flips();
-          port_applied_expected++;
-        end
+        arm_flip(item.index, item.wmask);
+      end else begin
+        arm_flip(item.index, '0);
       end
       return;
     end
@@ -551,21 +566,14 @@ module tb_datapath #(
           model_flips[item.index][word] = '0;
         end
       end
-      if (port_armed && item.wmask[port_word]) begin
-        model_flips[item.index][port_word] = port_flips();
-        port_applied_expected++;
-      end
+      arm_flip(item.index, item.wmask);
+    end else begin
+      arm_flip(item.index, '0);
     end
   endtask
 
-  // The applied pulse names exactly the armed write
+  // Disarm on the applied pulse, which the scoreboard checks
   always @(posedge clk) begin
-    if (port_applied !== (port_armed && op.en && op.we && op.wmask[port_word] &&
-                          !(op.scrub_write && !model_scrub_fix))) begin
-      fail($sformatf(
-           "inject_applied %b with armed %b and write mask %h", port_applied, port_armed, op.wmask
-           ));
-    end
     if (port_armed && port_applied) begin
       port_armed <= 1'b0;
       port_applied_seen++;
@@ -576,31 +584,37 @@ module tb_datapath #(
   // Scoreboard
 
   always @(posedge clk) begin
-    // Victim one cycle after its read
+    // Injection flagged in the cycle after the flipped write
+    if (!rst && port_applied !== port_applied_due) begin
+      fail($sformatf("inject_applied %b, expected %b", port_applied, port_applied_due));
+    end
+    port_applied_due = 1'b0;
+
+    // Victim two cycles after its read
     if (!rst) begin
-      if (victim_valid !== victim_s5.valid) begin
-        fail($sformatf("victim valid %b, expected %b", victim_valid, victim_s5.valid));
+      if (victim_valid !== victim_s6.valid) begin
+        fail($sformatf("victim valid %b, expected %b", victim_valid, victim_s6.valid));
       end else if (victim_valid) begin
-        if (victim_poison !== victim_s5.poison || victim_mask !== victim_s5.mask ||
-            victim_slot !== victim_s5.slot) begin
+        if (victim_poison !== victim_s6.poison || victim_mask !== victim_s6.mask ||
+            victim_slot !== victim_s6.slot) begin
           fail($sformatf(
                "victim poison %h mask %h slot %0d, expected %h %h %0d",
                victim_poison,
                victim_mask,
                victim_slot,
-               victim_s5.poison,
-               victim_s5.mask,
-               victim_s5.slot
+               victim_s6.poison,
+               victim_s6.mask,
+               victim_s6.slot
                ));
         end
         for (int word = 0; word < WORDS; word++) begin
-          if (victim_s5.mask[word] && !victim_s5.poison[word] &&
-              victim_data[word*32+:32] !== victim_s5.data[word*32+:32]) begin
+          if (victim_s6.mask[word] && !victim_s6.poison[word] &&
+              victim_data[word*32+:32] !== victim_s6.data[word*32+:32]) begin
             fail($sformatf(
                  "victim word %0d is %h, expected %h",
                  word,
                  victim_data[word*32+:32],
-                 victim_s5.data[word*32+:32]
+                 victim_s6.data[word*32+:32]
                  ));
           end
         end
@@ -643,6 +657,7 @@ module tb_datapath #(
       ue_seen += ue_count;
     end
     ecc_s6 = ecc_s5;
+    victim_s6 = victim_s5;
 
     // Flits in order per link
     for (int index = 0; index < 2; index++) begin
@@ -679,7 +694,10 @@ module tb_datapath #(
       ecc_s5 = '{any: 1'b0, index: 0, word: 0, default: '0};
       ecc_s6 = ecc_s5;
       victim_s5.valid = 1'b0;
+      victim_s6.valid = 1'b0;
       apply_write(op);
+      port_applied_due = 1'b0;
+      port_taken = 1'b0;
     end else begin
       retire(op);
     end
@@ -1322,6 +1340,68 @@ module tb_datapath #(
     end
   endtask
 
+  // Three writes of the chosen word in consecutive cycles, each to its own
+  // line. The first write takes the flip, and the port stays armed through
+  // the second, so only the flop behind the applied flag keeps it clean.
+  task automatic test_inject_back_to_back();
+    for (int trial = 0; trial < 16; trial++) begin
+      int lines[3];
+      int word = $urandom_range(WORDS - 1);
+      int applied_before;
+      bit double_flip = trial[0];
+      op_t item = idle_op();
+      lines[0] = hot_index[$urandom_range(HOT_LINES - 1)];
+      do lines[1] = hot_index[$urandom_range(HOT_LINES - 1)]; while (lines[1] == lines[0]);
+      do
+        lines[2] = hot_index[$urandom_range(HOT_LINES - 1)];
+      while (lines[2] == lines[0] || lines[2] == lines[1]);
+
+      // Arm for the word, then write it in three lines back to back
+      @(negedge clk);
+      port_double = double_flip;
+      port_bit = 7'($urandom_range(CODE_W - 2));
+      port_word = 4'(word);
+      port_armed = 1'b1;
+      applied_before = port_applied_seen;
+      item.en = 1'b1;
+      item.we = 1'b1;
+      for (int line = 0; line < 3; line++) begin
+        item.index = lines[line];
+        item.wmask = (16'h1 << word) | 16'($urandom);
+        item.line  = random_line();
+        queued_ops.push_back(item);
+      end
+      wait_idle(100);
+      if (port_applied_seen != applied_before + 1 || port_armed) begin
+        fail($sformatf("trial %0d: %0d flips applied to three back-to-back writes, armed %b",
+                       trial, port_applied_seen - applied_before, port_armed));
+      end
+
+      // Only the first line reads back with an error in the word
+      for (int line = 0; line < 3; line++) begin
+        int ce_before = ce_seen;
+        int ue_before = ue_seen;
+        int ce_want = (line == 0 && !double_flip) ? 1 : 0;
+        int ue_want = (line == 0 && double_flip) ? 1 : 0;
+        queued_ops.push_back(read_op(lines[line], 16'h1 << word, trial % 16));
+        wait_idle(100);
+        if (ce_seen - ce_before != ce_want || ue_seen - ue_before != ue_want) begin
+          fail($sformatf("trial %0d: write %0d of word %0d reads %0d corrected, %0d uncorrectable",
+                         trial, line, word, ce_seen - ce_before, ue_seen - ue_before));
+        end
+      end
+
+      // Rewrite the word clean in every line
+      item.wmask = 16'h1 << word;
+      for (int line = 0; line < 3; line++) begin
+        item.index = lines[line];
+        queued_ops.push_back(item);
+      end
+      wait_idle(100);
+    end
+    $display("  16 injections, each met by three back-to-back writes of its word");
+  endtask
+
   task automatic test_receiver_reset();
     random_on = 1'b1;
     op_rate   = 80;
@@ -1428,6 +1508,9 @@ module tb_datapath #(
     $display("error injection port");
     test_port_injection();
     report("injected single and double flips of every code word bit");
+    $display("injection met by back-to-back writes");
+    test_inject_back_to_back();
+    report("an injection flips the first of three back-to-back writes of its word");
     $display("scrub");
     test_scrub();
     report("scrub writes back only a word that still has a single error");
