@@ -539,10 +539,10 @@ for the directory array it is the next write of any entry. ``BIT`` counts
 from bit 0 of the stored code word and must lie inside it, with ``BIT + 1``
 inside it too for a double flip. The injected error is found, corrected or
 reported, and counted as any other error the next time the entry is read.
-Writing ``ERR_INJECT`` while an injection is armed replaces it, and a write in
-the cycle the injection is applied or in the cycle after keeps the written
-value, and a write that sets ``ARMED`` in either cycle arms a new injection.
-``ARMED`` reads 0 from the second cycle after the flipped write.
+Writing ``ERR_INJECT`` while an injection is armed replaces it. A write in the
+cycle the injection is applied or in either of the two cycles after keeps the
+written value, and a write that sets ``ARMED`` in any of these cycles arms a
+new injection. ``ARMED`` reads 0 from the third cycle after the flipped write.
 
 The tag code word holds the tag in its low bits (23 bits in a 512-set slice),
 the valid bit above it and then the check bits. The directory code word holds

@@ -441,18 +441,21 @@ module bbl_regs #(
     inject_value[`BBL_INJ_WORD_MSB:`BBL_INJ_WORD_LSB] = inject_word_reg;
   end
 
-  // Disarm once the chosen slice applied the flip. The slice registers its
-  // applied pulse and holds off a second flip meanwhile, so a pulse that meets
-  // an arming write of the cycle before belongs to the old injection.
-  reg inject_rearmed_reg;
+  // Disarm once the chosen slice applied the flip. The slice reports a flip
+  // two cycles after its write and holds off a second flip meanwhile, so a
+  // pulse that meets an arming write of either of the two cycles before
+  // belongs to the old injection.
+  wire       inject_rearm;
+  reg  [1:0] inject_rearmed_reg;
 
-  assign inject_done = inject_armed_reg && inject_applied[inject_slice_reg] && !inject_rearmed_reg;
+  assign inject_rearm = write && s_apb_pstrb[0] && s_apb_pwdata[`BBL_INJ_ARMED_BIT] &&
+      (s_apb_paddr == `BBL_REG_ERR_INJECT);
+  assign inject_done = inject_armed_reg && inject_applied[inject_slice_reg] &&
+      (inject_rearmed_reg == 2'b00);
 
   always @(posedge clk) begin
-    if (rst) inject_rearmed_reg <= 1'b0;
-    else
-      inject_rearmed_reg <= write && s_apb_pstrb[0] && s_apb_pwdata[`BBL_INJ_ARMED_BIT] &&
-          (s_apb_paddr == `BBL_REG_ERR_INJECT);
+    if (rst) inject_rearmed_reg <= 2'b00;
+    else inject_rearmed_reg <= {inject_rearmed_reg[0], inject_rearm};
   end
 
   always @(posedge clk) begin

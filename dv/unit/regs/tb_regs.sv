@@ -1441,6 +1441,28 @@ module tb_regs #(
     model_inject[5] = 1'b0;
     check_reg(`BBL_REG_ERR_INJECT, model_inject, "ERR_INJECT after the replacement applied");
 
+    // A slice reports its flip two cycles after the flipped write. An arming
+    // write in the cycle of the flip or the cycle after arms a new injection,
+    // and one written the cycle before the flip is the injection applied.
+    for (int lead = 1; lead <= 3; lead++) begin
+      logic [DATA_W-1:0] rearm;
+      write_reg(`BBL_REG_ERR_INJECT, 32'h0001_0020);
+      rearm = 32'h0002_1020 + (DATA_W'(lead) << 8);
+      fork
+        write_reg(`BBL_REG_ERR_INJECT, rearm);
+        begin
+          repeat (2 + lead) @(negedge clk);
+          inject_applied[0] = 1'b1;
+          @(negedge clk);
+          inject_applied[0] = 1'b0;
+        end
+      join
+      model_inject = rearm;
+      if (lead == 3) model_inject[5] = 1'b0;
+      check_reg(`BBL_REG_ERR_INJECT, model_inject, $sformatf(
+                "ERR_INJECT after a pulse %0d cycles behind an arming write", lead));
+    end
+
     // A write that arms again in the cycle of the pulse wins
     write_reg(`BBL_REG_ERR_INJECT, 32'h0003_0224);
     fork
