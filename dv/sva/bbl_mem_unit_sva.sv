@@ -23,6 +23,7 @@ module bbl_mem_unit_sva #(
     input logic [       WB_SLOT_W-1:0] wb_ready_slot,
     input logic [        WB_SLOTS-1:0] slot_live,
     input logic [        WB_SLOTS-1:0] slot_complete,
+    input logic [        WB_SLOTS-1:0] victim_seen,
     input logic                        slot_read,
     input logic                        slot_fill_read,
     input logic [       WB_SLOT_W-1:0] slot_read_slot,
@@ -220,6 +221,11 @@ module bbl_mem_unit_sva #(
   ready_live_a :
   assert property (@(posedge clk) disable iff (rst) wb_ready |-> slot_live[wb_ready_slot]);
 
+  // A slot completes only after its victim write has landed, so a fill never
+  // reads the row in the cycle it is written
+  ready_after_victim_a :
+  assert property (@(posedge clk) disable iff (rst) wb_ready |-> victim_seen[wb_ready_slot]);
+
   // Slot RAM reads never meet a write of their row, because complete slots
   // take no more words
   victim_open_a :
@@ -263,6 +269,7 @@ bind bbl_mem_unit bbl_mem_unit_sva #(
     .wb_ready_slot (wb_ready_slot),
     .slot_live     (u_wb_buffer.live_reg),
     .slot_complete (u_wb_buffer.complete),
+    .victim_seen   (u_wb_buffer.victim_seen_reg),
     .slot_read     (u_wb_buffer.rd_en),
     .slot_fill_read(u_wb_buffer.serve_read),
     .slot_read_slot(u_wb_buffer.rd_slot),

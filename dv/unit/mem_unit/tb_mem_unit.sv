@@ -502,12 +502,12 @@ module tb_mem_unit;
     evicts[pick].remaining[half*HALF_WORDS+:HALF_WORDS] = bits & ~mask;
   endtask
 
-  // Report one victim complete
+  // Report one victim complete, a cycle after its victim words at the earliest
   task automatic send_ready();
     int candidates[$];
     int pick;
     foreach (evicts[index]) begin
-      if (evicts[index].remaining == 0) begin
+      if (evicts[index].remaining == 0 && !evicts[index].fresh) begin
         if (evicts[index].delay > 0) begin
           evicts[index].delay--;
         end else begin

@@ -374,6 +374,38 @@ module tb_slice #(
     end
   end
 
+  // Victim writes into the write-back slots, and fills served from a slot.
+  // The memory unit must take wb_ready, and a fill must read a slot, only
+  // after the slot's victim write.
+  longint victim_write_cycle[8];
+  longint ready_gap_min = 0;
+  int slot_fills = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (victim_write_cycle[slot]) victim_write_cycle[slot] = -1;
+    end else begin
+      if (dut.mem_unit.s4_wb_alloc) victim_write_cycle[dut.mem_unit.wb_alloc_idx] = -1;
+      if (dut.mem_unit.wb_ready) begin
+        longint gap;
+        gap = cycle - victim_write_cycle[dut.mem_unit.wb_ready_slot];
+        if (victim_write_cycle[dut.mem_unit.wb_ready_slot] < 0 || gap < 1) begin
+          check(1'b0, $sformatf("wb_ready for slot %0d before its victim write",
+                                dut.mem_unit.wb_ready_slot));
+        end else if (ready_gap_min == 0 || gap < ready_gap_min) begin
+          ready_gap_min = gap;
+        end
+      end
+      if (dut.mem_unit.victim_valid) victim_write_cycle[dut.mem_unit.victim_slot] = cycle;
+      if (dut.mem_unit.disp_to_slot) slot_fills++;
+      if (dut.mem_unit.u_wb_buffer.serve_read &&
+          !(victim_write_cycle[dut.mem_unit.u_wb_buffer.read_next_slot] < cycle)) begin
+        check(1'b0, $sformatf("fill reads slot %0d in the cycle of its victim write or before it",
+                              dut.mem_unit.u_wb_buffer.read_next_slot));
+      end
+    end
+  end
+
   // Agent classes
   function automatic int class_of(int agent);
     return int'(class_map[2*agent+:2] == 2'd3 ? 2'd2 : class_map[2*agent+:2]);
@@ -1337,6 +1369,61 @@ module tb_slice #(
     wait_quiet();
     ways_cu  = 16'hFFFF;
     ways_cpu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+  endtask
+
+  // A dirty victim waits in its slot while memory holds back the write
+  // response, so a refill of its line is served from the slot. The victim
+  // reaches the memory unit two cycles after S4, and the slot's wb_ready
+  // comes a cycle after that at the earliest.
+  task automatic test_victim_refill();
+    line_t line_a;
+    line_t line_b;
+    line_t line_c;
+    int reads;
+    int fills;
+    int evict_key;
+    int key;
+    $display("test: refills served from the write-back slot of their victim");
+    line_a = line_of(410, 12);
+    line_b = line_of(411, 12);
+    line_c = line_of(412, 12);
+    use_way(3);
+    axi_mem.hold_b = 1'b1;
+
+    // Dirty A, evict it with B and read it straight back
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill A");
+    key = issue(5, `BBL_REQ_WT, line_a, 16'h8421, random_line());
+    wait_done(key);
+    reads = axi_mem.read_count;
+    fills = slot_fills;
+    evict_key = issue(4, `BBL_REQ_V, line_b, 16'hFFFF);
+    key = issue(6, `BBL_REQ_V, line_a, 16'hFFFF);
+    wait_done(evict_key);
+    wait_done(key);
+    check(axi_mem.read_count == reads + 1 && slot_fills == fills + 1,
+          "refill of A served from the slot of its victim");
+
+    // Dirty A again and evict it into a second slot of the same line
+    key = issue(5, `BBL_REQ_WT, line_a, 16'h1248, random_line());
+    wait_done(key);
+    reads = axi_mem.read_count;
+    fills = slot_fills;
+    evict_key = issue(4, `BBL_REQ_V, line_c, 16'hFFFF);
+    key = issue(7, `BBL_REQ_V, line_a, 16'hFFFF);
+    wait_done(evict_key);
+    wait_done(key);
+    check(axi_mem.read_count == reads + 1 && slot_fills == fills + 1,
+          "second refill of A served from the newer slot");
+
+    // Let the writes finish in eviction order
+    axi_mem.hold_b = 1'b0;
+    wait_memory(line_a, "the newer copy of A written last");
+    wait_quiet();
+    $display("  fewest cycles from a victim write to its slot's wb_ready: %0d", ready_gap_min);
+    check(ready_gap_min == 1, "a slot's wb_ready came in the cycle after its victim write");
+    ways_cpu = 16'hFFFF;
+    ways_cu  = 16'hFFFF;
     ways_acc = 16'hFFFF;
   endtask
 
@@ -3334,6 +3421,7 @@ module tb_slice #(
     test_writeback_race();
     test_writeback_miss();
     test_evictions();
+    test_victim_refill();
     test_quota_flood();
     test_hit_latency();
     test_illegal();
