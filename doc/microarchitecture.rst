@@ -507,7 +507,8 @@ The data array (sixteen 39-bit word banks) is driven by the data path:
 ``s4_data_en``, ``s4_data_we``, ``s4_data_addr`` ({set, way}),
 ``s4_data_wmask`` (16), ``s4_line_data``, ``s4_line_poison`` from the pipe.
 The data path encodes, writes, reads, checks and corrects in S5, and puts
-response flits in S6 and S7 into the link FIFO chosen by ``dst[0]``.
+response flits in S6 and S7 into the link FIFO chosen by ``dst[0]``. A victim
+leaves the data path in S6, from registers.
 
 Toward the memory unit:
 
@@ -743,8 +744,13 @@ Data path (``bbl_datapath``)
 
 Merge, SECDED and response assembly as above, plus ``victim_data`` (512),
 ``victim_poison`` (16), ``victim_mask``, ``victim_slot``, ``victim_valid`` to
-the memory unit in S5, and the two response links. It reports
+the memory unit in S6, and the two response links. It reports
 ``rsp_flit_sent`` and the corrected and uncorrectable counts.
+
+The corrected words of a victim are registered with its valid bit, slot, mask
+and poison at the port, so the memory unit takes the victim two cycles after
+its S4 read. The SECDED correction of the read takes most of S5 and would
+otherwise leave too little of the cycle for the wire to the memory unit.
 
 Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 16 flits
 ahead of a ``bbl_credit_tx``. A message takes one row of a ``bbl_ram_fifo``
@@ -773,8 +779,9 @@ from a copy in flops (the fields, flags and the first half, 334 bits). S5
 hands over at most one message per cycle, so both links share one copy, which
 is taken in every cycle. A second flit is sent from the row, one cycle later.
 
-The S5 registers of the response, the victim and the atomic, and the stage
-registers of the ALU, take their inputs in every cycle without an enable,
+The S5 registers of the response, the victim and the atomic, the S6 victim
+registers, and the stage registers of the ALU, take their inputs in every
+cycle without an enable,
 because each is read only in the cycle after it is written, under its own
 valid bit. The write data of an atomic's or a scrub's write pass is chosen as
 one word pair before it is spread across the line. A scrub's read pass takes
@@ -859,9 +866,13 @@ the next cycle, and the fill and the W channel share the read port:
 
 No word of a slot may be written after its ``wb_ready``, and ``wb_ready`` must
 come at least one cycle after the last victim or recall write of the slot.
-The TSB sends ``wb_ready`` two cycles after the last ``wbd_*`` and at least
-one cycle after the victim, so a read of a complete slot never meets a write
-of its row. Bound assertions check both rules.
+The TSB sends ``wb_ready`` two cycles after the last ``wbd_*`` and, for a
+victim without recalled words, two cycles after S4, which is the cycle the
+victim leaves the data path. The slice therefore registers ``wb_ready`` and
+``wb_ready_slot`` once more on the way to the memory unit, so a read of a
+complete slot never meets a write of its row. Bound assertions check that no
+complete slot is written, that ``wb_ready`` follows the victim write and that
+no read meets a write.
 
 Maintenance walk (``bbl_maint_walk``)
 -------------------------------------
@@ -980,10 +991,22 @@ Register-side ports of the slice
 
 ``bbl_slice`` has a group of ports toward ``bbl_regs`` for error injection,
 maintenance walks, error locations and the per-class counters. The
-injection fields come straight from ``ERR_INJECT``. The array that takes the
-injection answers with ``inject_applied`` combinationally in the cycle of its
-write, and ``bbl_regs`` clears ``ARMED`` at that edge, so an injection is
-applied exactly once.
+injection fields come straight from ``ERR_INJECT``. A flip written in cycle
+*T* is reported by a one-cycle pulse on ``inject_applied`` in cycle *T* + 2,
+and ``bbl_regs`` clears ``ARMED`` at the end of that cycle. The tag and
+directory arrays flag their flip in the cycle of the write, and the slice
+passes the flag through two flops. The data path flags its flip from a flop in
+cycle *T* + 1, because the flag depends on the write mask, which arrives late
+in the cycle, and the slice registers it once more.
+
+The enable that the slice gives the arrays is ``inject_armed`` held low by
+either of its two flops. In cycle *T* + 1 the data path does not yet see the
+slice's enable fall, so it gates its own array with a flop that is set by the
+flip and cleared once the enable has fallen. An injection therefore flips
+exactly one write, also when writes of the chosen word come back to back.
+``bbl_regs`` counts a pulse that meets an arming write of either of the two
+cycles before as the report of the old injection, because a new injection is
+reported three cycles after its arming write at the earliest.
 
 =======================  ===  ==================================================
 port                     dir  meaning
@@ -993,7 +1016,8 @@ port                     dir  meaning
 ``inject_double``        in   flip ``inject_bit + 1`` as well
 ``inject_bit``           in   7 bits, bit of the stored code word
 ``inject_word``          in   data word, or tag way
-``inject_applied``       out  the armed array writes the flipped code word now
+``inject_applied``       out  one-cycle pulse, the armed array wrote the
+                              flipped code word two cycles before
 ``maint_start``          in   one-cycle pulse, start a walk
 ``maint_op``             in   FLUSH 1, INVALIDATE 2, valid with the start
 ``maint_base``           in   34-bit line address of the first line
