@@ -389,21 +389,29 @@ xinit-off-sys-%: opt-sys-build/off
 synth:
 	@syn/full_synth.sh $(abspath $(BUILD))/full
 
-# Netlists for simulation: the LLC at the layout's 64 KiB slices and both agents
+# Netlists for simulation: the LLC at the layout's 64 KiB slices and both
+# agents. The slice is synthesized once and the LLC around it as a black box.
 GATE := $(BUILD)/gate
 GATE_TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
+GATE_NETLISTS := bbl_slice $(GATE_TOPS)
 GATE_SETS := 64
 GATE_TEST ?= req_classes-1
 GATE_RESET_TIMEOUT ?= 3600
 GATE_PARAMS_bbl_llc := SETS=$(GATE_SETS) AMO_EN=1 ACC_EN=1 PRED_EN=1
 GATE_PARAMS_bbl_acc_cache := PRED_EN=1
+GATE_PARAMS_bbl_slice := SETS=$(GATE_SETS) WAYS=16 AMO_EN=1 ACC_EN=1 PRED_EN=1
 GATE_NICK_bbl_llc := bbl_llc_sets$(GATE_SETS)
-GATE_SYNTH_bbl_llc := BBL_SETS=$(GATE_SETS)
+GATE_NICK_bbl_slice := bbl_slice_sets$(GATE_SETS)
+GATE_SYNTH_bbl_slice := BBL_SETS=$(GATE_SETS)
+# Synthesize the LLC flat around its slices. The flow cannot size a black box
+# to decide which modules to keep, so it stops in keep_hierarchy otherwise.
+GATE_SYNTH_bbl_llc := BBL_SETS=$(GATE_SETS) SYNTH_BLACKBOXES=bbl_slice SYNTH_HIERARCHICAL=0
+GATE_KEEP_bbl_llc := bbl_slice
 GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	$(addprefix asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
 	SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v) empty.v)
 GATE_MACROS := $(wildcard dv/unit/common/fake*.sv)
-GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS)
+GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS) --hierarchical
 
 .PHONY: gate gate-reset gate-sys gate-sys-build
 
@@ -433,20 +441,31 @@ $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk 
 	@touch $@
 
 # Flatten each netlist with its cells for Icarus, and with their Liberty
-# functions for Verilator
+# functions for Verilator. The LLC keeps its slice instances.
+gate_kept_files = $(addprefix $(GATE)/$(1)/,$(addsuffix .v,$(GATE_KEEP_$(2))))
+gate_kept = $(addprefix -k ,$(call gate_kept_files,$(1),$(2)))
+
+$(foreach top,$(GATE_TOPS),$(foreach mode,cells logic,$(eval \
+	$(GATE)/$(mode)/$(top).v: $(call gate_kept_files,$(mode),$(top)))))
+
 $(GATE)/cells/%.v: $(GATE)/synth/%.done dv/gate/netlist.sh
-	@dv/gate/netlist.sh $(call gate_flow_netlist,$*) $* cells $@ $(GATE_PARAMS_$*)
+	@dv/gate/netlist.sh $(call gate_kept,cells,$*) $(call gate_flow_netlist,$*) $* cells $@ \
+	  $(GATE_PARAMS_$*)
 
 $(GATE)/logic/%.v: $(GATE)/synth/%.done dv/gate/netlist.sh
-	@dv/gate/netlist.sh $(call gate_flow_netlist,$*) $* logic $@ $(GATE_PARAMS_$*)
+	@dv/gate/netlist.sh $(call gate_kept,logic,$*) $(call gate_flow_netlist,$*) $* logic $@ \
+	  $(GATE_PARAMS_$*)
 
 # Hold each netlist in reset from X in Icarus, then check its control outputs
 gate-reset: $(addprefix gate-reset-,$(GATE_TOPS))
 
+$(foreach top,$(GATE_TOPS),$(eval gate-reset-$(top): $(call gate_kept_files,cells,$(top))))
+
 gate-reset-%: $(GATE)/cells/%.v
 	@mkdir -p $(GATE)/reset $(GATE)/logs
 	@iverilog -g2012 -Irtl/include -Idv/gate -s tb_gate_$(patsubst bbl_%,%,$*) \
-	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< $(GATE_MACROS) $(GATE_CELLS) \
+	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< \
+	  $(call gate_kept_files,cells,$*) $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE)/reset/$*.build.log 2>&1 \
 	  || { grep -v sorry $(GATE)/reset/$*.build.log | tail -20; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; }
 	@timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
@@ -459,9 +478,11 @@ gate-reset-%: $(GATE)/cells/%.v
 # Build the system testbench around the three netlists. Verilator takes them
 # as Liberty functions, because the cells' Verilog models need UDP tables it
 # does not read, and 80,000 cell instances already took it past 5 GB. The
-# bound checkers stay out, because they read signals inside the units that a
-# flat netlist no longer has.
-gate-sys-build: $(addprefix $(GATE)/logic/,$(addsuffix .v,$(GATE_TOPS)))
+# slice netlist is verilated once on its own as a hierarchical block
+# (dv/gate/hier.vlt), because the LLC flattened with its four slices took
+# Verilator past 14 GB. The bound checkers stay out, because they read
+# signals inside the units that a flat netlist no longer has.
+gate-sys-build: $(addprefix $(GATE)/logic/,$(addsuffix .v,$(GATE_NETLISTS))) dv/gate/hier.vlt
 	@echo "build: system testbench on netlists"
 	@mkdir -p $(GATE)/sys
 	@{ grep -v -e '^-f rtl/' -e '^-f dv/tb/macros.f' -e '^-f dv/tb/sva.f' dv/tb/tb.f; \

@@ -1,10 +1,21 @@
 #!/usr/bin/env bash
 # Flatten a synthesized netlist for simulation
 #
-# Usage: netlist.sh FLOW_NETLIST TOP MODE OUTPUT [NAME=VALUE ...]
+# Usage: netlist.sh [-k NETLIST]... FLOW_NETLIST TOP MODE OUTPUT [NAME=VALUE ...]
 # MODE cells keeps the standard-cell instances for the platform's Verilog
-# models. MODE logic replaces each cell by its Liberty function.
+# models. MODE logic replaces each cell by its Liberty function. Each -k
+# names the flattened netlist of a module that the flow left as a black box,
+# whose instances are kept.
 set -euo pipefail
+
+kept=()
+while getopts k: option; do
+  case $option in
+    k) kept+=("$OPTARG") ;;
+    *) exit 1 ;;
+  esac
+done
+shift $((OPTIND - 1))
 
 netlist=$1
 top=$2
@@ -15,6 +26,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 test -s "$netlist" || { echo "netlist: $netlist is missing"; exit 1; }
+kept_read=""
+kept_names=""
+for file in "${kept[@]}"; do
+  test -s "$file" || { echo "netlist: $file is missing"; exit 1; }
+  kept_read="$kept_read read_verilog -lib $file;"
+  kept_names="$kept_names $(awk '/^module / {sub(/\(.*/, "", $2); print $2; exit}' "$file")"
+done
 case $mode in
   cells) liberty="read_liberty -lib" ;;
   logic) liberty="read_liberty -ignore_miss_func" ;;
@@ -22,9 +40,34 @@ case $mode in
 esac
 echo "netlist: flattening $top from $netlist ($mode)"
 
-# Flatten into one module, so that the three netlists share no module name.
-# The flow marks the modules it kept, and flatten leaves those alone.
+# Pass a kept module only the parameters its netlist declares. The flow
+# writes every parameter and local parameter of a black box onto its
+# instances, and Yosys and the simulators reject the local ones.
 mkdir -p "$(dirname "$output")"
+source=$netlist
+for file in "${kept[@]}"; do
+  name=$(awk '/^module / {sub(/\(.*/, "", $2); print $2; exit}' "$file")
+  declared=$(awk '/^  parameter / {printf "%s ", $2}' "$file")
+  awk -v name="$name" -v declared="$declared" '
+    BEGIN {split(declared, list, " "); for (i in list) keep[list[i]] = 1}
+    $0 == "  " name " #(" {inside = 1; count = 0; print; next}
+    inside && /^  \) / {
+      for (i = 1; i <= count; i++) print line[i] (i < count ? "," : "")
+      inside = 0
+    }
+    inside {
+      param = $0
+      sub(/^ *\./, "", param)
+      sub(/\(.*/, "", param)
+      if (param in keep) {sub(/,$/, ""); line[++count] = $0}
+      next
+    }
+    {print}' "$source" > "$output.kept.$name"
+  source=$output.kept.$name
+done
+
+# Flatten into one module, so that the netlists share no module name. The
+# macros and the kept modules are black boxes, and their instances stay.
 yosys -q -l "$output.log" -p "
   $liberty $libs/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
     $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
@@ -32,7 +75,8 @@ yosys -q -l "$output.log" -p "
     $libs/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
     $libs/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
   read_verilog -lib $root/syn/bbl_macros_bb.v
-  read_verilog $netlist
+  $kept_read
+  read_verilog $source
   hierarchy -check -top $top
   setattr -mod -unset keep_hierarchy *
   flatten
@@ -57,7 +101,7 @@ awk -v params="$*" -v top="$top" '
     header = 0
     done = 1
   }' "$output.flat" > "$output"
-rm -f "$output.flat"
+rm -f "$output.flat" "$output".kept.*
 if [ "$(grep -c '^module ' "$output")" -ne 1 ]; then
   echo "netlist: $output keeps more than one module"
   exit 1
@@ -69,4 +113,8 @@ if [ "$mode" = logic ] && [ "$cells" -ne 0 ]; then
   echo "netlist: $cells cells of $output have no Liberty function"
   exit 1
 fi
-echo "netlist: wrote $output ($cells cells, $(grep -c '^ *fake' "$output" || true) macros)"
+instances=""
+for name in $kept_names; do
+  instances="$instances, $(grep -c "^  $name " "$output" || true) instances of $name"
+done
+echo "netlist: wrote $output ($cells cells, $(grep -c '^ *fake' "$output" || true) macros$instances)"

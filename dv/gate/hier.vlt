@@ -1,0 +1,5 @@
+// Hierarchical blocks of the netlist testbench
+
+`verilator_config
+
+hier_block -module "bbl_slice"
