@@ -393,7 +393,7 @@ synth:
 # agents. The slice is synthesized once and the LLC around it as a black box.
 GATE := $(BUILD)/gate
 GATE_TOPS := bbl_llc bbl_mesi_tu bbl_acc_cache
-GATE_NETLISTS := bbl_slice $(GATE_TOPS)
+GATE_BLOCKS := bbl_slice bbl_mesi_tu bbl_acc_cache
 GATE_SETS := 64
 GATE_TEST ?= req_classes-1
 GATE_RESET_TIMEOUT ?= 3600
@@ -411,7 +411,7 @@ GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	$(addprefix asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
 	SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v) empty.v)
 GATE_MACROS := $(wildcard dv/unit/common/fake*.sv)
-GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS) --hierarchical
+GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS)
 
 .PHONY: gate gate-reset gate-sys gate-sys-build
 
@@ -475,18 +475,34 @@ gate-reset-%: $(GATE)/cells/%.v
 	    echo pass > $(GATE)/logs/gate_reset_$*.verdict; \
 	  else echo "FAIL: gate/reset/$*"; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; fi
 
-# Build the system testbench around the three netlists. Verilator takes them
-# as Liberty functions, because the cells' Verilog models need UDP tables it
-# does not read, and 80,000 cell instances already took it past 5 GB. The
-# slice netlist is verilated once on its own as a hierarchical block
-# (dv/gate/hier.vlt), because the LLC flattened with its four slices took
-# Verilator past 14 GB. The bound checkers stay out, because they read
-# signals inside the units that a flat netlist no longer has.
-gate-sys-build: $(addprefix $(GATE)/logic/,$(addsuffix .v,$(GATE_NETLISTS))) dv/gate/hier.vlt
+# Verilate each block netlist alone into a library and a wrapper module, and
+# give the wrapper the netlist's parameters and their check. Verilator takes
+# the netlists as Liberty functions, because the cells' Verilog models need
+# UDP tables it does not read. Each library is built once, however many
+# instances the testbench holds. Verilator's --hierarchical would do the same,
+# but each of its runs reads every netlist again, and its final run passed
+# 11 GB with the slice, translation unit and accelerator cache apart.
+$(GATE)/lib/%.sv: $(GATE)/logic/%.v
+	@echo "build: netlist library $*"
+	@rm -rf $(GATE)/lib/$* && mkdir -p $(GATE)/lib/$*
+	+@TIMEFORMAT='built: library $* in %0R s (%0U s of CPU)'; if { time { \
+	  $(VERILATOR) $(filter-out --main --exe,$(VFLAGS_TEST)) --cc --lib-create $* --top-module $* \
+	    -Mdir $(GATE)/lib/$* $< $(GATE_MACROS) > $(GATE)/lib/$*/build.log 2>&1 && \
+	  $(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(GATE)/lib/$* -f V$*.mk $(OPT_TEST) lib$*.a \
+	    >> $(GATE)/lib/$*/build.log 2>&1; }; } 2> $(GATE)/lib/$*/build.time; \
+	then cat $(GATE)/lib/$*/build.time; else tail -40 $(GATE)/lib/$*/build.log; exit 1; fi
+	@awk 'FNR == NR {if (/^  parameter |^  initial if /) checks = checks $$0 "\n"; next} \
+	  {print} !done && /^ *\);$$/ {printf "%s", checks; done = 1}' $< $(GATE)/lib/$*/$*.sv > $@
+
+# Build the system testbench around the LLC netlist and the block libraries.
+# The bound checkers stay out, because they read signals inside the units
+# that a flat netlist no longer has.
+gate-sys-build: $(GATE)/logic/bbl_llc.v $(addprefix $(GATE)/lib/,$(addsuffix .sv,$(GATE_BLOCKS)))
 	@echo "build: system testbench on netlists"
 	@mkdir -p $(GATE)/sys
 	@{ grep -v -e '^-f rtl/' -e '^-f dv/tb/macros.f' -e '^-f dv/tb/sva.f' dv/tb/tb.f; \
-	  printf '%s\n' $^ $(GATE_MACROS); } > $(GATE)/sys/tb.f
+	  printf '%s\n' $^ $(foreach block,$(GATE_BLOCKS),$(abspath $(GATE)/lib/$(block)/lib$(block).a)); \
+	} > $(GATE)/sys/tb.f
 	$(call build_tb,$(GATE)/sys,$(GATE)/sys/tb.f,tb_sys,$(GATE_VFLAGS))
 
 gate-sys: gate-sys-build
