@@ -105,7 +105,7 @@ Outside CI:
 | `make coverage` | the unit tests and one seed of each system test with line, toggle and functional coverage (covergroups are compiled only into this build), with a figure per unit and per covergroup and every bin not hit |
 | `make model` | the rumur models |
 | `make synth` | synthesis of the full-size `bbl_llc` in the layout flow, timed before placement |
-| `make gate` | the flow's netlists of `bbl_llc` (64 KiB slices), `bbl_mesi_tu` and `bbl_acc_cache`: one system test on the netlists in Verilator, and a reset check from unknown state in Icarus |
+| `make gate` | the flow's netlists of `bbl_llc` (64 KiB slices), `bbl_mesi_tu` and `bbl_acc_cache`: one system test (`GATE_TEST`, by default `req_classes` seed 1) on the netlists in Verilator, and a reset check of each top from unknown state in Icarus, with logs in `build/gate/logs` |
 | `make timing-units` | synthesis and timing of every unit alone |
 | `make -C syn synth-flow`, `make -C syn floorplan` | the layout flow up to synthesis or the floorplan |
 | `make -C syn profile` | cells and flops per module from a synthesis that keeps the hierarchy |
@@ -122,6 +122,24 @@ The builds that `OPTIONS` names are (`AMO_EN`, `ACC_EN`, `PRED_EN`):
 | `no-pred` | 1, 1, 0 | `make test-options` |
 | `no-amo-pred` | 0, 1, 0 | `make test-options` |
 | `no-acc` | 1, 0, 0 | `make test-options` |
+
+`make gate` synthesizes `bbl_slice` alone at 64 sets and `bbl_llc` with
+`bbl_slice` as a black box, each in the layout flow up to its Yosys netlist,
+so that the four slices share one netlist. `bbl_mesi_tu` and `bbl_acc_cache`
+are synthesized as they are. `dv/gate/netlist.sh` flattens each netlist into
+one module, and the LLC netlist keeps its four `bbl_slice` instances. The
+Icarus reset checks read the netlists with the platform's cell models, and the
+LLC check reads the slice netlist beside it. For the system test, the cells
+are replaced by their Liberty functions, and the slice, translation unit and
+accelerator cache netlists are each verilated once into a library
+(`--lib-create`) whose wrapper module carries the netlist's parameters and
+stops a run that asks for others. The system testbench is then built around
+the LLC netlist and the three libraries, without the bound checkers, which
+read signals that a flat netlist no longer has. You can pick another system
+test with `GATE_TEST=<name>-<seed>`. `req_classes` drives CPU
+clusters through the translation units, compute units and accelerators
+through the accelerator caches, and requires requests of every class from
+each group.
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys,
 ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
