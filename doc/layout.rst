@@ -268,6 +268,14 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
        ``inject_applied``, with the clock reaching its sinks 549 to 846 ps
        after the clock port. The run was stopped in global routing, because
        these paths need registers in the RTL
+   * - ``bbl_datapath``
+     - victim and ``inject_applied`` from flops
+     - Not laid out yet. ``syn/unit_timing.sh bbl_datapath SETS=64`` gives
+       +601 ps worst setup slack before placement, on the path from
+       ``m_rsp_credit[0]`` to ``m_rsp_valid[0]``, where the earlier RTL had
+       +26 ps on ``s4_scrub_write`` to ``inject_applied``. The victim ports
+       and ``inject_applied`` leave flops and settle 98 ps after the edge
+       (+813 ps), where ``victim_data`` settled 768 ps after it (+143 ps)
 
 ``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
 units were not reached. On the shared machine a unit of 9,000 cells took about

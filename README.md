@@ -177,6 +177,8 @@ rows kept their fault when their line was rewritten (M35, M71 and M72) or
 reformatted (M39 and M69), and rows drawn on parallel branches were
 renumbered when those branches merged (the scrub rows to M41 to M49, the
 arbiter and link-queue rows to M50 to M56, and later rows to M75 to M78).
+M88 removes the data path's injection gate, so a write of the chosen word in
+the cycle after the flipped write is flipped as well.
 
 `dv/mutants/waived.tsv` may waive at most two survivors, each with its reason.
 A survivor passes only when it is waived or listed in `dv/known_failures.txt`,
@@ -271,7 +273,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` misses setup by 143 ps after placement (`victim_data` leaves the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`); its run was stopped. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path needs a register after its SECDED correction and on its injection flag before it can be laid out |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. Both ports now leave flops, and the unit has +601 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its victim and its injection flag |
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
