@@ -136,10 +136,9 @@ accelerator cache netlists are each verilated once into a library
 stops a run that asks for others. The system testbench is then built around
 the LLC netlist and the three libraries, without the bound checkers, which
 read signals that a flat netlist no longer has. You can pick another system
-test with `GATE_TEST=<name>-<seed>`. `req_classes` drives CPU
-clusters through the translation units, compute units and accelerators
-through the accelerator caches, and requires requests of every class from
-each group.
+test with `GATE_TEST=<name>-<seed>`. `req_classes` drives CPU clusters
+through the translation units, compute units and accelerators through the
+accelerator caches, and requires requests of every class from each group.
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys,
 ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
