@@ -413,7 +413,10 @@ GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 GATE_MACROS := $(wildcard dv/unit/common/fake*.sv)
 GATE_VFLAGS := +define+BBL_NETLIST +define+TB_SETS=$(GATE_SETS)
 
-.PHONY: gate gate-reset gate-sys gate-sys-build
+# Time a long step and record the peak memory of its largest process
+gate_time = /usr/bin/time -o $(1) -f '%e s (%U s of CPU) at a peak of %M KB'
+
+.PHONY: gate gate-reset gate-sys gate-sys-build gate-sys-compile
 
 # Run both netlist checks; the reset checks run even when the system test fails
 gate:
@@ -438,6 +441,8 @@ $(GATE)/synth/%.done: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/full_config.mk 
 	  $(abspath $(call gate_flow_netlist,$*)) \
 	  > $(GATE)/synth/$*.log 2>&1 || { tail -20 $(GATE)/synth/$*.log; exit 1; }
 	@test -s $(call gate_flow_netlist,$*) || { echo "gate: the flow wrote no netlist for $*"; exit 1; }
+	@sed -n 's/^Elapsed time: \([^[]*\)\[.*Peak memory: \([0-9]*\)KB.*/gate: synthesized $* in \1 at a peak of \2 KB/p' \
+	  $(GATE)/flow/logs/asap7/$(or $(GATE_NICK_$*),$*)/base/1_2_yosys.log
 	@touch $@
 
 # Flatten each netlist with its cells for Icarus, and with their Liberty
@@ -463,13 +468,16 @@ $(foreach top,$(GATE_TOPS),$(eval gate-reset-$(top): $(call gate_kept_files,cell
 
 gate-reset-%: $(GATE)/cells/%.v
 	@mkdir -p $(GATE)/reset $(GATE)/logs
-	@iverilog -g2012 -Irtl/include -Idv/gate -s tb_gate_$(patsubst bbl_%,%,$*) \
-	  -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< \
+	@$(call gate_time,$(GATE)/reset/$*.build.time) iverilog -g2012 -Irtl/include -Idv/gate \
+	  -s tb_gate_$(patsubst bbl_%,%,$*) -o $(GATE)/reset/$* dv/gate/tb_gate_$(patsubst bbl_%,%,$*).sv $< \
 	  $(call gate_kept_files,cells,$*) $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE)/reset/$*.build.log 2>&1 \
 	  || { grep -v sorry $(GATE)/reset/$*.build.log | tail -20; echo fail > $(GATE)/logs/gate_reset_$*.verdict; exit 1; }
-	@timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE)/reset/$* > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
+	@echo "gate: compiled the reset check of $* in $$(cat $(GATE)/reset/$*.build.time)"
+	@$(call gate_time,$(GATE)/reset/$*.run.time) timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE)/reset/$* \
+	  > $(GATE)/logs/gate_reset_$*.log 2>&1; status=$$?; \
 	  grep '^gate:' $(GATE)/logs/gate_reset_$*.log; \
+	  echo "gate: ran the reset check of $* in $$(tail -1 $(GATE)/reset/$*.run.time)"; \
 	  if [ $$status -eq 124 ]; then echo "gate: reset check of $* timed out after $(GATE_RESET_TIMEOUT) s"; fi; \
 	  if [ $$status -eq 0 ] && grep -q '^gate: .* passed$$' $(GATE)/logs/gate_reset_$*.log; then \
 	    echo pass > $(GATE)/logs/gate_reset_$*.verdict; \
@@ -485,12 +493,14 @@ gate-reset-%: $(GATE)/cells/%.v
 $(GATE)/lib/%.sv: $(GATE)/logic/%.v
 	@echo "build: netlist library $*"
 	@rm -rf $(GATE)/lib/$* && mkdir -p $(GATE)/lib/$*
-	+@TIMEFORMAT='built: library $* in %0R s (%0U s of CPU)'; if { time { \
-	  $(VERILATOR) $(filter-out --main --exe,$(VFLAGS_TEST)) --cc --lib-create $* --top-module $* \
-	    -Mdir $(GATE)/lib/$* $< $(GATE_MACROS) > $(GATE)/lib/$*/build.log 2>&1 && \
-	  $(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(GATE)/lib/$* -f V$*.mk $(OPT_TEST) lib$*.a \
-	    >> $(GATE)/lib/$*/build.log 2>&1; }; } 2> $(GATE)/lib/$*/build.time; \
-	then cat $(GATE)/lib/$*/build.time; else tail -40 $(GATE)/lib/$*/build.log; exit 1; fi
+	@$(call gate_time,$(GATE)/lib/$*/verilate.time) $(VERILATOR) $(filter-out --main --exe,$(VFLAGS_TEST)) \
+	  --cc --lib-create $* --top-module $* -Mdir $(GATE)/lib/$* $< $(GATE_MACROS) \
+	  > $(GATE)/lib/$*/build.log 2>&1 || { tail -40 $(GATE)/lib/$*/build.log; exit 1; }
+	@echo "built: verilated library $* in $$(cat $(GATE)/lib/$*/verilate.time)"
+	+@$(call gate_time,$(GATE)/lib/$*/compile.time) $(MAKE) $(SUBMAKE_JOBS) --no-print-directory \
+	  -C $(GATE)/lib/$* -f V$*.mk $(OPT_TEST) lib$*.a \
+	  >> $(GATE)/lib/$*/build.log 2>&1 || { tail -40 $(GATE)/lib/$*/build.log; exit 1; }
+	@echo "built: compiled library $* in $$(cat $(GATE)/lib/$*/compile.time)"
 	@awk 'FNR == NR {if (/^  parameter |^  initial if /) checks = checks $$0 "\n"; next} \
 	  {print} !done && /^ *\);$$/ {printf "%s", checks; done = 1}' $< $(GATE)/lib/$*/$*.sv > $@
 
@@ -503,6 +513,10 @@ gate-sys-build: $(GATE)/logic/bbl_llc.v $(addprefix $(GATE)/lib/,$(addsuffix .sv
 	@{ grep -v -e '^-f rtl/' -e '^-f dv/tb/macros.f' -e '^-f dv/tb/sva.f' dv/tb/tb.f; \
 	  printf '%s\n' $^ $(foreach block,$(GATE_BLOCKS),$(abspath $(GATE)/lib/$(block)/lib$(block).a)); \
 	} > $(GATE)/sys/tb.f
+	+@$(call gate_time,$(GATE)/sys/build.peak) $(MAKE) --no-print-directory gate-sys-compile
+	@echo "gate: system testbench on netlists built in $$(cat $(GATE)/sys/build.peak)"
+
+gate-sys-compile:
 	$(call build_tb,$(GATE)/sys,$(GATE)/sys/tb.f,tb_sys,$(GATE_VFLAGS))
 
 gate-sys: gate-sys-build
