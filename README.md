@@ -135,10 +135,15 @@ accelerator cache netlists are each verilated once into a library
 (`--lib-create`) whose wrapper module carries the netlist's parameters and
 stops a run that asks for others. The system testbench is then built around
 the LLC netlist and the three libraries, without the bound checkers, which
-read signals that a flat netlist no longer has. You can pick another system
-test with `GATE_TEST=<name>-<seed>`. `req_classes` drives CPU clusters
-through the translation units, compute units and accelerators through the
-accelerator caches, and requires requests of every class from each group.
+read signals that a flat netlist no longer has. Each library creates its
+model in the Verilator context of the testbench, so the flops of the netlists
+start from random state drawn from the reset seed of the run (`RESET_SEED`, 7
+by default), as the RTL does in `make xinit`. You can pick another system test
+with `GATE_TEST=<name>-<seed>`. `req_classes` drives CPU clusters through the
+translation units, compute units and accelerators through the accelerator
+caches, and requires requests of every class from each group. Every synthesis,
+reset check, library build and testbench build prints its wall time and the
+peak memory of its largest process.
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys,
 ccache (installed by `.ci/run` when missing) and, for `make model`, the Debian
