@@ -270,7 +270,7 @@ an earlier tree were not repeated on this one.
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
 | Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
 | Coverage, RTL of the previous release with this release's tests, 84 of 85 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,142 of 2,146 points, 12 excluded with their reason; the 4 missed are listed in `doc/coverage.rst`); toggle 96.7%; cover properties 7 of 7; covergroup bins 456 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage`, stopped under load and finished run by run in the same build (`doc/coverage.rst`) |
-| Initial values, this release, random-reset seeds 11 and 23 | 180 runs: every unit test and the first seed of each system test of the default and `off` builds, 178 passed, 0 failed, `tag_error_one_lookup` failing at both seeds as listed; 793 s on 8 cores with the CI builds in place | every run passes | `make xinit` |
+| Initial values, this release, random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
