@@ -26,8 +26,8 @@ that its checker is bound into.
 
 Every instance of a module shares its points, and a point is hit when any
 instance in any run hit it. The unit of each RTL file is taken from
-``dv/mutants/units.tsv``. The files it does not list, of which only
-``bbl_llc.v`` has points, form the row "other".
+``dv/mutants/units.tsv``. The files it does not list form the row "other",
+which holds ``bbl_llc.v``, ``bbl_mesi_tu_skid.v`` and ``bbl_send_stage.v``.
 
 Testbench code is kept out of line and toggle coverage by
 ``dv/coverage.vlt``. The cover properties of the checkers still count.
@@ -57,10 +57,12 @@ file               contents
 Coverage runs have a time limit of their own, ``COVERAGE_TIMEOUT`` (3,600 s
 by default), because toggle coverage slows the longest system tests past the
 1,200 s of ``scripts/run_test.sh``. The cycle watchdog of the testbench is
-unchanged. Under "Measured run", ``flush_under_traffic`` took 851 s,
-``quota_flood`` 1,028 s and ``class_share`` 1,924 s, and ``reader_progress``
-had not finished after 3,420 s. A whole run takes longer than the 138 min of
-that run, which did not finish, and it is not part of ``make ci``.
+unchanged. In the measured run below, the longest runs were
+``reader_progress`` (412 s), ``quota_flood`` (231 s), ``mixed_soak`` (185 s
+and 182 s) and ``class_share`` (157 s). On a machine loaded by other jobs a
+run can take several times as long, and an earlier run under a load average
+of 25 to 45 saw ``reader_progress`` exceed 3,420 s. The target is not part
+of ``make ci``.
 
 Exclusions
 ----------
@@ -78,48 +80,36 @@ only during elaboration.
 Measured run
 ------------
 
-The figures in this document come from the RTL of the previous release with
-the tests of this one, in two coverage builds. The first, of the tree before
-the new tests, ran every run of that tree: ``nice -n 5 make -j2 JOBS=2
-coverage`` was started at a load average of 20 to 45 on eight cores and
-stopped after 81 minutes with 28 runs done, and the remaining runs were made
-with the command of the ``cov-sys-%`` rule in the same build, a few at a time
-(``reader_progress`` needed a second try, because it ran out of its 3,600 s
-under load, and took 701 s alone). The second build, of the tree with the new
-tests, ran the eight new system tests and the accelerator cache and
-translation unit tests (``make -k -j2 JOBS=2 COVERAGE=build/cov_merged`` with
-their ``cov-sys-<test>-1`` and ``cov-unit-*`` targets). The RTL and the
-monitors of ``dv/cov/`` are the same in both. ``scripts/coverage.sh`` then
-reported the 85 runs that ``make coverage`` names on the tree with the new
-tests, taking the unit runs of the accelerator cache and the translation unit
-from the second build. The RTL changes of this release (the directory row
-read, the registered forward slot, the translation unit's L2 stages, the
-shared send stage, the accelerator cache's quiesce ack and reset error flags)
-are not in these figures.
+The figures in this document come from one whole run of ``make coverage
+JOBS=2 COVERAGE_TIMEOUT=7200`` on the current RTL and tests, with the error
+monitor that counts only after the first reset. The run limit was raised from
+3,600 s to 7,200 s for this run, because the machine was shared with other
+jobs at a load average of 7 to 19 on eight cores. No run came near either
+limit. The target passed in 73 min (4,390 s), of which the system testbench
+build took 631 s and the test runs 3,172 s.
 
-84 runs are counted. ``tag_error_one_lookup`` failed as listed in
-``dv/known_failures.txt`` and wrote no data. No run failed.
+88 of the 89 runs are counted. ``tag_error_one_lookup`` failed as listed in
+``dv/known_failures.txt`` and wrote no data. No other run failed.
 
-=====================  =====================  ========================
-unit                   line and branch        toggle
-=====================  =====================  ========================
-acc_cache              99.4% (710 of 714)     98.4% (33,263 of 33,814)
-common                 100% (82 of 82)        92.3% (20,448 of 22,150)
-datapath               100% (137 of 137)      99.9% (10,527 of 10,540)
-fwd_engine             100% (45 of 45)        99.3% (3,018 of 3,038)
-mem_unit               100% (160 of 160)      97.3% (11,478 of 11,798)
-mesi_tu                100% (233 of 233)      99.3% (6,899 of 6,948)
-regs                   100% (161 of 161)      93.9% (11,997 of 12,778)
-slice                  100% (506 of 506)      97.4% (27,205 of 27,936)
-tsb                    100% (108 of 108)      99.1% (18,700 of 18,862)
-other (``bbl_llc.v``)  no line points         83.8% (3,370 of 4,020)
-all                    99.8% (2,142 of        96.7% (146,905 of
-                       2,146)                 151,884)
-=====================  =====================  ========================
+==========  ======================  ==========================
+unit        line and branch         toggle
+==========  ======================  ==========================
+acc_cache   99.4% (707 of 711)      98.6% (38,250 of 38,812)
+common      100% (82 of 82)         98.0% (25,620 of 26,130)
+datapath    100% (144 of 144)       99.9% (10,607 of 10,620)
+fwd_engine  100% (48 of 48)         99.3% (3,020 of 3,040)
+mem_unit    100% (160 of 160)       97.3% (11,478 of 11,798)
+mesi_tu     99.6% (223 of 224)      99.0% (6,911 of 6,982)
+regs        100% (161 of 161)       94.0% (12,021 of 12,782)
+slice       100% (510 of 510)       97.5% (27,265 of 27,954)
+tsb         100% (108 of 108)       99.1% (18,698 of 18,862)
+other       100% (19 of 19)         84.1% (3,436 of 4,084)
+all         99.8% (2,162 of 2,167)  97.7% (157,306 of 161,064)
+==========  ======================  ==========================
 
 The table leaves out 12 line and branch points through
 ``dv/coverage_exclusions.tsv``. All 7 cover properties were hit (two in
-common, four in mem_unit, one in slice), and 456 of the 523 covergroup bins.
+common, four in mem_unit, one in slice), and 459 of the 523 covergroup bins.
 
 Lines and branches not reached
 ------------------------------
@@ -147,6 +137,15 @@ file and line                  point           reachable   case
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
+``bbl_mesi_tu_fwd.v:528``      ``if``          no          An owner forward that the L2 answers without data,
+                                                           whose words the unit then returns poisoned. The
+                                                           home sends an owner forward only for words that
+                                                           the unit owns, and these are in M in the L2 or in
+                                                           a write-back entry, which answers from its copy.
+                                                           Only a ReqWB answered with RspErr breaks this, and
+                                                           a correct NoC never causes one. The earlier whole
+                                                           run counted the arm on the RTL before the
+                                                           translation unit's L2 stages.
 =============================  ==============  ==========  ====================================================
 
 ``way_mask_zero`` reaches the fill under a way mask of zero
@@ -347,19 +346,19 @@ covergroup                  bins hit  total
 ``cg_acc_op``                     27     27
 ``cg_acc_predict``                11     11
 ``cg_acc_wcb``                    15     17
-``cg_errors``                     15     19
+``cg_errors``                     17     19
 ``cg_home_amo``                   49     49
 ``cg_home_fwd``                   33     35
 ``cg_home_lookup``                69     78
 ``cg_home_mask``                  39     44
 ``cg_home_owner``                 51     53
-``cg_home_retry``                 21     23
+``cg_home_retry``                 22     23
 ``cg_home_walk``                  27     29
 ``cg_mesi_fwd``                   42     53
 ``cg_mesi_l2``                    11     39
 ``cg_tsb_quota``                  41     41
 ``cg_tsb_wake``                    3      3
-all                              456    523
+all                              459    523
 ==========================  ========  =====
 
 The new system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
@@ -368,11 +367,14 @@ The new system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
 ``req_odata_x_one_half`` of ``cg_home_mask`` (``odata_half_fatal``),
 ``replay_x_acc`` of ``cg_home_retry`` (``acc_replay``), and
 ``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held`` of
-``cg_home_walk`` (``walk_owned_held``). ``tag_error_clean_set`` passes but
-does not hit the two ``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` that
-it aims at (see the table of ``cg_errors``).
+``cg_home_walk`` (``walk_owned_held``). ``tag_error_clean_set`` hits the two
+``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` now that the monitor
+counts only after the first reset. ``walk_fatal_held`` hits
+``invalidate_x_fatal_x_held`` of ``cg_home_walk``, ``tsb_reserved`` the three
+``reserved_x_open`` bins of ``cg_tsb_quota``, and
+``model_inv_during_upgrade`` hits ``set_wait_x_cpu`` of ``cg_home_retry``.
 
-67 bins are not hit, each listed below with its reason.
+64 bins are not hit, each listed below with its reason.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -405,26 +407,13 @@ cg_errors
    * - bins
      - reachable
      - case
-   * - ``cg_errors.x_array_kind_owned.tag_x_correctable_x_no_owned_words``,
-       ``cg_errors.x_array_kind_owned.tag_x_uncorrectable_x_no_owned_words``
-     - yes
-     - A tag error where the directory entry read in S1 names no owned word.
-       That entry is the one of the way the lookup read, which need not be
-       the line with the error. ``tag_error_clean_set`` fills a set with
-       lines that no agent owns before the tag errors and passes, but it
-       does not hit these bins. The monitor is the likely cause. Its delay
-       registers and the error pulses are sampled before the first reset,
-       so every run counts about 21 error samples without any error, and
-       it reads the directory entry of S3 one cycle after the operation
-       that found a tag error has left S3. The monitor
-       (``dv/cov/bbl_cov_errors.sv``) has not been changed, so the
-       ``cg_errors`` figures count these false samples.
    * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_no_owned_words``,
        ``cg_errors.x_array_kind_owned.directory_x_uncorrectable_x_no_owned_words``
      - yes
      - A directory error on a line with no owned word. No test aims at
-       them, and the earlier whole run may have counted them only through
-       the monitor's samples before reset described above.
+       them. The monitor counts only after the first reset, so the runs
+       without an injected error add no samples, and all 22 directory
+       errors of the measured run were on lines with owned words.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -518,11 +507,6 @@ cg_home_retry
      - no
      - An escalation is defined as a ReqOdata from an ACC-class agent or a
        ReqS from a CU-class agent.
-   * - ``cg_home_retry.x_event_class.set_wait_x_cpu``
-     - yes
-     - A CPU request that waits because no way of its class's mask is free
-       of TSB entries. No test holds every CPU way of a set when a CPU
-       request misses in it. The earlier whole run hit it.
 
 cg_home_walk
 ^^^^^^^^^^^^
@@ -544,16 +528,6 @@ cg_home_walk
        fatal line, whose sharers and owners are unknown and whose words are
        lost. ``walk_fatal`` and the FLUSH round of ``walk_fatal_held`` check
        that the line stays fatal and reads poisoned.
-   * - ``cg_home_walk.x_op_line_held.invalidate_x_fatal_x_held``
-     - yes
-     - An INVALIDATE pass over a fatal line that a TSB entry holds. A
-       request to a fatal line takes no entry, so the line must turn fatal
-       while an older request holds it. ``walk_fatal_held`` does this with a
-       write that waits for an ack held in the NoC. The write corrects a
-       single flip in the entry and writes the entry back, and that write
-       takes a double flip, so the walk reads the entry as uncorrectable
-       and its replay finds the line fatal and held. The run of
-       ``walk_fatal_held`` was not counted here.
 
 cg_mesi_fwd
 ^^^^^^^^^^^
@@ -665,25 +639,3 @@ These 28 bins are unreachable.
        forward, and in that time the L2 holds the line in M, so it can send
        only PutM (``request_after_replay`` does). The GetS, GetM or PutS that
        the L2 sends once it has taken the forward finds no entry.
-
-cg_tsb_quota
-^^^^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 10 40
-
-   * - bins
-     - reachable
-     - case
-   * - ``cg_tsb_quota.x_busy_*.reserved_x_open``
-     - yes
-     - An allocation that finds more than 28 entries in use while this
-       class is below its quota. Requests hold at most 28 entries, so the
-       allocation must come from the slice itself while requests hold all
-       28 and one more internal entry is in use. In ``tsb_reserved`` a walk
-       takes its second entry at that moment. Every quota is 28 and a
-       write to a Shared line waits for an ack held in the NoC with 27
-       requests behind it, and a FLUSH walk over two Shared lines, whose
-       acks are held too, takes two entries. The run of ``tsb_reserved`` was
-       not counted here.
