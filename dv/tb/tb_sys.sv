@@ -665,5 +665,6 @@ module tb_sys #(
   `include "tb_sys_closure_home.svh"
   `include "tb_sys_probe.svh"
   `include "tb_sys_inject.svh"
+  `include "tb_sys_bins.svh"
 
 endmodule

@@ -1288,6 +1288,9 @@ initial begin
     "inject_back_to_back_tag": fork test_inject_back_to_back_tag(); join
     "inject_back_to_back_dir": fork test_inject_back_to_back_dir(); join
     "inject_rearm": fork test_inject_rearm(); join
+    "amo_miss_valid_victim": fork test_amo_miss_valid_victim(); join
+    "set_wait_cpu": fork test_set_wait_cpu(); join
+    "error_unowned_lines": fork test_error_unowned_lines(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
