@@ -683,6 +683,10 @@ task automatic test_walk_fatal_held();
     longint ue_before;
     longint writes_before;
     longint count;
+    longint hits;
+    longint misses;
+    longint hits_after;
+    longint misses_after;
 
     // Share a dirty line with CPU1 and leave a single flip in its directory entry
     place_line(4, line, way);
@@ -753,8 +757,15 @@ task automatic test_walk_fatal_held();
       load_words(6, line, 16'hFFFF);
       run_round();
     end else begin
+      read_hits(s, 1, hits, misses);
       write_whole_line(10, line, 0);
       run_round();
+      read_hits(s, 1, hits_after, misses_after);
+      note($sformatf("round %0d: whole-line write after the INVALIDATE: CU MISSES +%0d HITS +%0d",
+                     round, misses_after - misses, hits_after - hits));
+      check(misses_after - misses == 1 && hits_after == hits, $sformatf(
+            "INVALIDATE left the fatal line present: the next write moved CU MISSES by %0d and HITS by %0d",
+            misses_after - misses, hits_after - hits));
       load_words(11, line, 16'hFFFF);
       load_words(2, line, 16'hFFFF);
       run_round();
