@@ -36,13 +36,11 @@ module bbl_cov_errors (
   cg_errors       error_cov = new();
 
   // Align each error pulse with the directory entry of its line. A tag error
-  // is flagged from a flop while its operation is in S2 and a directory error
-  // in S2, and the entry reaches S3 one cycle later. A data error is flagged
-  // two cycles after its read in S4.
+  // is flagged from a flop while its operation is in S2, and the entry reaches
+  // S3 one cycle later. A directory error is flagged while its operation is in
+  // S3. A data error is flagged two cycles after its read in S4.
   logic           tag_ce_delay;
   logic           tag_ue_delay;
-  logic           dir_ce_delay;
-  logic           dir_ue_delay;
   logic     [1:0] data_owned_delay;
   logic           s3_owned;
 
@@ -51,8 +49,6 @@ module bbl_cov_errors (
   always @(posedge clk) begin
     tag_ce_delay <= tag_ce;
     tag_ue_delay <= tag_ue;
-    dir_ce_delay <= dir_ce;
-    dir_ue_delay <= dir_ue;
     data_owned_delay <= {
       data_owned_delay[0],
       s4_valid && s4_hit && (s4_dir[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB] != '0)
@@ -74,8 +70,8 @@ module bbl_cov_errors (
     if (!sample_rst) begin
       if (tag_ce_delay) error_cov.sample(ARRAY_TAG, 1'b1, s3_owned);
       if (tag_ue_delay) error_cov.sample(ARRAY_TAG, 1'b0, s3_owned);
-      if (dir_ce_delay) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
-      if (dir_ue_delay) error_cov.sample(ARRAY_DIR, 1'b0, s3_owned);
+      if (dir_ce) error_cov.sample(ARRAY_DIR, 1'b1, s3_owned);
+      if (dir_ue) error_cov.sample(ARRAY_DIR, 1'b0, s3_owned);
       if (data_ce) error_cov.sample(ARRAY_DATA, 1'b1, data_owned_delay[1]);
       if (data_ue) error_cov.sample(ARRAY_DATA, 1'b0, data_owned_delay[1]);
     end

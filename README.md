@@ -305,7 +305,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine, and under coverage at a load of 25 to 45 `reader_progress` needs more than 3,420 s | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
-| The error covergroup `cg_errors` of the last coverage figures counted about 21 error samples in every run before the first reset, and read the S3 directory entry one cycle late for a tag error, so the two `tag_x_*_x_no_owned_words` bins were not hit by `tag_error_clean_set` | `dv/cov/bbl_cov_errors.sv` now samples only after the first reset and reads S3 one cycle after the tag error pulse; the change passes a Verilator lint of the coverage build of the system testbench, but no coverage run has used it yet |
+| The error covergroup `cg_errors` of the last coverage figures counted about 21 error samples in every run before the first reset, and read the S3 directory entry one cycle late for a tag error, so the two `tag_x_*_x_no_owned_words` bins were not hit by `tag_error_clean_set`. It also read S3 one cycle late for a directory error, so the two `directory_x_*_x_no_owned_words` bins are not hit by `error_unowned_lines` | `dv/cov/bbl_cov_errors.sv` now samples only after the first reset, and a coverage build of this release with that monitor hits both tag bins with `tag_error_clean_set` and `error_unowned_lines`. The monitor now samples a directory error in the cycle of its pulse, when its operation is in S3, which no coverage build has used yet (see `doc/coverage.rst`) |
 | No test reaches the arm of `bbl_acc_fwd.v` in which a woken deferred forward is deferred again | two stimuli were tried; the case needs the words of a woken forward to be pending on a further miss, which no legal sequence of the unit testbench produced |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
