@@ -320,8 +320,8 @@ Some bins are reached only by seeds of the random tests other than the first
 one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
 ``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
 ``dv/tb/tests.txt``). Apart from mixed_soak 103, the rows there are the
-directed tests of ``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops.
-They take 20 s or more each, so only ``make coverage`` runs them.
+directed tests of ``dv/tb/tb_sys_coverage.svh`` that ``dv/tb/tests.txt`` does
+not list. They take 20 s or more each, so only ``make coverage`` runs them.
 
 Report
 ~~~~~~
@@ -374,6 +374,16 @@ it aims at (see the table of ``cg_errors``).
 
 67 bins are not hit, each listed below with its reason.
 
+Some of the bins marked reachable have been hit since, in one coverage build of
+the current tree, which holds the RTL of this release and the error monitor
+that samples only after the first reset. That build ran seven tests with
+``make cov-sys-<test>-1``: ``amo_miss_valid_victim``, ``set_wait_cpu``,
+``error_unowned_lines``, ``walk_fatal_held``, ``tsb_reserved``,
+``tag_error_clean_set``, and ``perf_latency`` as a check on samples taken
+before the first reset, which hit none of these bins. Each entry below names
+the test that hits its bins there. The figures of the table above were not
+measured again.
+
 cg_acc_wcb
 ^^^^^^^^^^
 
@@ -408,23 +418,29 @@ cg_errors
    * - ``cg_errors.x_array_kind_owned.tag_x_correctable_x_no_owned_words``,
        ``cg_errors.x_array_kind_owned.tag_x_uncorrectable_x_no_owned_words``
      - yes
-     - A tag error where the directory entry read in S1 names no owned word.
+     - A tag error where the directory entry read in S3 names no owned word.
        That entry is the one of the way the lookup read, which need not be
-       the line with the error. ``tag_error_clean_set`` fills a set with
-       lines that no agent owns before the tag errors and passes, but it
-       does not hit these bins. The monitor is the likely cause. Its delay
-       registers and the error pulses are sampled before the first reset,
-       so every run counts about 21 error samples without any error, and
-       it reads the directory entry of S3 one cycle after the operation
-       that found a tag error has left S3. The monitor
-       (``dv/cov/bbl_cov_errors.sv``) has not been changed, so the
-       ``cg_errors`` figures count these false samples.
+       the line with the error. In the measured run the monitor sampled
+       before the first reset and read S3 one cycle late, so
+       ``tag_error_clean_set`` did not hit these bins. With the monitor of
+       the current tree, ``tag_error_clean_set`` and ``error_unowned_lines``
+       each hit both bins once.
    * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_no_owned_words``,
        ``cg_errors.x_array_kind_owned.directory_x_uncorrectable_x_no_owned_words``
      - yes
-     - A directory error on a line with no owned word. No test aims at
-       them, and the earlier whole run may have counted them only through
-       the monitor's samples before reset described above.
+     - A directory error on a line with no owned word.
+       ``error_unowned_lines`` flips check bits in the entry of a Shared line
+       that no agent owns, and its corrected and its uncorrectable entry are
+       found and logged, but the coverage build counted both under
+       ``owned_words``, as it did the four directory errors of
+       ``walk_fatal_held``. The monitor read S3 one cycle after the pulse. A
+       probe of a normal build showed every directory error pulse of
+       ``error_unowned_lines``, ``walk_fatal_held``, ``error_single``,
+       ``inject_back_to_back_dir`` and ``acc_replay`` in the cycle that its
+       operation is in S3 with the line's entry, and S3 empty a cycle later.
+       The monitor now samples a directory error in the cycle of its pulse.
+       No coverage build has used that change, so these bins are not yet
+       shown hit.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -458,8 +474,8 @@ cg_home_lookup
    * - ``cg_home_lookup.x_type_state_hit.req_wtdata_x_valid_x_miss``
      - yes
      - A compute unit's atomic that misses while its victim way holds a
-       Valid line. No test fills the set with Valid lines before an atomic
-       misses in it. The earlier whole run hit it.
+       Valid line. ``amo_miss_valid_victim`` hits it four times, with the
+       victim clean and dirty and the atomic 32-bit and 64-bit.
 
 cg_home_mask
 ^^^^^^^^^^^^
@@ -521,8 +537,8 @@ cg_home_retry
    * - ``cg_home_retry.x_event_class.set_wait_x_cpu``
      - yes
      - A CPU request that waits because no way of its class's mask is free
-       of TSB entries. No test holds every CPU way of a set when a CPU
-       request misses in it. The earlier whole run hit it.
+       of TSB entries. ``set_wait_cpu`` hits it twice, once with one CPU way
+       held by an older miss and once with two.
 
 cg_home_walk
 ^^^^^^^^^^^^
@@ -552,8 +568,8 @@ cg_home_walk
        write that waits for an ack held in the NoC. The write corrects a
        single flip in the entry and writes the entry back, and that write
        takes a double flip, so the walk reads the entry as uncorrectable
-       and its replay finds the line fatal and held. The run of
-       ``walk_fatal_held`` was not counted here.
+       and its replay finds the line fatal and held. ``walk_fatal_held``,
+       now in ``dv/tb/tests.txt``, hits it once.
 
 cg_mesi_fwd
 ^^^^^^^^^^^
@@ -685,5 +701,5 @@ cg_tsb_quota
        takes its second entry at that moment. Every quota is 28 and a
        write to a Shared line waits for an ack held in the NoC with 27
        requests behind it, and a FLUSH walk over two Shared lines, whose
-       acks are held too, takes two entries. The run of ``tsb_reserved`` was
-       not counted here.
+       acks are held too, takes two entries. ``tsb_reserved``, now in
+       ``dv/tb/tests.txt``, hits the bin of each class once.
