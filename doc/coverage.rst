@@ -319,8 +319,8 @@ Some bins are reached only by seeds of the random tests other than the first
 one in ``dv/tb/tests.txt``. ``make coverage`` also runs every row of
 ``dv/tests/cases/coverage_seeds.txt`` (test and seed, as in
 ``dv/tb/tests.txt``). Apart from mixed_soak 103, the rows there are the
-directed tests of ``dv/tb/tb_sys_coverage.svh`` other than amo_poison_ops.
-They take 20 s or more each, so only ``make coverage`` runs them.
+directed tests of ``dv/tb/tb_sys_coverage.svh`` that ``dv/tb/tests.txt`` does
+not list. They take 20 s or more each, so only ``make coverage`` runs them.
 
 Report
 ~~~~~~
@@ -376,6 +376,14 @@ counts only after the first reset. ``walk_fatal_held`` hits
 
 64 bins are not hit, each listed below with its reason.
 
+Three tests were added after the measured run and ran in one coverage build
+of the same RTL with ``make cov-sys-<test>-1``: ``amo_miss_valid_victim``,
+``set_wait_cpu`` and ``error_unowned_lines``. ``amo_miss_valid_victim`` hits
+``req_wtdata_x_valid_x_miss``, the one reachable bin below that the entries
+name as hit. ``set_wait_cpu`` and ``error_unowned_lines`` hit bins that the
+measured run also hit. The figures of the table above were not measured
+again.
+
 cg_acc_wcb
 ^^^^^^^^^^
 
@@ -410,10 +418,19 @@ cg_errors
    * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_no_owned_words``,
        ``cg_errors.x_array_kind_owned.directory_x_uncorrectable_x_no_owned_words``
      - yes
-     - A directory error on a line with no owned word. No test aims at
-       them. The monitor counts only after the first reset, so the runs
-       without an injected error add no samples, and all 22 directory
-       errors of the measured run were on lines with owned words.
+     - A directory error on a line with no owned word.
+       ``error_unowned_lines`` flips check bits in the entry of a Shared line
+       that no agent owns, and its corrected and its uncorrectable entry are
+       found and logged, but the coverage build counted both under
+       ``owned_words``, as it did the four directory errors of
+       ``walk_fatal_held``. The monitor read S3 one cycle after the pulse. A
+       probe of a normal build showed every directory error pulse of
+       ``error_unowned_lines``, ``walk_fatal_held``, ``error_single``,
+       ``inject_back_to_back_dir`` and ``acc_replay`` in the cycle that its
+       operation is in S3 with the line's entry, and S3 empty a cycle later.
+       The monitor now samples a directory error in the cycle of its pulse.
+       No coverage build has used that change, so these bins are not yet
+       shown hit.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -447,8 +464,8 @@ cg_home_lookup
    * - ``cg_home_lookup.x_type_state_hit.req_wtdata_x_valid_x_miss``
      - yes
      - A compute unit's atomic that misses while its victim way holds a
-       Valid line. No test fills the set with Valid lines before an atomic
-       misses in it. The earlier whole run hit it.
+       Valid line. ``amo_miss_valid_victim`` hits it four times, with the
+       victim clean and dirty and the atomic 32-bit and 64-bit.
 
 cg_home_mask
 ^^^^^^^^^^^^
