@@ -9,7 +9,7 @@ if [ -z "${FLOW_HOME:-}" ]; then
 fi
 if [ $# -lt 1 ]; then
   echo "usage: $0 MODULE [PARAM=VALUE ...]" >&2
-  echo "  reads rtl/MODULE.f, or rtl/bbl_slice.f when there is none" >&2
+  echo "  reads rtl/MODULE.f, or the file list of the block that holds MODULE" >&2
   echo "  TIMING_ONLY=1 times the netlist of an earlier run again" >&2
   exit 1
 fi
@@ -24,7 +24,13 @@ export TMPDIR=/tmp
 
 # Pick the file list and parameters
 filelist=rtl/$module.f
-[ -f "$root/$filelist" ] || filelist=rtl/bbl_slice.f
+if [ ! -f "$root/$filelist" ]; then
+  case $module in
+    bbl_acc_*) filelist=rtl/bbl_acc_cache.f ;;
+    bbl_mesi_tu_*) filelist=rtl/bbl_mesi_tu.f ;;
+    *) filelist=rtl/bbl_slice.f ;;
+  esac
+fi
 params=""
 for pair in "$@"; do
   params="$params -G $pair"
@@ -60,6 +66,10 @@ case $module in
     ;;
   bbl_acc_*)
     python3 syn/block_ports.py --block bbl_acc_cache --file-list rtl/bbl_acc_cache.f \
+      --unit "$module" --out "$BBL_BLOCK_PORTS"
+    ;;
+  bbl_mesi_tu_*)
+    python3 syn/block_ports.py --block bbl_mesi_tu --file-list rtl/bbl_mesi_tu.f \
       --unit "$module" --out "$BBL_BLOCK_PORTS"
     ;;
   *)
