@@ -2,7 +2,10 @@
 
 module bbl_acc_mshr_sva #(
     parameter ENTRIES = 8,
-    parameter IDX_W   = 3
+    parameter IDX_W   = 3,
+    parameter SET_W   = 6,
+    parameter WAYS    = 4,
+    parameter WAY_W   = 2
 ) (
     input logic               clk,
     input logic               rst_in,
@@ -15,6 +18,11 @@ module bbl_acc_mshr_sva #(
     input logic [       15:0] err_reg           [ENTRIES],
     input logic [ENTRIES-1:0] send_reg,
     input logic [ENTRIES-1:0] installing_reg,
+    input logic [ENTRIES-1:0] pin_reg,
+    input logic [  WAY_W-1:0] pin_way_reg       [ENTRIES],
+    input logic [       33:0] search_line,
+    input logic [  IDX_W-1:0] lookup_idx,
+    input logic [   WAYS-1:0] pinned_ways,
     input logic               alloc_en,
     input logic               free_any,
     input logic               lookup_hit,
@@ -43,6 +51,35 @@ module bbl_acc_mshr_sva #(
       .rst       (rst),
       .reset_seen()
   );
+
+  // Search the entries afresh for the line that entered P1
+  logic [       33:0] p1_line;
+  logic               fresh_hit;
+  logic [  IDX_W-1:0] fresh_idx;
+  logic [   WAYS-1:0] fresh_pins;
+
+  always_ff @(posedge clk) p1_line <= search_line;
+
+  always_comb begin
+    fresh_hit  = 1'b0;
+    fresh_idx  = '0;
+    fresh_pins = '0;
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (valid_reg[index] && line_reg[index] == p1_line) begin
+        fresh_hit = 1'b1;
+        fresh_idx = IDX_W'(index);
+      end
+      if (valid_reg[index] && pin_reg[index] && line_reg[index][SET_W-1:0] == p1_line[SET_W-1:0]) begin
+        fresh_pins[pin_way_reg[index]] = 1'b1;
+      end
+    end
+  end
+
+  // The search made in P0 is exact in P1, after any allocation or retire between
+  search_exact :
+  assert property (@(posedge clk) disable iff (rst)
+                   lookup_hit == fresh_hit && (!fresh_hit || lookup_idx == fresh_idx) &&
+                   pinned_ways == fresh_pins);
 
   // Allocation takes a free entry and never a second one for a line
   alloc_free :
@@ -98,7 +135,10 @@ endmodule
 
 bind bbl_acc_mshr bbl_acc_mshr_sva #(
     .ENTRIES(ENTRIES),
-    .IDX_W  (IDX_W)
+    .IDX_W  (IDX_W),
+    .SET_W  (SET_W),
+    .WAYS   (WAYS),
+    .WAY_W  (WAY_W)
 ) mshr_sva (
     .clk               (clk),
     .rst_in            (rst),
@@ -111,6 +151,11 @@ bind bbl_acc_mshr bbl_acc_mshr_sva #(
     .err_reg           (err_reg),
     .send_reg          (send_reg),
     .installing_reg    (installing_reg),
+    .pin_reg           (pin_reg),
+    .pin_way_reg       (pin_way_reg),
+    .search_line       (search_line),
+    .lookup_idx        (lookup_idx),
+    .pinned_ways       (pinned_ways),
     .alloc_en          (alloc_en),
     .free_any          (free_any),
     .lookup_hit        (lookup_hit),

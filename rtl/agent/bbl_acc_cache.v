@@ -145,6 +145,7 @@ module bbl_acc_cache #(
   wire [       `BBL_WORD_W-1:0] p1_wdata;
   wire [        `BBL_AMO_W-1:0] p1_amo;
   wire                          p1_init;
+  wire [  `BBL_LINE_ADDR_W-1:0] p0_line;
   wire [             IDX_W-1:0] p0_idx;
   wire                          issue_busy;
   wire                          resend_valid;
@@ -582,6 +583,7 @@ module bbl_acc_cache #(
       .p1_wdata      (p1_wdata),
       .p1_amo        (p1_amo),
       .p1_init       (p1_init),
+      .p0_line       (p0_line),
       .p0_idx        (p0_idx),
       .busy          (issue_busy)
   );
@@ -850,7 +852,7 @@ module bbl_acc_cache #(
       .clk               (clk),
       .rst               (rst),
       .retry_limit       (retry_limit),
-      .lookup_line       (p1_line),
+      .search_line       (p0_line),
       .lookup_hit        (mshr_hit),
       .lookup_idx        (mshr_idx),
       .lookup_kind       (mshr_kind),

@@ -60,6 +60,7 @@ module bbl_acc_issue #(
     output reg  [     `BBL_WORD_W-1:0] p1_wdata,
     output reg  [      `BBL_AMO_W-1:0] p1_amo,
     output reg                         p1_init,
+    output wire [`BBL_LINE_ADDR_W-1:0] p0_line,
     output wire [           IDX_W-1:0] p0_idx,
     output wire                        busy
 );
@@ -140,6 +141,7 @@ module bbl_acc_issue #(
   assign array_read_en  = any_take && !(walk_take && walk_init);
   assign array_read_set = line[SET_W-1:0];
   assign busy           = p1_valid;
+  assign p0_line        = line;
   assign p0_idx         = index;
 
   // Load P1

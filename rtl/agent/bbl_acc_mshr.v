@@ -20,8 +20,8 @@ module bbl_acc_mshr #(
     input  wire                        clk,
     input  wire                        rst,
     input  wire [                 7:0] retry_limit,
-    // Line lookup in P1
-    input  wire [`BBL_LINE_ADDR_W-1:0] lookup_line,
+    // Line search in P0, result in P1
+    input  wire [`BBL_LINE_ADDR_W-1:0] search_line,
     output reg                         lookup_hit,
     output reg  [           IDX_W-1:0] lookup_idx,
     output reg  [                 1:0] lookup_kind,
@@ -140,6 +140,14 @@ module bbl_acc_mshr #(
   reg     [           WAY_W-1:0] pin_way_reg       [0:ENTRIES-1];
   reg     [       BACKOFF_W-1:0] backoff_reg;
   wire    [        FIELDS_W-1:0] entry_fields;
+
+  // Line search
+  reg     [         ENTRIES-1:0] line_match;
+  reg     [         ENTRIES-1:0] pin_match;
+  reg     [         ENTRIES-1:0] line_match_reg;
+  reg     [         ENTRIES-1:0] pin_match_reg;
+  wire                           alloc_same_line;
+  wire                           alloc_same_set;
 
   // Response decode
   wire    [      `BBL_MSG_W-1:0] rsp_type;
@@ -275,7 +283,30 @@ module bbl_acc_mshr #(
 
   assign {entry_epoch, entry_wcb, entry_dp_idx, entry_amo, entry_operand, entry_word} = entry_fields;
 
-  // Look up the line, the set pins and the free entry
+  // Search the entries for the line that enters P1. An entry allocated in
+  // this cycle is matched on the allocated line, and one freed in this cycle
+  // is dropped in P1 by its valid bit, so the result in P1 is exact.
+  assign alloc_same_line = alloc_en && (alloc_line == search_line);
+  assign alloc_same_set  = alloc_en && alloc_pin &&
+                           (alloc_line[SET_W-1:0] == search_line[SET_W-1:0]);
+
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      line_match[entry] = (valid_reg[entry] && line_reg[entry] == search_line) ||
+                          (alloc_same_line && free_idx == entry[IDX_W-1:0]);
+      pin_match[entry]  = (valid_reg[entry] && pin_reg[entry] &&
+                           line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0]) ||
+                          (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+    end
+  end
+
+  // Hold the search for P1
+  always @(posedge clk) begin
+    line_match_reg <= line_match;
+    pin_match_reg  <= pin_match;
+  end
+
+  // Read the entry found, the set pins and the free entry
   always @* begin
     lookup_hit       = 1'b0;
     lookup_idx       = {IDX_W{1'b0}};
@@ -288,7 +319,7 @@ module bbl_acc_mshr #(
     free_idx         = {IDX_W{1'b0}};
     reserved_count   = {COUNT_W{1'b0}};
     for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (valid_reg[entry] && line_reg[entry] == lookup_line) begin
+      if (valid_reg[entry] && line_match_reg[entry]) begin
         lookup_hit       = 1'b1;
         lookup_idx       = entry[IDX_W-1:0];
         lookup_kind      = kind_reg[entry];
@@ -296,8 +327,7 @@ module bbl_acc_mshr #(
         lookup_done_mask = got_reg[entry] | err_reg[entry];
         lookup_own_mask  = own_reg[entry];
       end
-      if (valid_reg[entry] && pin_reg[entry] &&
-          line_reg[entry][SET_W-1:0] == lookup_line[SET_W-1:0]) begin
+      if (valid_reg[entry] && pin_match_reg[entry]) begin
         pinned_ways[pin_way_reg[entry]] = 1'b1;
       end
       if (!valid_reg[entry]) begin
