@@ -293,8 +293,6 @@ module bbl_acc_cache #(
   wire                          sink_err_type;
   wire [       `BBL_MASK_W-1:0] sink_flit_words;
   wire [MSHR_N*`BBL_MASK_W-1:0] pending_words;
-  wire [       `BBL_HALF_W-1:0] sink_half_data;
-  wire [   `BBL_HALF_WORDS-1:0] sink_half_poison;
   wire                          retry_valid;
   wire [             IDX_W-1:0] retry_idx;
   wire [        `BBL_MSG_W-1:0] retry_type;
@@ -379,7 +377,12 @@ module bbl_acc_cache #(
 
   // Responses in and out
   reg                           rsp_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The MSHR keeps its own register of the header fields it reads
   reg  [  `BBL_HALF_FLIT_W-1:0] rsp_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `BBL_HALF_W-1:0] rsp_half_data;
+  wire [   `BBL_HALF_WORDS-1:0] rsp_half_poison;
   wire [     QUEUE_COUNT_W-1:0] job_count;
   wire                          rspq_empty;
   wire                          req_space;
@@ -524,8 +527,8 @@ module bbl_acc_cache #(
       .sink_err_type   (sink_err_type),
       .sink_flit_words (sink_flit_words),
       .pending_words   (pending_words),
-      .sink_half_data  (sink_half_data),
-      .sink_half_poison(sink_half_poison),
+      .sink_half_data  (rsp_half_data),
+      .sink_half_poison(rsp_half_poison),
       .wcb_empty       (wcb_empty),
       .wcb_drain       (wcb_drain),
       .acquire_req     (acquire_req),
@@ -878,8 +881,10 @@ module bbl_acc_cache #(
       .alloc_amo         (p1_amo),
       .alloc_operand     (p1_wdata),
       .alloc_word        (p1_word),
-      .rsp_valid         (rsp_valid_reg),
-      .rsp_flit          (rsp_flit_reg),
+      .link_valid        (s_rsp_valid),
+      .link_flit         (s_rsp_flit),
+      .rsp_half_data     (rsp_half_data),
+      .rsp_half_poison   (rsp_half_poison),
       .sink_valid        (sink_valid),
       .sink_idx          (sink_idx),
       .sink_words        (sink_words),
@@ -888,8 +893,6 @@ module bbl_acc_cache #(
       .sink_err_type     (sink_err_type),
       .sink_flit_words   (sink_flit_words),
       .pending_words     (pending_words),
-      .sink_half_data    (sink_half_data),
-      .sink_half_poison  (sink_half_poison),
       .retry_valid       (retry_valid),
       .retry_idx         (retry_idx),
       .retry_type        (retry_type),
@@ -1083,6 +1086,11 @@ module bbl_acc_cache #(
       rsp_flit_reg <= s_rsp_flit;
     end
   end
+
+  // Wire the payload to the datapath queue from here rather than through the
+  // MSHR, to keep a 264-bit feedthrough out of the MSHR layout
+  assign rsp_half_data   = rsp_flit_reg[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+  assign rsp_half_poison = rsp_flit_reg[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
 
   // A RspErr for a ReqWB closes its write-back window, since no FwdWBAck follows
   assign wb_fail = rsp_valid_reg &&

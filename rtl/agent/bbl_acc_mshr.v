@@ -48,12 +48,15 @@ module bbl_acc_mshr #(
     input  wire [      `BBL_AMO_W-1:0] alloc_amo,
     input  wire [     `BBL_WORD_W-1:0] alloc_operand,
     input  wire [ `BBL_WORD_IDX_W-1:0] alloc_word,
-    // Response ejection, one flit per cycle
-    input  wire                        rsp_valid,
+    // Response ejection, one flit per cycle: the header from the link, the
+    // payload from the cache's flit register a cycle later
+    input  wire                        link_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The sink needs only type, txn, mask, half and payload
-    input  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    // The sink needs only type, txn, mask and half
+    input  wire [`BBL_HALF_FLIT_W-1:0] link_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `BBL_HALF_W-1:0] rsp_half_data,
+    input  wire [ `BBL_HALF_WORDS-1:0] rsp_half_poison,
     output reg                         sink_valid,
     output wire [           IDX_W-1:0] sink_idx,
     output reg  [     `BBL_MASK_W-1:0] sink_words,
@@ -62,8 +65,6 @@ module bbl_acc_mshr #(
     output wire                        sink_err_type,
     output wire [     `BBL_MASK_W-1:0] sink_flit_words,
     output reg  [ENTRIES*`BBL_MASK_W-1:0] pending_words,
-    output wire [     `BBL_HALF_W-1:0] sink_half_data,
-    output wire [ `BBL_HALF_WORDS-1:0] sink_half_poison,
     // Retry requests
     output reg                         retry_valid,
     output reg  [           IDX_W-1:0] retry_idx,
@@ -149,7 +150,12 @@ module bbl_acc_mshr #(
   wire                           alloc_same_line;
   wire                           alloc_same_set;
 
-  // Response decode
+  // Response header and decode
+  reg                            rsp_valid_reg;
+  reg     [      `BBL_MSG_W-1:0] rsp_type_reg;
+  reg     [      `BBL_TXN_W-1:0] rsp_txn_reg;
+  reg     [     `BBL_MASK_W-1:0] rsp_mask_reg;
+  reg                            rsp_half_reg;
   wire    [      `BBL_MSG_W-1:0] rsp_type;
   wire    [      `BBL_TXN_W-1:0] rsp_txn;
   wire    [     `BBL_MASK_W-1:0] rsp_mask;
@@ -179,13 +185,29 @@ module bbl_acc_mshr #(
   integer                        entry;
   integer                        word;
 
-  assign rsp_type = rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
-  assign rsp_txn = rsp_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
-  assign rsp_mask = rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
-  assign rsp_half = rsp_flit[`BBL_HDR_HALF_BIT];
+  // Register the header beside the cache's flit register, so that every
+  // sink output leaves a flop of this unit
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= link_valid;
+    end
+    if (link_valid) begin
+      rsp_type_reg <= link_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+      rsp_txn_reg  <= link_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+      rsp_mask_reg <= link_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+      rsp_half_reg <= link_flit[`BBL_HDR_HALF_BIT];
+    end
+  end
+
+  assign rsp_type = rsp_type_reg;
+  assign rsp_txn = rsp_txn_reg;
+  assign rsp_mask = rsp_mask_reg;
+  assign rsp_half = rsp_half_reg;
   assign rsp_half_words = rsp_half ? ~LOW_HALF : LOW_HALF;
   assign rsp_idx = rsp_txn[IDX_W-1:0];
-  assign rsp_txn_valid = rsp_valid && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}});
+  assign rsp_txn_valid = rsp_valid_reg && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}});
   assign rsp_known = rsp_txn_valid && valid_reg[rsp_idx];
   assign rsp_data_type    = (rsp_type == `BBL_RSP_V) || (rsp_type == `BBL_RSP_S) ||
                             (rsp_type == `BBL_RSP_ODATA);
@@ -194,8 +216,6 @@ module bbl_acc_mshr #(
   assign rsp_err_type = (rsp_type == `BBL_RSP_ERR);
 
   assign sink_idx = rsp_idx;
-  assign sink_half_data = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
-  assign sink_half_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
 
   // Pass the flit fields and outstanding words to the datapath queue
   assign sink_txn_valid = rsp_txn_valid;
@@ -239,8 +259,8 @@ module bbl_acc_mshr #(
   always @* begin
     for (word = 0; word < `BBL_WORDS; word = word + 1) begin
       sink_row[word*LANE_W+:LANE_W] = {
-        sink_half_poison[word%`BBL_HALF_WORDS],
-        sink_half_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+        rsp_half_poison[word%`BBL_HALF_WORDS],
+        rsp_half_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
       };
     end
   end
@@ -257,7 +277,7 @@ module bbl_acc_mshr #(
       .rd_en  (buffer_read_en),
       .rd_addr(entry_idx),
       .rd_data(buffer_row),
-      .wr_en  (rsp_valid && rsp_data_type),
+      .wr_en  (rsp_valid_reg && rsp_data_type),
       .wr_addr(rsp_idx),
       .wr_data(sink_row),
       .wr_mask(sink_data_words)
