@@ -37,7 +37,9 @@ module bbl_acc_cache_sva #(
     input logic                        fwdq_push,
     input logic [                 1:0] fwdq_count,
     input logic                        fwd_rx_ready,
-    input logic                        fwd_stop_reg
+    input logic                        fwd_stop_reg,
+    input logic [                 2:0] p1_idx,
+    input logic [                 2:0] mshr_entry_idx
 );
 
   // Hold the checks off until the first reset
@@ -140,6 +142,10 @@ module bbl_acc_cache_sva #(
   assert property (@(posedge clk) disable iff (!reset_seen)
       s_fwd_rx_ready == (fwd_rx_ready && !fwd_stop_reg));
 
+  // The MSHR's copy of the P1 entry follows the pipeline
+  mshr_entry_in_p1 :
+  assert property (@(posedge clk) disable iff (rst) mshr_entry_idx == p1_idx);
+
 endmodule
 
 bind bbl_acc_cache bbl_acc_cache_sva #(
@@ -177,5 +183,7 @@ bind bbl_acc_cache bbl_acc_cache_sva #(
     .fwdq_push     (fwdq_push),
     .fwdq_count    (fwdq_count),
     .fwd_rx_ready  (fwd_rx_ready),
-    .fwd_stop_reg  (fwd_stop_reg)
+    .fwd_stop_reg  (fwd_stop_reg),
+    .p1_idx        (p1_idx),
+    .mshr_entry_idx(mshr.entry_idx_reg)
 );

@@ -167,10 +167,10 @@ bind bbl_acc_mshr bbl_acc_mshr_sva #(
     .resend_take       (resend_take),
     .resend_valid      (resend_valid),
     .resend_result     (resend_result),
-    .entry_idx         (entry_idx),
+    .entry_idx         (entry_idx_reg),
     .install_take      (install_take),
     .install_valid     (install_valid),
     .install_done      (install_done),
     .install_reject    (install_reject),
-    .install_result_idx(install_result_idx)
+    .install_result_idx(entry_idx_reg)
 );

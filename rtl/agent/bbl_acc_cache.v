@@ -319,8 +319,6 @@ module bbl_acc_cache #(
   wire [       `BBL_MASK_W-1:0] entry_refused_mask;
   wire                          mshr_write_error;
   wire [             ROW_W-1:0] buffer_row;
-  wire                          retire_valid;
-  wire [             IDX_W-1:0] retire_idx;
   wire                          mshr_empty;
 
   // Write-coalescing buffer
@@ -911,9 +909,7 @@ module bbl_acc_cache #(
       .install_take      (install_take),
       .install_done      (install_done),
       .install_reject    (install_reject),
-      .install_result_idx(p1_idx),
       .entry_read_idx    (p0_idx),
-      .entry_idx         (p1_idx),
       .entry_kind        (entry_kind),
       .entry_req_mask    (entry_req_mask),
       .entry_got_mask    (entry_got_mask),
@@ -930,8 +926,6 @@ module bbl_acc_cache #(
       .entry_refused_mask(entry_refused_mask),
       .buffer_read_en    (buffer_read_en),
       .buffer_row        (buffer_row),
-      .retire_valid      (retire_valid),
-      .retire_idx        (retire_idx),
       .write_error       (mshr_write_error),
       .empty             (mshr_empty)
   );
@@ -1033,8 +1027,8 @@ module bbl_acc_cache #(
       .result_accept(fwd_accept),
       .result_defer (fwd_defer),
       .result_mshr  (mshr_idx),
-      .wake_valid   (retire_valid),
-      .wake_mshr    (retire_idx),
+      .wake_valid   (install_done),
+      .wake_mshr    (p1_idx),
       .empty        (fwd_empty)
   );
 

@@ -86,10 +86,8 @@ module bbl_acc_mshr #(
     input  wire                        install_take,
     input  wire                        install_done,
     input  wire                        install_reject,
-    input  wire [           IDX_W-1:0] install_result_idx,
     // Entry fields for the install in P1, read from the entry chosen in P0
     input  wire [           IDX_W-1:0] entry_read_idx,
-    input  wire [           IDX_W-1:0] entry_idx,
     output wire [                 1:0] entry_kind,
     output wire [     `BBL_MASK_W-1:0] entry_req_mask,
     output wire [     `BBL_MASK_W-1:0] entry_got_mask,
@@ -107,8 +105,6 @@ module bbl_acc_mshr #(
     // Line buffer read in P1, row in P2
     input  wire                        buffer_read_en,
     output wire [           ROW_W-1:0] buffer_row,
-    output wire                        retire_valid,
-    output wire [           IDX_W-1:0] retire_idx,
     output reg                         write_error,
     output wire                        empty
 );
@@ -141,6 +137,7 @@ module bbl_acc_mshr #(
   reg     [           WAY_W-1:0] pin_way_reg       [0:ENTRIES-1];
   reg     [       BACKOFF_W-1:0] backoff_reg;
   wire    [        FIELDS_W-1:0] entry_fields;
+  reg     [           IDX_W-1:0] entry_idx_reg;
 
   // Line search
   reg     [         ENTRIES-1:0] line_match;
@@ -275,7 +272,7 @@ module bbl_acc_mshr #(
   ) line_buffer (
       .clk    (clk),
       .rd_en  (buffer_read_en),
-      .rd_addr(entry_idx),
+      .rd_addr(entry_idx_reg),
       .rd_data(buffer_row),
       .wr_en  (rsp_valid_reg && rsp_data_type),
       .wr_addr(rsp_idx),
@@ -320,10 +317,11 @@ module bbl_acc_mshr #(
     end
   end
 
-  // Hold the search for P1
+  // Hold the search and the P0 entry for P1
   always @(posedge clk) begin
     line_match_reg <= line_match;
     pin_match_reg  <= pin_match;
+    entry_idx_reg  <= entry_read_idx;
   end
 
   // Read the entry found, the set pins and the free entry
@@ -428,17 +426,15 @@ module bbl_acc_mshr #(
   assign install_line       = line_reg[install_idx];
   assign resend_line        = line_reg[resend_idx];
 
-  assign entry_kind         = kind_reg[entry_idx];
-  assign entry_req_mask     = req_reg[entry_idx];
-  assign entry_got_mask     = got_reg[entry_idx];
-  assign entry_err_mask     = err_reg[entry_idx];
-  assign entry_own_mask     = own_reg[entry_idx];
-  assign entry_reserve      = reserve_reg[entry_idx];
-  assign entry_send_type    = send_type_reg[entry_idx];
-  assign entry_refused_mask = refused_reg[entry_idx];
+  assign entry_kind         = kind_reg[entry_idx_reg];
+  assign entry_req_mask     = req_reg[entry_idx_reg];
+  assign entry_got_mask     = got_reg[entry_idx_reg];
+  assign entry_err_mask     = err_reg[entry_idx_reg];
+  assign entry_own_mask     = own_reg[entry_idx_reg];
+  assign entry_reserve      = reserve_reg[entry_idx_reg];
+  assign entry_send_type    = send_type_reg[entry_idx_reg];
+  assign entry_refused_mask = refused_reg[entry_idx_reg];
 
-  assign retire_valid       = install_done;
-  assign retire_idx         = install_result_idx;
   assign empty              = (valid_reg == {ENTRIES{1'b0}});
 
   // Update control state
@@ -501,12 +497,12 @@ module bbl_acc_mshr #(
         resending_reg[resend_idx] <= 1'b1;
       end
       if (resend_result) begin
-        resending_reg[entry_idx] <= 1'b0;
+        resending_reg[entry_idx_reg] <= 1'b0;
       end
       if (resend_result && resend_accept) begin
-        send_reg[entry_idx]    <= 1'b0;
-        out_reg[entry_idx]     <= refused_reg[entry_idx];
-        refused_reg[entry_idx] <= {`BBL_MASK_W{1'b0}};
+        send_reg[entry_idx_reg]    <= 1'b0;
+        out_reg[entry_idx_reg]     <= refused_reg[entry_idx_reg];
+        refused_reg[entry_idx_reg] <= {`BBL_MASK_W{1'b0}};
       end
 
       // Install
@@ -514,15 +510,15 @@ module bbl_acc_mshr #(
         installing_reg[install_idx] <= 1'b1;
       end
       if (install_reject) begin
-        installing_reg[install_result_idx] <= 1'b0;
-        blocked_reg[install_result_idx]    <= 1'b1;
-        backoff_reg                        <= BACKOFF_COUNT;
+        installing_reg[entry_idx_reg] <= 1'b0;
+        blocked_reg[entry_idx_reg]    <= 1'b1;
+        backoff_reg                   <= BACKOFF_COUNT;
       end
       if (install_done) begin
-        blocked_reg                        <= {ENTRIES{1'b0}};
-        valid_reg[install_result_idx]      <= 1'b0;
-        installing_reg[install_result_idx] <= 1'b0;
-        reserve_reg[install_result_idx]    <= 1'b0;
+        blocked_reg                   <= {ENTRIES{1'b0}};
+        valid_reg[entry_idx_reg]      <= 1'b0;
+        installing_reg[entry_idx_reg] <= 1'b0;
+        reserve_reg[entry_idx_reg]    <= 1'b0;
       end
 
       // Allocate
