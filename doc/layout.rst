@@ -326,10 +326,31 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
        +26 ps on ``s4_scrub_write`` to ``inject_applied``. The victim ports
        and ``inject_applied`` leave flops and settle 98 ps after the edge
        (+813 ps), where ``victim_data`` settled 768 ps after it (+143 ps)
+   * - ``bbl_acc_mshr``
+     - search and response header through the unit
+     - 34,020 cells. Missed setup by 289 ps after clock tree synthesis (TNS
+       -14,004 ps) and by 248 ps after global routing, on paths from inputs
+       straight to outputs. ``lookup_line`` reached ``lookup_req_mask``
+       through the search of every entry, and ``sink_half_data`` was a slice
+       of the input ``rsp_flit`` that crossed the unit on its way to the
+       datapath queue. Failed in detailed routing with 1,829 violations after
+       its second iteration
+   * - ``bbl_acc_mshr``
+     - every output from a flop
+     - Not laid out yet. The search runs in P0 and is registered, the
+       response header is registered in the unit, and the payload reaches
+       the datapath queue without crossing it. ``syn/unit_timing.sh
+       bbl_acc_mshr`` gives +80 ps worst setup slack before placement, on
+       ``refused_reg`` to ``install_line``, where the earlier RTL had +111 ps
+       on the same path and +139 ps on ``lookup_line`` to
+       ``lookup_req_mask``. No input reaches an output
 
-``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
+``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the other accelerator cache
 units were not reached. On the shared machine a unit of 9,000 cells took about
 90 minutes to reach detailed routing, so the runs did not fit in the time
 available. The accelerator cache units range from 6,183 cells
 (``bbl_acc_reqq``) to 35,168 (``bbl_acc_mshr``) in ``make -C syn profile
-UNIT=bbl_acc_cache``.
+UNIT=bbl_acc_cache``. Note that ``bbl_acc_lookup`` misses setup before
+placement by 157 ps (TNS -59,300 ps) in ``syn/unit_timing.sh``, on the path
+from the input ``p1_line`` through the tag compare and the P1 decision to
+the output ``data_wr_mask``.

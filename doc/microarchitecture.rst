@@ -1095,6 +1095,19 @@ ahead of datapath requests. It does not wait for a datapath request that
 waited for the same install, and such a request that issues after the answer
 finds the words gone and requests them again.
 
+The MSHR searches its entries in P0 for the line that the issue stage picks
+(``p0_line``) and keeps one line match and one pinned-set match per entry for
+P1. The lookup then reads the entry's kind and masks and the pinned ways of
+the set from flops. An entry allocated in the same cycle is matched on the
+line it is allocated for, and an entry that retires in that cycle drops out
+in P1 by its valid bit, so the result in P1 is the one a search in P1 would
+give. The MSHR checker compares the two in every cycle. The MSHR also keeps
+its own copy of the P1 entry index, and it registers the header of each
+response flit from ``s_rsp_flit`` beside the cache's flit register. The
+payload goes from that register to the datapath queue and to the MSHR line
+buffer. Every output of ``bbl_acc_mshr`` therefore leaves a flop, and no path
+crosses the unit from an input to an output.
+
 An install, a buffer write-out, a flush set visit and an atomic write data or
 make a write-back copy in P2, so the issue stage leaves P1 empty behind each
 of them. A data-array read in P1 therefore never comes with a write, which
@@ -1121,7 +1134,7 @@ tags, word states        64 x 112,        register files  by set in P0
 replacement bits         64 x 3           flops           by set in P1
 MSHR line buffer         8 x 528          flops           by entry in P1
 MSHR install fields      8 x 49           flops           by the entry chosen in P0
-MSHR lines and masks     8 x 154          flops           compared every cycle
+MSHR lines and masks     8 x 154          flops           compared with the P0 line
 buffer data              8 x 512          flops           by entry in P1, one word
                                                           written per store, and by
                                                           the request queue
