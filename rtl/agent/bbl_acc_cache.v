@@ -145,6 +145,7 @@ module bbl_acc_cache #(
   wire [       `BBL_WORD_W-1:0] p1_wdata;
   wire [        `BBL_AMO_W-1:0] p1_amo;
   wire                          p1_init;
+  wire [  `BBL_LINE_ADDR_W-1:0] p0_line;
   wire [             IDX_W-1:0] p0_idx;
   wire                          issue_busy;
   wire                          resend_valid;
@@ -292,8 +293,6 @@ module bbl_acc_cache #(
   wire                          sink_err_type;
   wire [       `BBL_MASK_W-1:0] sink_flit_words;
   wire [MSHR_N*`BBL_MASK_W-1:0] pending_words;
-  wire [       `BBL_HALF_W-1:0] sink_half_data;
-  wire [   `BBL_HALF_WORDS-1:0] sink_half_poison;
   wire                          retry_valid;
   wire [             IDX_W-1:0] retry_idx;
   wire [        `BBL_MSG_W-1:0] retry_type;
@@ -320,8 +319,6 @@ module bbl_acc_cache #(
   wire [       `BBL_MASK_W-1:0] entry_refused_mask;
   wire                          mshr_write_error;
   wire [             ROW_W-1:0] buffer_row;
-  wire                          retire_valid;
-  wire [             IDX_W-1:0] retire_idx;
   wire                          mshr_empty;
 
   // Write-coalescing buffer
@@ -378,7 +375,12 @@ module bbl_acc_cache #(
 
   // Responses in and out
   reg                           rsp_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The MSHR keeps its own register of the header fields it reads
   reg  [  `BBL_HALF_FLIT_W-1:0] rsp_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `BBL_HALF_W-1:0] rsp_half_data;
+  wire [   `BBL_HALF_WORDS-1:0] rsp_half_poison;
   wire [     QUEUE_COUNT_W-1:0] job_count;
   wire                          rspq_empty;
   wire                          req_space;
@@ -523,8 +525,8 @@ module bbl_acc_cache #(
       .sink_err_type   (sink_err_type),
       .sink_flit_words (sink_flit_words),
       .pending_words   (pending_words),
-      .sink_half_data  (sink_half_data),
-      .sink_half_poison(sink_half_poison),
+      .sink_half_data  (rsp_half_data),
+      .sink_half_poison(rsp_half_poison),
       .wcb_empty       (wcb_empty),
       .wcb_drain       (wcb_drain),
       .acquire_req     (acquire_req),
@@ -582,6 +584,7 @@ module bbl_acc_cache #(
       .p1_wdata      (p1_wdata),
       .p1_amo        (p1_amo),
       .p1_init       (p1_init),
+      .p0_line       (p0_line),
       .p0_idx        (p0_idx),
       .busy          (issue_busy)
   );
@@ -850,7 +853,7 @@ module bbl_acc_cache #(
       .clk               (clk),
       .rst               (rst),
       .retry_limit       (retry_limit),
-      .lookup_line       (p1_line),
+      .search_line       (p0_line),
       .lookup_hit        (mshr_hit),
       .lookup_idx        (mshr_idx),
       .lookup_kind       (mshr_kind),
@@ -876,8 +879,10 @@ module bbl_acc_cache #(
       .alloc_amo         (p1_amo),
       .alloc_operand     (p1_wdata),
       .alloc_word        (p1_word),
-      .rsp_valid         (rsp_valid_reg),
-      .rsp_flit          (rsp_flit_reg),
+      .link_valid        (s_rsp_valid),
+      .link_flit         (s_rsp_flit),
+      .rsp_half_data     (rsp_half_data),
+      .rsp_half_poison   (rsp_half_poison),
       .sink_valid        (sink_valid),
       .sink_idx          (sink_idx),
       .sink_words        (sink_words),
@@ -886,8 +891,6 @@ module bbl_acc_cache #(
       .sink_err_type     (sink_err_type),
       .sink_flit_words   (sink_flit_words),
       .pending_words     (pending_words),
-      .sink_half_data    (sink_half_data),
-      .sink_half_poison  (sink_half_poison),
       .retry_valid       (retry_valid),
       .retry_idx         (retry_idx),
       .retry_type        (retry_type),
@@ -906,9 +909,7 @@ module bbl_acc_cache #(
       .install_take      (install_take),
       .install_done      (install_done),
       .install_reject    (install_reject),
-      .install_result_idx(p1_idx),
       .entry_read_idx    (p0_idx),
-      .entry_idx         (p1_idx),
       .entry_kind        (entry_kind),
       .entry_req_mask    (entry_req_mask),
       .entry_got_mask    (entry_got_mask),
@@ -925,8 +926,6 @@ module bbl_acc_cache #(
       .entry_refused_mask(entry_refused_mask),
       .buffer_read_en    (buffer_read_en),
       .buffer_row        (buffer_row),
-      .retire_valid      (retire_valid),
-      .retire_idx        (retire_idx),
       .write_error       (mshr_write_error),
       .empty             (mshr_empty)
   );
@@ -1028,8 +1027,8 @@ module bbl_acc_cache #(
       .result_accept(fwd_accept),
       .result_defer (fwd_defer),
       .result_mshr  (mshr_idx),
-      .wake_valid   (retire_valid),
-      .wake_mshr    (retire_idx),
+      .wake_valid   (install_done),
+      .wake_mshr    (p1_idx),
       .empty        (fwd_empty)
   );
 
@@ -1081,6 +1080,11 @@ module bbl_acc_cache #(
       rsp_flit_reg <= s_rsp_flit;
     end
   end
+
+  // Wire the payload to the datapath queue from here rather than through the
+  // MSHR, to keep a 264-bit feedthrough out of the MSHR layout
+  assign rsp_half_data   = rsp_flit_reg[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
+  assign rsp_half_poison = rsp_flit_reg[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
 
   // A RspErr for a ReqWB closes its write-back window, since no FwdWBAck follows
   assign wb_fail = rsp_valid_reg &&

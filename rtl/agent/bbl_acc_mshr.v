@@ -20,8 +20,8 @@ module bbl_acc_mshr #(
     input  wire                        clk,
     input  wire                        rst,
     input  wire [                 7:0] retry_limit,
-    // Line lookup in P1
-    input  wire [`BBL_LINE_ADDR_W-1:0] lookup_line,
+    // Line search in P0, result in P1
+    input  wire [`BBL_LINE_ADDR_W-1:0] search_line,
     output reg                         lookup_hit,
     output reg  [           IDX_W-1:0] lookup_idx,
     output reg  [                 1:0] lookup_kind,
@@ -48,12 +48,15 @@ module bbl_acc_mshr #(
     input  wire [      `BBL_AMO_W-1:0] alloc_amo,
     input  wire [     `BBL_WORD_W-1:0] alloc_operand,
     input  wire [ `BBL_WORD_IDX_W-1:0] alloc_word,
-    // Response ejection, one flit per cycle
-    input  wire                        rsp_valid,
+    // Response ejection, one flit per cycle: the header from the link, the
+    // payload from the cache's flit register a cycle later
+    input  wire                        link_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The sink needs only type, txn, mask, half and payload
-    input  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    // The sink needs only type, txn, mask and half
+    input  wire [`BBL_HALF_FLIT_W-1:0] link_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `BBL_HALF_W-1:0] rsp_half_data,
+    input  wire [ `BBL_HALF_WORDS-1:0] rsp_half_poison,
     output reg                         sink_valid,
     output wire [           IDX_W-1:0] sink_idx,
     output reg  [     `BBL_MASK_W-1:0] sink_words,
@@ -62,8 +65,6 @@ module bbl_acc_mshr #(
     output wire                        sink_err_type,
     output wire [     `BBL_MASK_W-1:0] sink_flit_words,
     output reg  [ENTRIES*`BBL_MASK_W-1:0] pending_words,
-    output wire [     `BBL_HALF_W-1:0] sink_half_data,
-    output wire [ `BBL_HALF_WORDS-1:0] sink_half_poison,
     // Retry requests
     output reg                         retry_valid,
     output reg  [           IDX_W-1:0] retry_idx,
@@ -85,10 +86,8 @@ module bbl_acc_mshr #(
     input  wire                        install_take,
     input  wire                        install_done,
     input  wire                        install_reject,
-    input  wire [           IDX_W-1:0] install_result_idx,
     // Entry fields for the install in P1, read from the entry chosen in P0
     input  wire [           IDX_W-1:0] entry_read_idx,
-    input  wire [           IDX_W-1:0] entry_idx,
     output wire [                 1:0] entry_kind,
     output wire [     `BBL_MASK_W-1:0] entry_req_mask,
     output wire [     `BBL_MASK_W-1:0] entry_got_mask,
@@ -106,8 +105,6 @@ module bbl_acc_mshr #(
     // Line buffer read in P1, row in P2
     input  wire                        buffer_read_en,
     output wire [           ROW_W-1:0] buffer_row,
-    output wire                        retire_valid,
-    output wire [           IDX_W-1:0] retire_idx,
     output reg                         write_error,
     output wire                        empty
 );
@@ -140,8 +137,22 @@ module bbl_acc_mshr #(
   reg     [           WAY_W-1:0] pin_way_reg       [0:ENTRIES-1];
   reg     [       BACKOFF_W-1:0] backoff_reg;
   wire    [        FIELDS_W-1:0] entry_fields;
+  reg     [           IDX_W-1:0] entry_idx_reg;
 
-  // Response decode
+  // Line search
+  reg     [         ENTRIES-1:0] line_match;
+  reg     [         ENTRIES-1:0] pin_match;
+  reg     [         ENTRIES-1:0] line_match_reg;
+  reg     [         ENTRIES-1:0] pin_match_reg;
+  wire                           alloc_same_line;
+  wire                           alloc_same_set;
+
+  // Response header and decode
+  reg                            rsp_valid_reg;
+  reg     [      `BBL_MSG_W-1:0] rsp_type_reg;
+  reg     [      `BBL_TXN_W-1:0] rsp_txn_reg;
+  reg     [     `BBL_MASK_W-1:0] rsp_mask_reg;
+  reg                            rsp_half_reg;
   wire    [      `BBL_MSG_W-1:0] rsp_type;
   wire    [      `BBL_TXN_W-1:0] rsp_txn;
   wire    [     `BBL_MASK_W-1:0] rsp_mask;
@@ -171,13 +182,29 @@ module bbl_acc_mshr #(
   integer                        entry;
   integer                        word;
 
-  assign rsp_type = rsp_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
-  assign rsp_txn = rsp_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
-  assign rsp_mask = rsp_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
-  assign rsp_half = rsp_flit[`BBL_HDR_HALF_BIT];
+  // Register the header beside the cache's flit register, so that every
+  // sink output leaves a flop of this unit
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= link_valid;
+    end
+    if (link_valid) begin
+      rsp_type_reg <= link_flit[`BBL_HDR_TYPE_MSB:`BBL_HDR_TYPE_LSB];
+      rsp_txn_reg  <= link_flit[`BBL_HDR_TXN_MSB:`BBL_HDR_TXN_LSB];
+      rsp_mask_reg <= link_flit[`BBL_HDR_MASK_MSB:`BBL_HDR_MASK_LSB];
+      rsp_half_reg <= link_flit[`BBL_HDR_HALF_BIT];
+    end
+  end
+
+  assign rsp_type = rsp_type_reg;
+  assign rsp_txn = rsp_txn_reg;
+  assign rsp_mask = rsp_mask_reg;
+  assign rsp_half = rsp_half_reg;
   assign rsp_half_words = rsp_half ? ~LOW_HALF : LOW_HALF;
   assign rsp_idx = rsp_txn[IDX_W-1:0];
-  assign rsp_txn_valid = rsp_valid && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}});
+  assign rsp_txn_valid = rsp_valid_reg && (rsp_txn[`BBL_TXN_W-1:IDX_W] == {(`BBL_TXN_W - IDX_W) {1'b0}});
   assign rsp_known = rsp_txn_valid && valid_reg[rsp_idx];
   assign rsp_data_type    = (rsp_type == `BBL_RSP_V) || (rsp_type == `BBL_RSP_S) ||
                             (rsp_type == `BBL_RSP_ODATA);
@@ -186,8 +213,6 @@ module bbl_acc_mshr #(
   assign rsp_err_type = (rsp_type == `BBL_RSP_ERR);
 
   assign sink_idx = rsp_idx;
-  assign sink_half_data = rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
-  assign sink_half_poison = rsp_flit[`BBL_FLIT_POISON_MSB:`BBL_FLIT_POISON_LSB];
 
   // Pass the flit fields and outstanding words to the datapath queue
   assign sink_txn_valid = rsp_txn_valid;
@@ -231,8 +256,8 @@ module bbl_acc_mshr #(
   always @* begin
     for (word = 0; word < `BBL_WORDS; word = word + 1) begin
       sink_row[word*LANE_W+:LANE_W] = {
-        sink_half_poison[word%`BBL_HALF_WORDS],
-        sink_half_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
+        rsp_half_poison[word%`BBL_HALF_WORDS],
+        rsp_half_data[(word%`BBL_HALF_WORDS)*`BBL_WORD_W+:`BBL_WORD_W]
       };
     end
   end
@@ -247,9 +272,9 @@ module bbl_acc_mshr #(
   ) line_buffer (
       .clk    (clk),
       .rd_en  (buffer_read_en),
-      .rd_addr(entry_idx),
+      .rd_addr(entry_idx_reg),
       .rd_data(buffer_row),
-      .wr_en  (rsp_valid && rsp_data_type),
+      .wr_en  (rsp_valid_reg && rsp_data_type),
       .wr_addr(rsp_idx),
       .wr_data(sink_row),
       .wr_mask(sink_data_words)
@@ -275,7 +300,31 @@ module bbl_acc_mshr #(
 
   assign {entry_epoch, entry_wcb, entry_dp_idx, entry_amo, entry_operand, entry_word} = entry_fields;
 
-  // Look up the line, the set pins and the free entry
+  // Search the entries for the line that enters P1. An entry allocated in
+  // this cycle is matched on the allocated line, and one freed in this cycle
+  // is dropped in P1 by its valid bit, so the result in P1 is exact.
+  assign alloc_same_line = alloc_en && (alloc_line == search_line);
+  assign alloc_same_set  = alloc_en && alloc_pin &&
+                           (alloc_line[SET_W-1:0] == search_line[SET_W-1:0]);
+
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      line_match[entry] = (valid_reg[entry] && line_reg[entry] == search_line) ||
+                          (alloc_same_line && free_idx == entry[IDX_W-1:0]);
+      pin_match[entry]  = (valid_reg[entry] && pin_reg[entry] &&
+                           line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0]) ||
+                          (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+    end
+  end
+
+  // Hold the search and the P0 entry for P1
+  always @(posedge clk) begin
+    line_match_reg <= line_match;
+    pin_match_reg  <= pin_match;
+    entry_idx_reg  <= entry_read_idx;
+  end
+
+  // Read the entry found, the set pins and the free entry
   always @* begin
     lookup_hit       = 1'b0;
     lookup_idx       = {IDX_W{1'b0}};
@@ -288,7 +337,7 @@ module bbl_acc_mshr #(
     free_idx         = {IDX_W{1'b0}};
     reserved_count   = {COUNT_W{1'b0}};
     for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (valid_reg[entry] && line_reg[entry] == lookup_line) begin
+      if (valid_reg[entry] && line_match_reg[entry]) begin
         lookup_hit       = 1'b1;
         lookup_idx       = entry[IDX_W-1:0];
         lookup_kind      = kind_reg[entry];
@@ -296,8 +345,7 @@ module bbl_acc_mshr #(
         lookup_done_mask = got_reg[entry] | err_reg[entry];
         lookup_own_mask  = own_reg[entry];
       end
-      if (valid_reg[entry] && pin_reg[entry] &&
-          line_reg[entry][SET_W-1:0] == lookup_line[SET_W-1:0]) begin
+      if (valid_reg[entry] && pin_match_reg[entry]) begin
         pinned_ways[pin_way_reg[entry]] = 1'b1;
       end
       if (!valid_reg[entry]) begin
@@ -378,17 +426,15 @@ module bbl_acc_mshr #(
   assign install_line       = line_reg[install_idx];
   assign resend_line        = line_reg[resend_idx];
 
-  assign entry_kind         = kind_reg[entry_idx];
-  assign entry_req_mask     = req_reg[entry_idx];
-  assign entry_got_mask     = got_reg[entry_idx];
-  assign entry_err_mask     = err_reg[entry_idx];
-  assign entry_own_mask     = own_reg[entry_idx];
-  assign entry_reserve      = reserve_reg[entry_idx];
-  assign entry_send_type    = send_type_reg[entry_idx];
-  assign entry_refused_mask = refused_reg[entry_idx];
+  assign entry_kind         = kind_reg[entry_idx_reg];
+  assign entry_req_mask     = req_reg[entry_idx_reg];
+  assign entry_got_mask     = got_reg[entry_idx_reg];
+  assign entry_err_mask     = err_reg[entry_idx_reg];
+  assign entry_own_mask     = own_reg[entry_idx_reg];
+  assign entry_reserve      = reserve_reg[entry_idx_reg];
+  assign entry_send_type    = send_type_reg[entry_idx_reg];
+  assign entry_refused_mask = refused_reg[entry_idx_reg];
 
-  assign retire_valid       = install_done;
-  assign retire_idx         = install_result_idx;
   assign empty              = (valid_reg == {ENTRIES{1'b0}});
 
   // Update control state
@@ -451,12 +497,12 @@ module bbl_acc_mshr #(
         resending_reg[resend_idx] <= 1'b1;
       end
       if (resend_result) begin
-        resending_reg[entry_idx] <= 1'b0;
+        resending_reg[entry_idx_reg] <= 1'b0;
       end
       if (resend_result && resend_accept) begin
-        send_reg[entry_idx]    <= 1'b0;
-        out_reg[entry_idx]     <= refused_reg[entry_idx];
-        refused_reg[entry_idx] <= {`BBL_MASK_W{1'b0}};
+        send_reg[entry_idx_reg]    <= 1'b0;
+        out_reg[entry_idx_reg]     <= refused_reg[entry_idx_reg];
+        refused_reg[entry_idx_reg] <= {`BBL_MASK_W{1'b0}};
       end
 
       // Install
@@ -464,15 +510,15 @@ module bbl_acc_mshr #(
         installing_reg[install_idx] <= 1'b1;
       end
       if (install_reject) begin
-        installing_reg[install_result_idx] <= 1'b0;
-        blocked_reg[install_result_idx]    <= 1'b1;
-        backoff_reg                        <= BACKOFF_COUNT;
+        installing_reg[entry_idx_reg] <= 1'b0;
+        blocked_reg[entry_idx_reg]    <= 1'b1;
+        backoff_reg                   <= BACKOFF_COUNT;
       end
       if (install_done) begin
-        blocked_reg                        <= {ENTRIES{1'b0}};
-        valid_reg[install_result_idx]      <= 1'b0;
-        installing_reg[install_result_idx] <= 1'b0;
-        reserve_reg[install_result_idx]    <= 1'b0;
+        blocked_reg                   <= {ENTRIES{1'b0}};
+        valid_reg[entry_idx_reg]      <= 1'b0;
+        installing_reg[entry_idx_reg] <= 1'b0;
+        reserve_reg[entry_idx_reg]    <= 1'b0;
       end
 
       // Allocate
