@@ -12,6 +12,7 @@ module bbl_datapath #(
 ) (
     input wire clk,
     input wire rst,
+    input wire port_rst,
 
     // Error injection into the data array
     input  wire                       inject_armed,
@@ -352,6 +353,7 @@ module bbl_datapath #(
   ) rsp_links (
       .clk           (clk),
       .rst           (rst),
+      .port_rst      (port_rst),
       .slice_id      (slice_id),
       .s_valid       (flit_valid),
       .s_link        (s5_rsp_dst_reg[0]),

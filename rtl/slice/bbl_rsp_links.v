@@ -8,6 +8,7 @@ module bbl_rsp_links #(
 ) (
     input  wire                          clk,
     input  wire                          rst,
+    input  wire                          port_rst,
     input  wire [      `BBL_SLICE_W-1:0] slice_id,
     input  wire                          s_valid,
     input  wire                          s_link,
@@ -212,11 +213,30 @@ module bbl_rsp_links #(
           .credits   (credits)
       );
 
-      assign m_rsp_valid[link] = pop;
-      assign m_rsp_flit[link*FLIT_W+:FLIT_W] = flit_of(
-          head_fields, head_high, head_poison, head_data, home_node
-      );
-      assign rsp_flit_sent[link] = pop;
+      // Register the sent flit at the port. The port reset clears the valid a
+      // cycle before the unit enters reset, so no flit leaves in the second
+      // cycle of the slice's reset. The ingress counts the flit from this
+      // flop, a cycle after it left the queue.
+      reg              send_reg;
+      reg [FLIT_W-1:0] flit_reg;
+
+      always @(posedge clk) begin
+        if (rst || port_rst) begin
+          send_reg <= 1'b0;
+        end else begin
+          send_reg <= pop;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pop) begin
+          flit_reg <= flit_of(head_fields, head_high, head_poison, head_data, home_node);
+        end
+      end
+
+      assign m_rsp_valid[link] = send_reg;
+      assign m_rsp_flit[link*FLIT_W+:FLIT_W] = flit_reg;
+      assign rsp_flit_sent[link] = send_reg;
     end
   endgenerate
 

@@ -220,7 +220,9 @@ module bbl_slice #(
 
   // Drive every port level from one flop that falls in the first cycle after
   // the port reset is sampled. The units enter reset one cycle later through
-  // rst_reg, so their own levels fall a cycle late and are not used here.
+  // rst_reg, so their own levels fall a cycle late and are not used here. The
+  // response links register their flits themselves and take the port reset
+  // for their valid bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                          ingress_req_rx_ready;
   wire                          rsp_rx_ready;
@@ -231,39 +233,26 @@ module bbl_slice #(
   wire                          rsp_credit;
   wire                          fwd_send;
   wire [  `BBL_HALF_FLIT_W-1:0] fwd_flit;
-  wire [                   1:0] links_rsp_send;
-  wire [2*`BBL_HALF_FLIT_W-1:0] links_rsp_flit;
   wire                          tsb_sink_err_pulse;
   reg                           link_level_reg;
   reg                           fwd_valid_reg;
   reg  [  `BBL_HALF_FLIT_W-1:0] fwd_flit_reg;
-  reg  [                   1:0] rsp_valid_reg;
-  reg  [2*`BBL_HALF_FLIT_W-1:0] rsp_flit_reg;
   reg                           sink_err_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       link_level_reg <= 1'b0;
       fwd_valid_reg  <= 1'b0;
-      rsp_valid_reg  <= 2'b00;
     end else begin
       link_level_reg <= !rst_reg;
       fwd_valid_reg  <= fwd_send;
-      rsp_valid_reg  <= links_rsp_send;
     end
   end
 
-  // Load the flits only when they are sent
+  // Load the flit only when it is sent
   always @(posedge clk) begin
     if (fwd_send) begin
       fwd_flit_reg <= fwd_flit;
-    end
-    if (links_rsp_send[0]) begin
-      rsp_flit_reg[0+:`BBL_HALF_FLIT_W] <= links_rsp_flit[0+:`BBL_HALF_FLIT_W];
-    end
-    if (links_rsp_send[1]) begin
-      rsp_flit_reg[`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W] <=
-          links_rsp_flit[`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W];
     end
   end
 
@@ -282,8 +271,6 @@ module bbl_slice #(
   assign m_fwd_valid    = fwd_valid_reg;
   assign m_fwd_flit     = fwd_flit_reg;
   assign m_fwd_tx_ready = link_level_reg;
-  assign m_rsp_valid    = rsp_valid_reg;
-  assign m_rsp_flit     = rsp_flit_reg;
   assign m_rsp_tx_ready = {2{link_level_reg}};
   assign sink_err_pulse = sink_err_reg;
 
@@ -1063,6 +1050,7 @@ module bbl_slice #(
   ) datapath (
       .clk              (clk),
       .rst              (rst_reg),
+      .port_rst         (rst),
       .inject_armed     (inject_enable && (inject_array == `BBL_ARRAY_DATA)),
       .inject_double    (inject_double),
       .inject_bit       (inject_bit),
@@ -1092,8 +1080,8 @@ module bbl_slice #(
       .victim_poison    (victim_poison),
       .victim_mask      (victim_mask),
       .victim_slot      (victim_slot),
-      .m_rsp_valid      (links_rsp_send),
-      .m_rsp_flit       (links_rsp_flit),
+      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_flit       (m_rsp_flit),
       .m_rsp_tx_ready   (links_rsp_tx_ready),
       .m_rsp_credit     (m_rsp_credit),
       .m_rsp_rx_ready   (m_rsp_rx_ready),

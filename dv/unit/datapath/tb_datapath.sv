@@ -121,7 +121,7 @@ module tb_datapath #(
   logic [                    1:0] credit_pulse;
   logic [                    1:0] rx_level;
   logic [                    1:0] rx_level_last;
-  logic [                    1:0] wire_valid;
+  logic [                    1:0] rx_level_earlier;
   logic [                    1:0] flit_sent;
   logic [                    1:0] entry_freed;
   logic [                    1:0] rx_link_up;
@@ -158,6 +158,7 @@ module tb_datapath #(
   ) dut (
       .clk                  (clk),
       .rst                  (rst),
+      .port_rst             (rst),
       .inject_armed         (port_armed),
       .inject_double        (port_double),
       .inject_bit           (port_bit),
@@ -231,14 +232,19 @@ module tb_datapath #(
     end
   end
 
-  // Register the sends onto the wires, as the slice does at its ports
+  // Keep two cycles of the receiver levels. The sender sees a level a cycle
+  // late and its flit reaches the port a cycle after it is sent.
   always @(posedge clk) begin
-    rx_level_last <= rx_level;
-    if (rst) begin
-      wire_valid <= 2'b00;
-    end else begin
-      wire_valid <= rsp_valid;
-    end
+    rx_level_last    <= rx_level;
+    rx_level_earlier <= rx_level_last;
+  end
+
+  // Note the first reset edge. The port valid leaves a flop, so it holds its
+  // power-up value until then.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
   end
 
   genvar link;
@@ -250,7 +256,7 @@ module tb_datapath #(
       ) link_rx (
           .clk        (clk),
           .rst        (rx_rst[link]),
-          .s_valid    (wire_valid[link]),
+          .s_valid    (rsp_valid[link]),
           .s_pool     (1'b0),
           .s_tx_ready (tx_level[link]),
           .s_rx_ready (rx_level[link]),
@@ -661,11 +667,11 @@ module tb_datapath #(
 
     // Flits in order per link
     for (int index = 0; index < 2; index++) begin
-      if (rsp_valid[index]) begin
+      if (reset_seen && rsp_valid[index]) begin
         flit_t got;
         got = rsp_flit[index*`BBL_HALF_FLIT_W+:`BBL_HALF_FLIT_W];
         flits_out[index]++;
-        if (!rx_level_last[index]) begin
+        if (!rx_level_earlier[index]) begin
           fail("response flit sent after the receiver level was seen low");
         end
         if (expected[index].size() == 0) begin
@@ -711,7 +717,7 @@ module tb_datapath #(
       if (rx_rst[index]) begin
         buffered[index] = 0;
       end else begin
-        buffered[index] = buffered[index] - entry_freed[index] + wire_valid[index];
+        buffered[index] = buffered[index] - entry_freed[index] + rsp_valid[index];
         if (buffered[index] > RSP_CREDITS) fail("response buffer overrun");
       end
       entry_freed[index] <= !rx_rst[index] && buffered[index] > 0 && ($urandom_range(
@@ -1100,11 +1106,16 @@ module tb_datapath #(
     queued_ops.push_back(item);
     while (op.rsp !== 1'b1) @(posedge clk);
     latency_start = cycle;
+    latency_seen  = -1;
     latency_probe = 2;
+
+    // Wait for the last flit itself, because the scoreboard takes the read
+    // only at its S4 edge and may still be empty here
+    for (int waited = 0; latency_probe != 0 && waited < 100; waited++) @(posedge clk);
     wait_idle(100);
-    // S4 at cycle 0, flits leave in cycles 2 and 3
+    // S4 at cycle 0, flits sent in S6 and S7 and on the port in cycles 3 and 4
     $display("  second flit left %0d cycles after S4", latency_seen);
-    if (latency_seen != 3) fail($sformatf("second flit after %0d cycles", latency_seen));
+    if (latency_seen != 4) fail($sformatf("second flit after %0d cycles", latency_seen));
   endtask
 
   task automatic test_random(int cycles);
@@ -1487,7 +1498,7 @@ module tb_datapath #(
     report("lines written and read back through the links");
     $display("latency");
     test_latency();
-    report("unloaded response leaves in S6 and S7");
+    report("unloaded response sent in S6 and S7, on the port a cycle later");
     $display("random traffic with back-pressure");
     test_random(10000);
     report("random reads, writes, victims and responses");
