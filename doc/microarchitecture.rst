@@ -369,7 +369,7 @@ port                     dir  meaning
 ``rel_rsp_valid``        in   S4 releases response flits
 ``rel_rsp_link``         in   link 0 or 1
 ``rel_rsp_count``        in   0, 1 or 2 flits
-``rsp_flit_sent``        in   2 bits, a flit left a response FIFO
+``rsp_flit_sent``        in   2 bits, a flit is on a response link port
 ``rel_wb``               in   S4 releases an unused write-back reservation
 ``wb_slot_free``         in   memory unit freed a write-back slot
 ``slot_free_valid``      in   S4 frees an ingress slot
@@ -772,12 +772,18 @@ two             1     the message has two flits
 ==============  ====  ========================================================
 
 The 598-bit row fills exactly thirteen 32x46 register files per link. A flit
-leaves in S6 at the earliest, the cycle after S5 writes it. The register file
+is sent in S6 at the earliest, the cycle after S5 writes it. The register file
 shows a row one cycle after its write, so when a message arrives at an empty
 link (or at one whose last row leaves in that cycle), its first flit is sent
 from a copy in flops (the fields, flags and the first half, 334 bits). S5
 hands over at most one message per cycle, so both links share one copy, which
 is taken in every cycle. A second flit is sent from the row, one cycle later.
+
+Each link registers the flit it sends, and the flit is on the slice port in
+the next cycle. The valid flop also drives ``rsp_flit_sent``, so no output of
+the data path depends on ``m_rsp_credit`` or ``rst`` in the same cycle. The
+valid flop takes the slice's port reset (``port_rst``) as well as the unit
+reset, so it falls with the other transfer outputs of the slice.
 
 The S5 registers of the response, the victim and the atomic, the S6 victim
 registers, and the stage registers of the ALU, take their inputs in every
@@ -790,11 +796,13 @@ are never in S5 together, and its S5 takes no words from the line.
 
 The depth covers the reservation loop of ingress. A place is taken at
 selection, two per operation, and is given back when S4 releases an unused
-flit or in the cycle after the flit leaves the link. One-flit answers issued
-to one link in every cycle therefore hold 12 places (two for the five cycles
-to S4, then one for two cycles), and ingress admits an operation only while
-at most 14 places are taken. A smaller FIFO would throttle S0 before the link
-is busy.
+flit or in the cycle after the flit is on the port, two cycles after it is
+sent. One-flit answers issued to one link in every cycle therefore hold 13
+places (two for the five cycles to S4, then one for three cycles), and
+ingress admits an operation only while at most 14 places are taken. A
+smaller FIFO would throttle S0 before the link is busy. Because ingress
+counts a place as taken until the flit has left its port register, its
+count never falls below the flits that the link still holds.
 
 A masked write reads the banks outside its mask in the same access, so the
 read pass of an atomic can write revoked words and read the others at once.
@@ -982,7 +990,9 @@ the reset tree from one flop. The units therefore enter and leave reset one
 cycle after the port. The transfer outputs of the slice (``valid``,
 ``tx_ready``, ``rx_ready`` and credits on the links, ``awvalid``, ``wvalid``,
 ``arvalid``, ``bready`` and ``rready``) are also gated with the port's
-``rst``, so they are low from the first cycle of reset. In the cycle after
+``rst``, so they are low from the first cycle of reset. The response links
+and the memory unit hold their own port flops and take the port's ``rst``
+for them on a second reset input, ``port_rst``. In the cycle after
 the port falls the units are still in reset, so every link is still down and
 nothing is accepted. Hold ``rst`` for at least two cycles.
 
