@@ -5,7 +5,7 @@
 module bbl_ingress_sva #(
     parameter SLOTS          = 8,
     parameter FWD_JOBS       = 8,
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter WB_SLOTS       = 8,
     parameter HELD_W         = 6,
     parameter FWD_W          = 4,

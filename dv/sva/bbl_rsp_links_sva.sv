@@ -3,7 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_rsp_links_sva #(
-    parameter RSP_FIFO_DEPTH = 16
+    parameter RSP_FIFO_DEPTH = 17
 ) (
     input logic       clk,
     input logic       rst_in,

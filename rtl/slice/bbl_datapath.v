@@ -5,7 +5,7 @@
 module bbl_datapath #(
     parameter SETS           = 512,
     parameter WAYS           = 16,
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter RSP_CREDITS    = `BBL_RSP_CREDITS,
     parameter INDEX_W        = $clog2(SETS * WAYS),
     parameter AMO_EN         = 1

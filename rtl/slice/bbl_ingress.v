@@ -8,7 +8,7 @@ module bbl_ingress #(
     parameter SLOTS          = `BBL_REQ_POOL_CREDITS,
     parameter SLOT_W         = $clog2(SLOTS),
     parameter FWD_JOBS       = 8,
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter WB_SLOTS       = 8,
     parameter CANDIDATES     = 5,
     parameter KIND_W         = 3,

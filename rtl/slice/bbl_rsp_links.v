@@ -3,7 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_rsp_links #(
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter RSP_CREDITS    = `BBL_RSP_CREDITS
 ) (
     input  wire                          clk,

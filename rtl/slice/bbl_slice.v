@@ -8,7 +8,9 @@ module bbl_slice #(
     parameter SET_W          = $clog2(SETS),
     parameter WAY_W          = $clog2(WAYS),
     parameter FWD_JOBS       = 8,
-    parameter RSP_FIFO_DEPTH = 16,
+    // A response place comes back a cycle after its flit has left the link
+    // queue, so the seventeenth row keeps S0 from waiting on that cycle
+    parameter RSP_FIFO_DEPTH = 17,
     parameter WB_SLOTS       = `BBL_AXI_WRITES,
     parameter WB_SLOT_W      = $clog2(WB_SLOTS),
     parameter AMO_EN         = 1,

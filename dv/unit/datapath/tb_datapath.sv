@@ -10,7 +10,7 @@ module tb_datapath #(
   localparam int WAYS = 16;
   localparam int LINES = SETS * WAYS;
   localparam int INDEX_W = $clog2(LINES);
-  localparam int RSP_FIFO_DEPTH = 16;
+  localparam int RSP_FIFO_DEPTH = 17;
   localparam int RSP_CREDITS = `BBL_RSP_CREDITS;
   localparam int WORDS = `BBL_WORDS;
   localparam int CODE_W = `BBL_ECC_WORD_W;

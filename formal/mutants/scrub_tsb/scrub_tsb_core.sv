@@ -8,7 +8,7 @@ module scrub_tsb_core #(
     parameter SET_W          = $clog2(SETS),
     parameter WAY_W          = $clog2(WAYS),
     parameter FWD_JOBS       = 8,
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter WB_SLOTS       = `BBL_AXI_WRITES,
     parameter WB_SLOT_W      = $clog2(WB_SLOTS),
     parameter AMO_EN         = 1,
