@@ -752,10 +752,10 @@ and poison at the port, so the memory unit takes the victim two cycles after
 its S4 read. The SECDED correction of the read takes most of S5 and would
 otherwise leave too little of the cycle for the wire to the memory unit.
 
-Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 16 flits
+Each response link (``bbl_rsp_links``) holds ``RSP_FIFO_DEPTH`` = 17 flits
 ahead of a ``bbl_credit_tx``. A message takes one row of a ``bbl_ram_fifo``
 without bypass, so both flits are written in the cycle the message arrives.
-Every message has at least one flit, so 16 rows always hold the 16 reserved
+Every message has at least one flit, so 17 rows always hold the 17 reserved
 flits. A row keeps the masked line once and the header fields once, and the
 links build each flit's header as it leaves. The source node, ``req`` (a copy
 of the destination) and ``htxn`` (zero) are not stored.
@@ -799,10 +799,14 @@ selection, two per operation, and is given back when S4 releases an unused
 flit or in the cycle after the flit is on the port, two cycles after it is
 sent. One-flit answers issued to one link in every cycle therefore hold 13
 places (two for the five cycles to S4, then one for three cycles), and
-ingress admits an operation only while at most 14 places are taken. A
-smaller FIFO would throttle S0 before the link is busy. Because ingress
-counts a place as taken until the flit has left its port register, its
-count never falls below the flits that the link still holds.
+ingress admits an operation only while at most 15 places are taken. Because
+ingress counts a place as taken until its flit has left the port register,
+its count never falls below the flits that the link still holds, and it
+exceeds them by at most the one flit in the port register. With 16 rows the
+requests of a full link would wait that cycle for their places. The
+seventeenth row admits an operation in every cycle in which 16 rows and a
+place given back in the cycle after the flit is sent would admit it, and the
+rows fit the same 32x46 register files.
 
 A masked write reads the banks outside its mask in the same access, so the
 read pass of an atomic can write revoked words and read the others at once.
