@@ -320,12 +320,34 @@ are the flow's own reports of each step (``reports/asap7/<unit>/base``).
        these paths need registers in the RTL
    * - ``bbl_datapath``
      - victim and ``inject_applied`` from flops
-     - Not laid out yet. ``syn/unit_timing.sh bbl_datapath SETS=64`` gives
-       +601 ps worst setup slack before placement, on the path from
-       ``m_rsp_credit[0]`` to ``m_rsp_valid[0]``, where the earlier RTL had
-       +26 ps on ``s4_scrub_write`` to ``inject_applied``. The victim ports
-       and ``inject_applied`` leave flops and settle 98 ps after the edge
-       (+813 ps), where ``victim_data`` settled 768 ps after it (+143 ps)
+     - ``syn/unit_timing.sh bbl_datapath SETS=64`` gave +601 ps worst setup
+       slack before placement, on the path from ``m_rsp_credit[0]`` to
+       ``m_rsp_valid[0]``, where the earlier RTL had +26 ps on
+       ``s4_scrub_write`` to ``inject_applied``. After clock tree synthesis
+       the run missed setup by 510 ps (TNS -2,093 ps) at the slow corner,
+       with a clock insertion delay of about 865 ps. The worst path ran from
+       the input ``rst`` through the credit sender's ``link_up`` to the
+       output ``rsp_flit_sent[1]``, a path that ``syn/unit_timing.sh`` does
+       not time because it sets ``rst`` false. ``victim_data[173]`` also
+       failed, from its S6 flop
+   * - ``bbl_datapath``
+     - response flits from flops
+     - Not laid out yet. The response links register their valid and flit
+       at the port, and ``rsp_flit_sent`` leaves the valid flop. No output
+       depends on an input in the same cycle. ``syn/unit_timing.sh
+       bbl_datapath SETS=64`` gives +704 ps worst setup slack before
+       placement (21,379 cells, 2,901 flops, 672 of them the response port
+       registers that were in the slice, and 16 RAMs and 26 register files
+       as before), on ``s4_amo_write`` to the write data of a data bank.
+       ``rsp_flit_sent`` leaves its flop at 98 ps (+813 ps). From
+       ``m_rsp_credit`` the worst path ends at a queue read pointer
+       (+1,245 ps), and from ``rst``, timed without the false path, at
+       +1,132 ps. ``victim_data`` is unchanged. It leaves its S6 flop with
+       no logic after it (98 ps, +813 ps), and the flop takes the corrected
+       word with 1,836 ps to spare, so its miss after clock tree synthesis
+       can only come from the wire to its pin and from the clock reaching
+       the victim flops later than the flop that ``syn/constraint.sdc``
+       takes as the reference of the port delays
 
 ``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the accelerator cache
 units were not reached. On the shared machine a unit of 9,000 cells took about

@@ -266,7 +266,7 @@ an earlier tree were not repeated on this one.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` misses setup by 503 ps after clock tree synthesis; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` missed setup by 510 ps after clock tree synthesis on the RTL before its registered response flits; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
 | Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
 | Coverage, RTL of the previous release with this release's tests, 84 of 85 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,142 of 2,146 points, 12 excluded with their reason; the 4 missed are listed in `doc/coverage.rst`); toggle 96.7%; cover properties 7 of 7; covergroup bins 456 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage`, stopped under load and finished run by run in the same build (`doc/coverage.rst`) |
@@ -290,7 +290,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. Both ports now leave flops, and the unit has +601 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its victim and its injection flag |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. With both ports from flops it missed by 510 ps after clock tree synthesis (TNS -2,093 ps), from the input `rst` through the response links' credit sender to the output `rsp_flit_sent`, with `victim_data` from its S6 flop also failing. The response links now register their flits at the port, so no output of the unit depends on an input in the same cycle, and the unit has +704 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its response flits |
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
 | `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
 | `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
