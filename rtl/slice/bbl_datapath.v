@@ -5,13 +5,14 @@
 module bbl_datapath #(
     parameter SETS           = 512,
     parameter WAYS           = 16,
-    parameter RSP_FIFO_DEPTH = 16,
+    parameter RSP_FIFO_DEPTH = 17,
     parameter RSP_CREDITS    = `BBL_RSP_CREDITS,
     parameter INDEX_W        = $clog2(SETS * WAYS),
     parameter AMO_EN         = 1
 ) (
     input wire clk,
     input wire rst,
+    input wire port_rst,
 
     // Error injection into the data array
     input  wire                       inject_armed,
@@ -352,6 +353,7 @@ module bbl_datapath #(
   ) rsp_links (
       .clk           (clk),
       .rst           (rst),
+      .port_rst      (port_rst),
       .slice_id      (slice_id),
       .s_valid       (flit_valid),
       .s_link        (s5_rsp_dst_reg[0]),
