@@ -243,9 +243,8 @@ way.
 ## Measured results
 
 The figures from system tests were read from the logs of a `.ci/run` of a
-clean clone of this release on 8 cores, with every checker bound and the macro
-models. The 2-core CI times are those of the previous release. Rows that name
-an earlier tree were not repeated on this one.
+clean clone of this release, with every checker bound and the macro models.
+Rows that name an earlier tree or commit were not repeated on this release.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
@@ -262,20 +261,17 @@ an earlier tree were not repeated on this one.
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| CI run of a clean clone on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), the tree before the bound checkers and the macro models | passed in 4,159 s (69.3 min) with 7,592 s of user and 325 s of system CPU: 124 checks passed, 0 failed, 1 listed known failure; system testbench built at 929 s (851 s of CPU), `off` system testbench at 1,357 s, mutant proofs done at 1,685 s, TSB proof at 2,254 s, mutant table at 3,437 s, system tests at 3,744 s, unit tests, lint and elab at 4,129 s, `off` build tests at 4,158 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of the tree with every checker bound and the macro models, on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), before two testbench fixes | 5,049 s (84.2 min) with 9,671 s of user and 345 s of system CPU: 122 checks passed, 2 failed, 1 listed known failure. The two failures (`mixed_soak` seed 102 and `reset_llc_traffic`) were a compute-unit model that sent an atomic behind its own refusable ReqWTfwd and a register checker stricter than the specification; both were fixed afterwards. With the compute-unit fix, `make test-sys` gave 73 passed, 1 listed and `reset_llc_traffic` still failing on the register checker; after the checker fix `reset_llc_traffic` and the six other reset and register tests passed, and the `off` system tests passed 13 of 13. Stages: system testbench built at 954 s, `off` system testbench at 1,477 s, mutant proofs done at 1,933 s, TSB proof at 2,566 s, mutant table at 4,181 s, system tests at 4,691 s, lint and elab at 5,024 s, unit tests at 5,039 s, `off` build tests at 5,048 s | 60 min on 2 cores | `make ci` |
-| CI run of a clean clone of this release on 8 cores (`.ci/run`, empty compiler cache and HOME), not timed on 2 cores | passed in 1,976 s with 12,005 s of user and 386 s of system CPU: 132 checks passed, 0 failed, 1 listed known failure; mutants 86 rows, 77 killed, 8 proved equivalent, M62 waived | 60 min on 2 cores | `make ci` |
-| CPU of the 2-core run with every checker bound, by kind | product testbench builds 2,410 s (the two system testbenches 1,557 s); mutant copies 1,256 s (the slice's shared copy at `-O1` 565 s, M79's own copy 298 s); system tests about 1,780 s; unit tests 167 s; mutant proofs about 960 s (M59 560 s, M20 149 s, M16 123 s); lint and elab about 420 s | none | `make ci` |
-| Mutants, 86 rows (M01 to M87; M12 unused since its row became M31; M87 new on the registered wake pick) | 86 rows, 77 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above; M87 is killed by the TSB checker | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
-| System testbench build with every checker bound and the macro models, in the 2-core CI run | 954 s (900 s of CPU), and 969 s (915 s) for the `off` build; the runs of `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
-| Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before); the accelerator cache's floorplan, run before its send stages took the credit, still had one input-to-output path (`m_req_credit` to `m_req_valid`, +1,417 ps), which that change removed; it was not floorplanned again | 0 | a one-off Yosys check, not committed, and `make -C syn floorplan` |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_tsb` +789 ps (30,576 cells, 4,275 flops), with no path left from the retire register file to `fields_bypass_reg` (+841 ps before the registered wake pick, which failed by 262 ps after placement); `bbl_dir_pipe` +494 ps (18,946 cells); `bbl_acc_cache` +595 ps (162,685 cells, 28,797 flops, 24 macros). `bbl_acc_mshr` has +80 ps (34,009 cells, 6,471 flops) on `install_line` and no path from an input to an output, where the RTL before had +111 ps and `lookup_line` to `lookup_req_mask` at +139 ps. `bbl_acc_lookup` has -157 ps on `p1_line` to `data_wr_mask`, before and after the MSHR change. The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
+| CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
+| Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
+| Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_datapath` +704 ps (21,379 cells, 2,901 flops) on `s4_amo_write` to the write data of a data bank, with no path from an input to an output (+601 ps before the registered response flits, whose worst path was `m_rsp_credit[0]` to `m_rsp_valid[0]`); `bbl_acc_mshr` +80 ps (34,009 cells, 6,471 flops) on `refused_reg` to `install_line` (+111 ps before, with `lookup_line` to `lookup_req_mask` at +139 ps); `bbl_acc_lookup` -157 ps (6,101 cells, 437 failing endpoints on 21 outputs) on `p1_line[21]` to `data_wr_mask[13]`; `bbl_tsb` +789 ps (30,576 cells, 4,275 flops) and `bbl_dir_pipe` +494 ps (18,946 cells) on an earlier tree. The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` missed setup by 510 ps after clock tree synthesis on the RTL before its registered response flits; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
-| Synthesized netlists in simulation | Icarus reset checks from unknown state pass on the netlists of `bbl_llc` (64 KiB slices, 621,234 cells), `bbl_mesi_tu` (45,568) and `bbl_acc_cache` (161,964, `m_dp_error` included), on the RTL before this release's RTL changes; the system test on the netlists was not run (its Verilator build passed 14.7 GB). `req_classes` seed 1 passed on the netlists of the RTL before the flop arrays (871 checks) | passes | `make gate` |
-| Coverage, RTL of the previous release with this release's tests, 84 of 85 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,142 of 2,146 points, 12 excluded with their reason; the 4 missed are listed in `doc/coverage.rst`); toggle 96.7%; cover properties 7 of 7; covergroup bins 456 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage`, stopped under load and finished run by run in the same build (`doc/coverage.rst`) |
-| Initial values, this release, random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
+| Synthesized netlists in simulation, commit 0469382 (before the registered response flits and the MSHR search in P0) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 150,569 cells (120 macros), LLC top 24,206, whole LLC 626,482 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 162,871 (24 macros). 31 min 25 s on an empty build folder, at a peak of 5.44 GB (the Icarus compile of the LLC check); the system testbench build took 425 to 581 s at 3.83 GB | passes | `make gate` |
+| Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
+| Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
@@ -297,9 +293,12 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. With both ports from flops it missed by 510 ps after clock tree synthesis (TNS -2,093 ps), from the input `rst` through the response links' credit sender to the output `rsp_flit_sent`, with `victim_data` from its S6 flop also failing. The response links now register their flits at the port, so no output of the unit depends on an input in the same cycle, and the unit has +704 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its response flits |
 | `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
-| `make gate` does not pass as a whole. The Icarus reset checks from unknown state pass on the flow netlists of `bbl_llc` (64 KiB slices, 621,234 cells, 436 macros, 16 signals), `bbl_mesi_tu` (45,568 cells, 13 signals) and `bbl_acc_cache` (161,964 cells, 16 signals, `m_dp_error` included), on the RTL before the directory row read, the registered forward slot, the translation unit's L2 stages, the shared send stage and the accelerator cache's quiesce change. The system test on the netlists was not run: its Verilator build of the flattened `bbl_llc` netlist was stopped after 19.5 minutes at 14.7 GB. `req_classes` seed 1 last passed on the netlists (871 checks) on the RTL before the flop arrays, at 378,674 cells | the netlist grew by 242,560 cells when arrays of eight entries or fewer became flops, and its flattened Verilator build no longer fits beside other work in 24 GB |
-| `make ci` does not meet its 60 minutes on 2 cores, after two rounds of work on its time. The best figure is 4,159 s (69.3 min) on the tree before the bound checkers and the macro models, and 5,049 s (84.2 min) with every checker bound and the macro models, whose system tests take twice the CPU. The run needs about 7,900 s of CPU before the checkers: 2,410 s for the product's testbench builds, 1,256 s for the mutant copies, about 1,780 s for the system tests, about 960 s for the mutant proofs (560 s for M59) and about 420 s for lint and elab, and the checkers and macro models double the system tests. This release was not timed on 2 cores; its 8-core run used 12,005 s of user CPU | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| `make coverage` has not run on this release's RTL. Its figures come from the RTL of the previous release with this release's tests, where the target was stopped under load and its runs were finished one by one in the same build. The `cg_errors` monitor counts samples before the first reset (see below) | a whole coverage run takes 100 to 140 minutes; on this release the machine ran at a load of 24 to 45 beside the layout and synthesis runs |
+| `make gate` passed on commit 0469382 and was not run again on the two RTL changes after it (the response links register their port flits, and the accelerator MSHR searches in P0). The Icarus reset checks leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache), which the specification asks to be known only while their valid or ready is high | a `make gate` run takes about 31 minutes and 5.4 GB, and the layout runs held the machine's memory |
+| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
+| Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
+| `bbl_acc_mshr` has +80 ps before placement on `refused_reg` to `install_line`, a thin margin for its layout | the install pick is a priority search over the eight entries' state flops, and its index then selects the entry's line, all in one cycle |
+| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| `make coverage` ran on commit 0469382, before the registered response flits and the MSHR search in P0, and was not run again after them. It needed a run limit of 7,200 s (`COVERAGE_TIMEOUT`) beside the layout runs; the longest run took 412 s | a whole run takes 73 minutes with two jobs on the shared machine |
 | The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
@@ -307,10 +306,10 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
 | The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles. The next path into `tsb.fields_bypass_reg` (+1,037 ps before placement, from the sink's field register file through the count to the offer query) has not been timed after placement | the TSB layout had not finished |
-| `make coverage` is not part of `make ci`. Its last whole run took 95 minutes on a loaded machine, and under coverage at a load of 25 to 45 `reader_progress` needs more than 3,420 s | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| `make coverage` is not part of `make ci`. Its last whole run took 73 minutes with two jobs | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
-| The error covergroup `cg_errors` of the last coverage figures counted about 21 error samples in every run before the first reset, and read the S3 directory entry one cycle late for a tag error, so the two `tag_x_*_x_no_owned_words` bins were not hit by `tag_error_clean_set`. It also read S3 one cycle late for a directory error, so the two `directory_x_*_x_no_owned_words` bins are not hit by `error_unowned_lines` | `dv/cov/bbl_cov_errors.sv` now samples only after the first reset, and a coverage build of this release with that monitor hits both tag bins with `tag_error_clean_set` and `error_unowned_lines`. The monitor now samples a directory error in the cycle of its pulse, when its operation is in S3, which no coverage build has used yet (see `doc/coverage.rst`) |
+| The two `directory_x_*_x_no_owned_words` bins of `cg_errors` are not shown hit. `error_unowned_lines` builds the case, but the monitor read the S3 directory entry one cycle after the error pulse, when the operation has left S3 | `dv/cov/bbl_cov_errors.sv` now samples a directory error in the cycle of its pulse, which no coverage build has used yet (see `doc/coverage.rst`) |
 | No test reaches the arm of `bbl_acc_fwd.v` in which a woken deferred forward is deferred again | two stimuli were tried; the case needs the words of a woken forward to be pending on a further miss, which no legal sequence of the unit testbench produced |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
