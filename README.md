@@ -268,7 +268,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_datapath` +704 ps (21,379 cells, 2,901 flops) on `s4_amo_write` to the write data of a data bank, with no path from an input to an output (+601 ps before the registered response flits, whose worst path was `m_rsp_credit[0]` to `m_rsp_valid[0]`); `bbl_acc_mshr` +80 ps (34,009 cells, 6,471 flops) on `refused_reg` to `install_line` (+111 ps before, with `lookup_line` to `lookup_req_mask` at +139 ps); `bbl_acc_lookup` -157 ps (6,101 cells, 437 failing endpoints on 21 outputs) on `p1_line[21]` to `data_wr_mask[13]`; `bbl_tsb` +789 ps (30,576 cells, 4,275 flops) and `bbl_dir_pipe` +494 ps (18,946 cells) on an earlier tree. The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
 | The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` missed setup by 510 ps after clock tree synthesis on the RTL before its registered response flits; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
-| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | RTL before the output registers: +93 ps (461,716 cells, 43,814 flops, 1,296 macros, 107,041 buffers added), where the unbuffered netlist gave -5,207 ps. Final RTL: the whole LLC's synthesis stopped after 92 minutes in Yosys, at module 108 of about 126, and gave no figure; the directory pipeline alone at 512 sets gives +132 ps after the same buffering | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`); the final-RTL pipeline figure by `syn/unit_timing.sh bbl_dir_pipe SETS=512` and an uncommitted buffering script |
+| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | +23 ps, 0 failing endpoints, on the path from the slice's reset register to `tsb.fields_bypass_reg[102]`; -7,508 ps before buffering, which added 139,289 cells. Whole LLC 701,211 cells, 98,342 flops and 1,096 macros, of which each slice is 169,215 cells, 23,554 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 3 min 55 s at 498 MB, the LLC around it in 50 s, and the timing took 5 min 46 s at a peak of 5.1 GB. The RTL before the registered response flits gave +73 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, commit 0469382 (before the registered response flits and the MSHR search in P0) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 150,569 cells (120 macros), LLC top 24,206, whole LLC 626,482 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 162,871 (24 macros). 31 min 25 s on an empty build folder, at a peak of 5.44 GB (the Icarus compile of the LLC check); the system testbench build took 425 to 581 s at 3.83 GB | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
 | Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
@@ -292,7 +292,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | issue | reason |
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. With both ports from flops it missed by 510 ps after clock tree synthesis (TNS -2,093 ps), from the input `rst` through the response links' credit sender to the output `rsp_flit_sent`, with `victim_data` from its S6 flop also failing. The response links now register their flits at the port, so no output of the unit depends on an input in the same cycle, and the unit has +704 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its response flits |
-| `make synth` has no figure on the final RTL: its synthesis of the full-size `bbl_llc` stopped after 92 minutes in Yosys, at the TSB of the second slice, and was not run again. The best figure is +93 ps, the worst setup slack before placement of the full-size netlist of the RTL before the output registers after `repair_design -pre_placement` (107,041 buffers in 84,846 nets), where the same netlist without buffers gave -5,207 ps. On the final RTL the directory pipeline alone at 512 sets gives +132 ps after the same buffering (`syn/unit_timing.sh` and a buffering script not committed), and a full-size `bbl_slice` of the RTL before the directory change +191 ps. This is the second attempt at the figure | Yosys maps the four slices one by one, which took over 90 minutes on the shared machine; the timing of the whole LLC after buffering takes another 30 minutes |
+| The full-size `bbl_llc` keeps only +23 ps before placement, on the fanout of the slice's reset register into the TSB's bypass register, and it has not been placed | the reset reaches every flop of a 512 KiB slice from one register; a reset tree of its own, built in the layout, would take that path off the data paths |
 | `make gate` passed on commit 0469382 and was not run again on the two RTL changes after it (the response links register their port flits, and the accelerator MSHR searches in P0). The Icarus reset checks leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache), which the specification asks to be known only while their valid or ready is high | a `make gate` run takes about 31 minutes and 5.4 GB, and the layout runs held the machine's memory |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
