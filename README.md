@@ -292,7 +292,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | issue | reason |
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the second round of the unit-by-unit layout, `bbl_scrub` (+237 ps setup, +32 ps hold) and `bbl_maint_walk` (+716 ps, +37 ps) are laid out clean. `bbl_ingress` failed detailed routing three times with DRT-0255 on register-file pins that stood 12 to 42 nm off the M4 tracks; with the macros placed on the tracks it routes with no DRC or antenna violation and +73 ps of setup slack, but misses hold in the fast corner by 2 ps. `bbl_mesi_tu` had 9,704 violations at 50% of detailed routing and 16.4 GB when its run was stopped to leave memory for the CI run. `bbl_fwd_engine`, with `fwd_slot_free` now from a flop (-278 ps before, +813 ps after), had +117 ps after clock tree synthesis and was stopped in global routing. `bbl_mem_unit` had +12 ps after clock tree synthesis and failed detailed routing with DRT-0255 at its write-back buffer's register files, placed before the track fix. `bbl_datapath` missed setup by 143 ps after placement (`victim_data` left the data array's SECDED correction without a flop) and by 503 ps after clock tree synthesis (input `s4_data_wmask` straight to output `inject_applied`), and its run was stopped. With both ports from flops it missed by 510 ps after clock tree synthesis (TNS -2,093 ps), from the input `rst` through the response links' credit sender to the output `rsp_flit_sent`, with `victim_data` from its S6 flop also failing. The response links now register their flits at the port, so no output of the unit depends on an input in the same cycle, and the unit has +704 ps before placement, but it has not been laid out again. `bbl_tsb`, `bbl_dir_pipe` and the eleven accelerator cache units were not reached. `doc/layout.rst` gives every run | two rounds of runs on the shared machine, where a unit of 9,000 cells took about 90 minutes to reach detailed routing; the data path's layout has not been run on the RTL that registers its response flits |
-| The full-size `bbl_llc` keeps only +23 ps before placement, on the fanout of the slice's reset register into the TSB's bypass register, and it has not been placed | the reset reaches every flop of a 512 KiB slice from one register; a reset tree of its own, built in the layout, would take that path off the data paths |
+| The full-size `bbl_llc` keeps only +23 ps before placement, and the wire of a placed design will take more than that from its worst path, which runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | `make gate` passed on commit 0469382 and was not run again on the two RTL changes after it (the response links register their port flits, and the accelerator MSHR searches in P0). The Icarus reset checks leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache), which the specification asks to be known only while their valid or ready is high | a `make gate` run takes about 31 minutes and 5.4 GB, and the layout runs held the machine's memory |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
