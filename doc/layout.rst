@@ -211,9 +211,9 @@ list of what is missing, and a step that is still running is named.
 Results
 -------
 
-The whole slice and the whole accelerator cache were floorplanned and timed
-before placement by ``make -C syn floorplan``, at the 64 KiB size with ideal
-clocks and no wire. Both keep positive slack on every path.
+The three blocks were floorplanned and timed before placement by ``make -C
+syn floorplan``, at the 64 KiB size with ideal clocks and no wire, on the
+final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -223,16 +223,23 @@ clocks and no wire. Both keep positive slack on every path.
      - Worst path
      - Worst path between units
    * - ``bbl_slice``
-     - 138,270, 109
-     - +526 ps, ``ways_cu[14]`` to ``dir_pipe.s2_way_reg[2]``
-     - +703 ps, ``dir_pipe.s1_op_reg[23]`` to ``tsb.fields_bypass_reg[67]``
+     - 141,289, 120
+     - +359 ps, ``dir_pipe.s4_tsb_victim_way[2]`` to the write data of a tag
+       register file
+     - +523 ps, ``dir_pipe.s1_op_reg[26]`` to ``tsb.fields_bypass_reg[67]``
    * - ``bbl_acc_cache``
-     - 162,899, 24
-     - +307 ps, ``array.plru_set[2]`` to ``array.merge_mask_reg[10]``
-     - +460 ps, ``lookup.p2_write_addr[3]`` to ``array.merge_mask_reg[10]``
+     - 163,145, 24
+     - +679 ps, ``issue.p1_line[2]`` through the lookup to
+       ``array.merge_mask_reg[10]``
+     - the same path
+   * - ``bbl_mesi_tu``
+     - 53,507, 0
+     - +1,104 ps
+     - +1,117 ps, ``u_mshr`` to ``u_fwd.m_l2fwd_addr``
 
 Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
-from an input straight to an output.
+from an input straight to an output. The accelerator cache has one, from
+``quiesce_req`` to ``s_dp_ready`` (+1,517 ps).
 
 Two units have been laid out to the end, with every net routed, no DRC or
 antenna violation and positive slack at both corners. The table is the output

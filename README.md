@@ -296,6 +296,7 @@ The runs took 12 and 18 minutes, most of it in detailed routing, at a peak of
 | `make gate` passed on commit 0469382 and was not run again on the two RTL changes after it (the response links register their port flits, and the accelerator MSHR searches in P0). The Icarus reset checks leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache), which the specification asks to be known only while their valid or ready is high | a `make gate` run takes about 31 minutes and 5.4 GB, and the layout runs held the machine's memory |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
+| `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,517 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `bbl_acc_mshr` has +80 ps before placement on `refused_reg` to `install_line`, a thin margin for its layout | the install pick is a priority search over the eight entries' state flops, and its index then selects the entry's line, all in one cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | `make coverage` ran on commit 0469382, before the registered response flits and the MSHR search in P0, and was not run again after them. It needed a run limit of 7,200 s (`COVERAGE_TIMEOUT`) beside the layout runs; the longest run took 412 s | a whole run takes 73 minutes with two jobs on the shared machine |
