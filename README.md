@@ -266,7 +266,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_datapath` +704 ps (21,379 cells, 2,901 flops) on `s4_amo_write` to the write data of a data bank, with no path from an input to an output (+601 ps before the registered response flits, whose worst path was `m_rsp_credit[0]` to `m_rsp_valid[0]`); `bbl_acc_mshr` +80 ps (34,009 cells, 6,471 flops) on `refused_reg` to `install_line` (+111 ps before, with `lookup_line` to `lookup_req_mask` at +139 ps); `bbl_acc_lookup` -157 ps (6,101 cells, 437 failing endpoints on 21 outputs) on `p1_line[21]` to `data_wr_mask[13]`; `bbl_tsb` +789 ps (30,576 cells, 4,275 flops) and `bbl_dir_pipe` +494 ps (18,946 cells) on an earlier tree. The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
-| The whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement | slice: 138,270 cells, 109 macros, worst path +526 ps (`ways_cu[14]` to `dir_pipe.s2_way_reg[2]`), worst path between units +703 ps (`dir_pipe.s1_op_reg[23]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 162,899 cells, 24 macros, worst +307 ps (`array.plru_set[2]` to `array.merge_mask_reg[10]`), between units +460 ps | positive slack | `make -C syn floorplan` |
+| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement | slice: 141,289 cells, 120 macros, worst path +359 ps (`dir_pipe.s4_tsb_victim_way[2]` to a tag register file's write data), worst path between units +523 ps (`dir_pipe.s1_op_reg[26]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 163,145 cells, 24 macros, worst +679 ps (`issue.p1_line[2]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 53,507 cells, worst +1,104 ps, between units +1,117 ps (`u_mshr` to `u_fwd.m_l2fwd_addr`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), second round | 3 of 20 units laid out to the end: `bbl_scrub` and `bbl_maint_walk` clean, `bbl_ingress` clean but for a 2 ps hold miss; `bbl_datapath` missed setup by 510 ps after clock tree synthesis on the RTL before its registered response flits; the others are in `doc/layout.rst` | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | +23 ps, 0 failing endpoints, on the path from the slice's reset register to `tsb.fields_bypass_reg[102]`; -7,508 ps before buffering, which added 139,289 cells. Whole LLC 701,211 cells, 98,342 flops and 1,096 macros, of which each slice is 169,215 cells, 23,554 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 3 min 55 s at 498 MB, the LLC around it in 50 s, and the timing took 5 min 46 s at a peak of 5.1 GB. The RTL before the registered response flits gave +73 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, commit 0469382 (before the registered response flits and the MSHR search in P0) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 150,569 cells (120 macros), LLC top 24,206, whole LLC 626,482 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 162,871 (24 macros). 31 min 25 s on an empty build folder, at a peak of 5.44 GB (the Icarus compile of the LLC check); the system testbench build took 425 to 581 s at 3.83 GB | passes | `make gate` |
