@@ -252,7 +252,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Lookups per cycle of one slice, sixteen agents, all hits, 70.1% reads and 29.9% one-word writes in the window (9,882 lookups) | 0.988 over 10,000 cycles | 0.85 | `make test-sys` (`perf_throughput`) |
 | Class shares (CPU, CU, ACC), every class eligible at the slice arbiter for 10,000 cycles | 4:8:4 gives 25.00%, 50.01%, 25.00%; 1:14:1 gives 6.25%, 87.50%, 6.25%; 6:6:4 gives 37.50%, 37.50%, 24.99%; 1:12:3 gives 6.26%, 74.99%, 18.76%. Every class was eligible in at least 99.99% of each window (the compute units missed one cycle with a response link full in three windows) | within 5% of each programmed share | `make test-sys` (`class_share`) |
 | Longest wait of a class that is eligible in every cycle, in grants to the other classes | at most 18 at 1:14:1 (ACC; CPU 15), 16 at 1:12:3 (CPU), 6 at 4:8:4 and 6:6:4 | the bound in `doc/interface.rst` (13,148 for CPU and ACC at 1:14:1) | `make test-sys` (`class_share`) |
-| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 73 (1.30x); under a miss flood 64 (1.14x) | 4x | `make test-sys` (`quota_flood`) |
+| CPU 99.9th-percentile miss latency, 1,200 misses per run, eight CUs keeping slice 0's CU pool backlogged in every cycle | unloaded 56 cycles; under a hit flood 78 (1.39x); under a miss flood 64 (1.14x) | 4x | `make test-sys` (`quota_flood`) |
 | ReqV progress, four MESI writers on one line and accelerator 12 reading it | default build: limit 2, at most 2 nacked rounds and 145 escalations over 145 reads; limit 8, at most 8 nacked rounds and 149 escalations over 149 reads. `off` build, write-through reader escalating to ReqS: limit 2, at most 2 nacked rounds and 93 escalations over 150 reads; limit 8, at most 8 nacked rounds and 55 escalations over 150 reads | limit + 1 | `make test-sys`, `make test OPTIONS=off` (`reader_progress`) |
 | L2 port of `bbl_mesi_tu`, bursts of six GetS, six GetM and six PutM offered one per cycle, then four held answers | each burst taken in 6 cycles; the first three answers in 3 consecutive cycles, the four in 5 (the old RTL took 11 cycles a burst and an answer every third cycle) | one per cycle | `make test-units` (`mesi_tu`, case `l2_port_rate`) |
 | Back-to-back atomics to one word | one per 9.0 cycles | one per 24 cycles | `make test-sys` (`amo_rate`) |
@@ -261,6 +261,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+| CI run of a clean clone of this release (commit 4c20827; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with layout runs on the machine beside it | passed in 2,503 s with 6,021 s of user and 331 s of system CPU: 150 checks passed, 0 failed, 1 listed known failure; mutants 87 rows, 78 killed, 8 proved equivalent, M62 waived. Not timed on 2 cores | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
 | Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
