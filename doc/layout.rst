@@ -149,7 +149,8 @@ The write ports of a register file need 50 ps of hold, so the flow adds hold
 buffers where a port or a flop drives the write data with less delay than
 that. Hold is repaired to 20 ps above zero (``HOLD_SLACK_MARGIN``), because
 detailed routing adds wire after the last repair. With no margin
-``bbl_ingress`` ended 2 ps short of hold at the fast corner.
+``bbl_ingress`` ended 2 ps short of hold at the fast corner, and with it at
++18 ps.
 
 Full-size synthesis
 -------------------
@@ -241,11 +242,14 @@ Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
 from an input straight to an output. The accelerator cache has one, from
 ``quiesce_req`` to ``s_dp_ready`` (+1,517 ps).
 
-Two units have been laid out to the end, with every net routed, no DRC or
-antenna violation and positive slack at both corners. The table is the output
-of ``make -C syn pnr-report PNR_UNITS="bbl_scrub bbl_maint_walk"``. The full
-``make -C syn pnr-report`` fails, because the other units have no finished
-run.
+Five units have been laid out to the end, with every net routed, no DRC or
+antenna violation and positive slack at both corners. The first four rows are
+the output of ``make -C syn pnr-report PNR_UNITS="bbl_scrub bbl_maint_walk
+bbl_fwd_engine bbl_ingress"`` over the runs of the tree in the last column,
+whose RTL, file lists, port lists and flow files for these units are those of
+the final tree. The ``bbl_mem_unit`` row is described below the table. The
+full ``make -C syn pnr-report`` fails, because the other units have no
+finished run.
 
 .. list-table::
    :header-rows: 1
@@ -253,133 +257,121 @@ run.
    * - Unit
      - Setup WNS, TNS (WC)
      - Hold WNS (BC)
-     - Cells
-     - Flops
-     - Core
-     - Std-cell utilization
+     - Cells, flops, macros
+     - Core, std-cell utilization
      - Wirelength
      - DRC, antenna
      - Route step
+     - Tree
    * - ``bbl_scrub``
      - +237 ps, 0
      - +32 ps
-     - 1,121
-     - 162
-     - 358 um^2
-     - 41.9%
+     - 1,121, 162, 0
+     - 358 um^2, 41.9%
      - 3,199 um
      - 0, 0
-     - 6 min, 1.2 GB
+     - 2 min, 1.1 GB
+     - 0469382
    * - ``bbl_maint_walk``
      - +716 ps, 0
      - +37 ps
-     - 1,705
-     - 152
-     - 568 um^2
-     - 38.2%
+     - 1,705, 152, 0
+     - 568 um^2, 38.2%
      - 5,429 um
      - 0, 0
-     - 12 min, 1.5 GB
+     - 5 min, 1.1 GB
+     - 0469382
+   * - ``bbl_fwd_engine``
+     - +128 ps, 0
+     - +20 ps
+     - 28,444, 6,344, 0
+     - 10,378 um^2, 45.0%
+     - 162,457 um
+     - 0, 0
+     - 88 min, 8.9 GB
+     - 0469382
+   * - ``bbl_ingress``
+     - +168 ps, 0
+     - +18 ps
+     - 13,281, 1,527, 14
+     - 9,198 um^2, 20.8%
+     - 116,574 um
+     - 0, 0
+     - 35 min, 6.3 GB
+     - 4c20827
+   * - ``bbl_mem_unit``
+     - +24 ps, 0
+     - +8 ps
+     - 41,272, 6,635, 8
+     - 16,608 um^2, 36.8%
+     - 258,647 um
+     - 0, 0
+     - 132 min, 12.8 GB
+     - dc0e233
 
-The other runs stood as follows when this page was written. The slack figures
-are the flow's own reports of each step (``reports/asap7/<unit>/base``).
+The ``bbl_mem_unit`` row comes from a run on dc0e233 with the flow files of
+the final tree, whose reports were not kept. Its RTL and file list are
+unchanged since, but its port list is not: ``wb_ready`` now comes from a flop
+of the slice's glue logic and has the block budget. A run on 0469382 was
+stopped in the first optimization iteration of detailed routing, with 12,844
+violations, to leave memory for the others.
+
+The other units stand as follows. The slack figures are the flow's own
+reports of each step (``reports/asap7/<unit>/base``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Run
+     - Tree
      - State
-   * - ``bbl_ingress``
-     - macros on the row grid
-     - Failed in detailed routing with DRT-0255 on nine pins of four
-       register files in the left column. The pins of those four stood 12 to
-       42 nm off the M4 tracks, and the one macro of that column whose pins
-       stood on the tracks had no failure. Clock tree synthesis had left
-       +95 ps setup slack, and global routing 130,069 um of wire.
-   * - ``bbl_ingress``
-     - macros on the M4 tracks
-     - +78 ps setup slack after clock tree synthesis, +50 ps and 130,470 um
-       of wire after global routing. Detailed routing had reached 10% with
-       no violation and no DRT-0255 when the run was stopped
-   * - ``bbl_fwd_engine``
-     - ``fwd_slot_free`` from a flop
-     - 28,854 cells, 6,344 flops, no macros. ``fwd_slot_free`` has +813 ps
-       before placement, where it had -278 ps, and the worst path is
-       ``m_fwd_valid`` at +215 ps. +148 ps after placement and +117 ps after
-       clock tree synthesis, with no negative slack. Stopped in global
-       routing
-   * - ``bbl_mem_unit``
-     - macros on the row grid
-     - 41,168 cells. +12 ps setup slack after clock tree synthesis. Failed
-       in detailed routing after 32 minutes (peak 11.3 GB) with DRT-0255 on
-       register-file pins of the write-back buffer, as ``bbl_ingress`` did
-       before its macros were put on the M4 tracks
    * - ``bbl_datapath``
-     - macros on the row grid
-     - Misses setup after placement by 143 ps (TNS -6,230 ps) on
-       ``victim_data``, which leaves the data array's SECDED correction
-       without a flop and settles 1,054 ps after the edge, where 911 ps is
-       due. After clock tree synthesis it misses by 503 ps (TNS -5,282 ps) on
-       the path from the input ``s4_data_wmask`` straight to the output
-       ``inject_applied``, with the clock reaching its sinks 549 to 846 ps
-       after the clock port. The run was stopped in global routing, because
-       these paths need registers in the RTL
-   * - ``bbl_datapath``
-     - victim and ``inject_applied`` from flops
-     - ``syn/unit_timing.sh bbl_datapath SETS=64`` gave +601 ps worst setup
-       slack before placement, on the path from ``m_rsp_credit[0]`` to
-       ``m_rsp_valid[0]``, where the earlier RTL had +26 ps on
-       ``s4_scrub_write`` to ``inject_applied``. After clock tree synthesis
-       the run missed setup by 510 ps (TNS -2,093 ps) at the slow corner,
-       with a clock insertion delay of about 865 ps. The worst path ran from
-       the input ``rst`` through the credit sender's ``link_up`` to the
-       output ``rsp_flit_sent[1]``, a path that ``syn/unit_timing.sh`` does
-       not time because it sets ``rst`` false. ``victim_data[173]`` also
-       failed, from its S6 flop
-   * - ``bbl_datapath``
-     - response flits from flops
-     - Not laid out yet. The response links register their valid and flit
-       at the port, and ``rsp_flit_sent`` leaves the valid flop. No output
-       depends on an input in the same cycle. ``syn/unit_timing.sh
-       bbl_datapath SETS=64`` gives +704 ps worst setup slack before
-       placement (21,379 cells, 2,901 flops, 672 of them the response port
-       registers that were in the slice, and 16 RAMs and 26 register files
-       as before), on ``s4_amo_write`` to the write data of a data bank.
-       ``rsp_flit_sent`` leaves its flop at 98 ps (+813 ps). From
-       ``m_rsp_credit`` the worst path ends at a queue read pointer
-       (+1,245 ps), and from ``rst``, timed without the false path, at
-       +1,132 ps. ``victim_data`` is unchanged. It leaves its S6 flop with
-       no logic after it (98 ps, +813 ps), and the flop takes the corrected
-       word with 1,836 ps to spare, so its miss after clock tree synthesis
-       can only come from the wire to its pin and from the clock reaching
-       the victim flops later than the flop that ``syn/constraint.sdc``
-       takes as the reference of the port delays
+     - 4c20827
+     - Response flits, victim and ``inject_applied`` from flops. +99 ps
+       setup slack after clock tree synthesis and +55 ps after global
+       routing, where the earlier RTL missed by 510 ps after clock tree
+       synthesis (input ``rst`` to output ``rsp_flit_sent[1]``). 21,379
+       cells and 42 macros in a core 344 um square. Detailed routing was
+       still in its first iteration when this page was written
    * - ``bbl_acc_mshr``
-     - search and response header through the unit
-     - 34,020 cells. Missed setup by 289 ps after clock tree synthesis (TNS
-       -14,004 ps) and by 248 ps after global routing, on paths from inputs
-       straight to outputs. ``lookup_line`` reached ``lookup_req_mask``
-       through the search of every entry, and ``sink_half_data`` was a slice
-       of the input ``rsp_flit`` that crossed the unit on its way to the
-       datapath queue. Failed in detailed routing with 1,829 violations after
-       its second iteration
-   * - ``bbl_acc_mshr``
-     - every output from a flop
-     - Not laid out yet. The search runs in P0 and is registered, the
-       response header is registered in the unit, and the payload reaches
-       the datapath queue without crossing it. ``syn/unit_timing.sh
-       bbl_acc_mshr`` gives +80 ps worst setup slack before placement, on
-       ``refused_reg`` to ``install_line``, where the earlier RTL had +111 ps
-       on the same path and +139 ps on ``lookup_line`` to
-       ``lookup_req_mask``. No input reaches an output
+     - e426880
+     - Search in P0, response header registered in the unit, payload wired
+       around it. +37 ps after clock tree synthesis and +9 ps after global
+       routing, where the earlier RTL missed by 289 ps and 248 ps on
+       ``lookup_line`` to ``lookup_req_mask`` and ``rsp_flit`` to
+       ``sink_half_data``. Detailed routing was in its second iteration when
+       this page was written
+   * - ``bbl_tsb``
+     - 0469382
+     - Misses setup on the path from the input ``s1_lookup_addr`` through
+       the line search to the output ``tsb_match_owner``: -157 ps (TNS
+       -21,848 ps) after placement, -314 ps (TNS -8,200 ps) after clock tree
+       synthesis and -262 ps (TNS -11,020 ps) after global routing. Detailed
+       routing left 15,424 violations after its first iteration, and the run
+       was stopped in the second
+   * - ``bbl_dir_pipe``
+     - 0469382
+     - Misses setup by 275 ps (TNS -9,621 ps) after clock tree synthesis, on
+       the path from the input ``pay_rd_data`` (the TSB payload read)
+       through the operand pair select to the output ``s4_amo_operand``.
+       Stopped in global routing
+   * - ``bbl_acc_lookup``
+     - not run
+     - -157 ps before placement on ``p1_line`` to ``data_wr_mask``, with
+       437 failing endpoints on 21 outputs, because its P1 stage runs from
+       the unit inputs through the tag compare, the state decode and the
+       access decision to its outputs. The same chain in the whole
+       accelerator cache has +679 ps
+   * - the other accelerator cache units, ``bbl_mesi_tu_fwd``,
+       ``bbl_mesi_tu_mshr``
+     - not run
+     - Not reached. The machine's 24 GB held two or three runs in detailed
+       routing at a time
 
-``bbl_mesi_tu``, ``bbl_tsb``, ``bbl_dir_pipe`` and the other accelerator cache
-units were not reached. On the shared machine a unit of 9,000 cells took about
-90 minutes to reach detailed routing, so the runs did not fit in the time
-available. The accelerator cache units range from 6,183 cells
-(``bbl_acc_reqq``) to 35,168 (``bbl_acc_mshr``) in ``make -C syn profile
-UNIT=bbl_acc_cache``. Note that ``bbl_acc_lookup`` misses setup before
-placement by 157 ps (TNS -59,300 ps) in ``syn/unit_timing.sh``, on the path
-from the input ``p1_line`` through the tag compare and the P1 decision to
-the output ``data_wr_mask``.
+The failing units share one shape: a path from a unit input through logic
+to a unit output, which the port budgets give 30% of the cycle. The whole
+slice's floorplan timing shows that the chains they belong to fit the cycle
+(+523 ps from ``dir_pipe.s1_op_reg`` through the TSB search to
+``tsb.fields_bypass_reg``), so the fix is in the RTL, as it was for the data
+path and the MSHR: a search started a cycle earlier with a registered
+result, or a payload wired around the unit.
