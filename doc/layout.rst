@@ -339,8 +339,9 @@ reports of each step (``reports/asap7/<unit>/base``).
        around it. +37 ps after clock tree synthesis and +9 ps after global
        routing, where the earlier RTL missed by 289 ps and 248 ps on
        ``lookup_line`` to ``lookup_req_mask`` and ``rsp_flit`` to
-       ``sink_half_data``. Detailed routing was in its second iteration when
-       this page was written
+       ``sink_half_data``. Detailed routing had 7,331 violations halfway
+       through its second iteration when the run was stopped to leave memory
+       for the netlist checks
    * - ``bbl_tsb``
      - 0469382
      - Misses setup on the path from the input ``s1_lookup_addr`` through
