@@ -330,7 +330,7 @@ reports of each step (``reports/asap7/<unit>/base``).
      - Response flits, victim and ``inject_applied`` from flops. +99 ps
        setup slack after clock tree synthesis and +55 ps after global
        routing, where the earlier RTL missed by 510 ps after clock tree
-       synthesis (input ``rst`` to output ``rsp_flit_sent[1]``). 21,379
+       synthesis (input ``rst`` to output ``rsp_flit_sent[1]``). 21,497
        cells and 42 macros in a core 344 um square. Detailed routing was
        still in its first iteration when this page was written
    * - ``bbl_acc_mshr``
@@ -339,7 +339,8 @@ reports of each step (``reports/asap7/<unit>/base``).
        around it. +37 ps after clock tree synthesis and +9 ps after global
        routing, where the earlier RTL missed by 289 ps and 248 ps on
        ``lookup_line`` to ``lookup_req_mask`` and ``rsp_flit`` to
-       ``sink_half_data``. Detailed routing had 7,331 violations halfway
+       ``sink_half_data``. 33,963 cells in a core 108 um square. Detailed
+       routing had 7,331 violations halfway
        through its second iteration when the run was stopped to leave memory
        for the netlist checks
    * - ``bbl_tsb``
