@@ -8,8 +8,7 @@ protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
 encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
 of `bbl_acc_cache` reports. Release 1.0 has not yet passed the layout that a
-release needs, and its netlist checks passed on the tree before its last two
-RTL changes (see Known issues).
+release needs (see Known issues). Its netlist checks pass.
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -271,7 +270,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement | slice: 141,289 cells, 120 macros, worst path +359 ps (`dir_pipe.s4_tsb_victim_way[2]` to a tag register file's write data), worst path between units +523 ps (`dir_pipe.s1_op_reg[26]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 163,145 cells, 24 macros, worst +679 ps (`issue.p1_line[2]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 53,507 cells, worst +1,104 ps, between units +1,117 ps (`u_mshr` to `u_fwd.m_l2fwd_addr`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), third round | 5 of 20 units laid out clean: `bbl_scrub`, `bbl_maint_walk`, `bbl_fwd_engine` and `bbl_ingress` on this release, `bbl_mem_unit` on an earlier tree with the same RTL. `bbl_datapath` (+55 ps) and `bbl_acc_mshr` (+9 ps) meet setup after global routing; the data path was still in detailed routing when this was written, and the MSHR's run was stopped there with 7,331 violations in its second iteration. `bbl_tsb` misses setup by 262 ps after global routing and `bbl_dir_pipe` by 275 ps after clock tree synthesis, both on a path from a unit input to a unit output; `bbl_acc_lookup` misses by 157 ps before placement and was not run; eleven units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | +23 ps, 0 failing endpoints, on the path from the slice's reset register to `tsb.fields_bypass_reg[102]`; -7,508 ps before buffering, which added 139,289 cells. Whole LLC 701,211 cells, 98,342 flops and 1,096 macros, of which each slice is 169,215 cells, 23,554 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 3 min 55 s at 498 MB, the LLC around it in 50 s, and the timing took 5 min 46 s at a peak of 5.1 GB. The RTL before the registered response flits gave +73 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, commit 0469382 (before the registered response flits and the MSHR search in P0) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 150,569 cells (120 macros), LLC top 24,206, whole LLC 626,482 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 162,871 (24 macros). 31 min 25 s on an empty build folder, at a peak of 5.44 GB (the Icarus compile of the LLC check); the system testbench build took 425 to 581 s at 3.83 GB | passes | `make gate` |
+| Synthesized netlists in simulation, final RTL (a clean clone of this release) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 144,907 cells (120 macros), LLC top 24,206, whole LLC 603,834 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 163,152 (24 macros). 25 min 14 s on an empty build folder beside a layout run, at a peak of 5.3 GB; the system testbench build took 310 s at 4.1 GB. On 0469382 it passed alike | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
 | Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
@@ -301,7 +300,7 @@ in the known issues and in `doc/layout.rst`.
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. After the third round, five units are laid out clean (table above). `bbl_datapath` (+99 ps after clock tree synthesis, +55 ps after global routing) and `bbl_acc_mshr` (+37 ps, +9 ps), whose port paths were moved to flops in this release, did not finish detailed routing: the data path was still in its first iteration when this was written, and the MSHR's run was stopped in its second with 7,331 violations to leave memory for the netlist checks. `bbl_tsb` misses setup on `s1_lookup_addr` through the line search to `tsb_match_owner` (-314 ps after clock tree synthesis, -262 ps after global routing) and left 15,424 violations after the first iteration of detailed routing; `bbl_dir_pipe` misses by 275 ps after clock tree synthesis on the TSB payload read `pay_rd_data` through the operand pair select to `s4_amo_operand`; `bbl_acc_lookup` misses by 157 ps before placement and was not run. The other accelerator cache units and both units of `bbl_mesi_tu` were not reached. This is the second attempt at `bbl_tsb` and the first at `bbl_dir_pipe` | the failing units have a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle; the whole slice's floorplan timing gives the chain through the TSB search +523 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two or three runs in detailed routing at a time |
 | The full-size `bbl_llc` keeps only +23 ps before placement, and the wire of a placed design will take more than that from its worst path, which runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
-| `make gate` passed on commit 0469382 and was not run again on the two RTL changes after it (the response links register their port flits, and the accelerator MSHR searches in P0). The Icarus reset checks leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache), which the specification asks to be known only while their valid or ready is high | a `make gate` run takes about 31 minutes and 5.4 GB, and the layout runs held the machine's memory |
+| The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,517 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
