@@ -5,6 +5,15 @@ set clk_period 2604
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
+# Clock uncertainty with an ideal clock
+#
+# Setup keeps 100 ps for the skew that the clock tree will add and for the
+# jitter of the clock source, and hold keeps 30 ps for the skew. From clock
+# tree synthesis on, syn/cts_uncertainty.tcl lowers both to the jitter and a
+# margin, because the propagated clock then carries the skew itself.
+set_clock_uncertainty -setup 100 [get_clocks $clk_name]
+set_clock_uncertainty -hold 30 [get_clocks $clk_name]
+
 # Pick the port budgets
 #
 # The ports of a whole block (bbl_llc, bbl_slice, bbl_acc_cache, bbl_mesi_tu) face
@@ -99,6 +108,12 @@ foreach {ports share} [list $block_outputs $block_budget $unit_outputs $unit_out
 # input may change 20 ps after the edge.
 set_input_delay -min 20 -clock $clk_name -reference_pin $leaf $data_inputs
 set_output_delay -min -20 -clock $clk_name -reference_pin $leaf $data_outputs
+
+# Drive every input from a BUFx2 and load every output with 3.898 fF, the
+# driver and load that synthesis assumes (ABC_DRIVER_CELL, ABC_LOAD_IN_FF of
+# the platform), so that port slews and the wire between units are timed
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 $data_outputs
 
 # Give paths from an input straight to a unit output their own share
 #

@@ -19,3 +19,20 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $out
+
+# Count the signal nets between two or more pins that carry no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set out [open $report a]
+puts $out "nets unrouted $unrouted"
+close $out
