@@ -93,6 +93,7 @@ export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 # synthesis after 2,051 hold buffers (RSZ-0060), so it is not used.
 # clock_report.tcl records the clock arrival at macros and flops of every run
 # in 4_clock_arrival.rpt.
+# cts_uncertainty.tcl lowers the clock uncertainty before the tree is built.
 export PRE_CTS_TCL  = $(BBL_ROOT)/syn/cts_uncertainty.tcl
 export POST_CTS_TCL = $(BBL_ROOT)/syn/clock_report.tcl
 
