@@ -129,6 +129,9 @@ forward plane           ``BBL_FWD_CREDITS`` (4)         1
 response plane          ``BBL_RSP_CREDITS`` (4)         1
 ======================  ==============================  ==========================
 
+An agent's request injection link takes up to 8 credits, and its response
+and forward injection links up to 4.
+
 Responses are always sinkable: an agent or slice never withholds a response
 credit to wait for anything but its own buffer draining. Forwards may be
 nacked but never wait on a request. Messages between one pair of nodes on one
@@ -351,11 +354,12 @@ the word. A word that the L2 gives back poisoned, by PutM or in the answer to
 a forward, leaves in the ReqWB, RspS, RspOdata, RspV or RspRvkO with its poison
 bit set.
 
-The L2 answers every forward, in the order the forwards were given, and
-applies a response before a forward that it takes in the same cycle. The L2
-keeps M data until the answer to a FwdGetM or FwdInv is taken. The L2 must
-not send a request for a line until it has taken the answer to its previous
-request for that line. The unit can take one L2 request and one answer in
+The L2 answers every forward, in the order the forwards were given, and applies
+a response before a forward that it takes in the same cycle. The L2 keeps M
+data until the answer to a FwdGetM or FwdInv is taken. The L2 must not send a
+request for a line until it has taken the answer to its previous request for
+that line. An L2 whose PutM for the line is not yet answered may answer a
+forward for it without data. The unit can take one L2 request and one answer in
 every cycle. Both readies come from flops, and each stays high while the unit
 has room for one more item in a two-entry stage behind it, so it falls only
 when two requests, or two answers, wait inside the unit. ``s_l2req_ready`` is
@@ -401,7 +405,8 @@ line at a time: a younger request to a line with a miss pending waits for the
 install, except loads of words already being fetched. A forward is answered
 from the first source that holds its words, in this order: the write-back
 copy, a pending ownership request (deferred), the cache's owned words, and
-otherwise as not owned. Only requested words are ever pending, so a flush
+otherwise as not owned. A read miss asks for every word of the line that the
+cache does not own. Only requested words are ever pending, so a flush
 writes the words it already owns in place and requests only the rest. An AMO
 runs on the arriving word before any deferred forward is answered.
 ``STATUS.idle`` is set when no miss, write-back, forward, queued request,
@@ -413,13 +418,13 @@ code above 3 completes at once with ``m_dp_error`` set and changes nothing. A st
 completes when it is in the write-coalescing buffer. A FENCE completes when
 its actions of the reference's Table 3.4 are done.
 
-The write-coalescing buffer has eight entries of one line each, and a store
-to a line that is not in the buffer takes the lowest free entry. When a store
-finds every entry open, it waits, and one open line is written out. The line
-is chosen round robin over the entries, starting after the entry chosen last
-in this way (entry 0 after reset), and each further try of a waiting store
-that finds no free entry writes out the next one. A release writes out its
-open lines lowest entry first.
+The write-coalescing buffer has eight entries of one line each, and a store to
+a line that is not in the buffer takes the lowest free entry. When a store
+finds every entry open, it waits, and one open line is written out. The line is
+chosen round robin over the entries, starting after the entry chosen last in
+this way, and each further try of a waiting store that finds no free entry
+writes out the next one. The first line chosen in this way after reset is entry
+0. A release writes out its open lines lowest entry first.
 
 A line that is written out keeps its buffer entry until the write is
 acknowledged in full, which includes the predicted FwdWTfwd and every re-send
@@ -434,29 +439,32 @@ while a predicted write of a line is in flight, with further stores to the
 line waiting, writes those stores out after the predicted write is
 acknowledged and completes after its own write-out is acknowledged.
 
-The cache has 64 sets of four ways. A line is placed in the lowest empty way
-of its set, otherwise in the lowest way that holds no word in a current state
-(Valid in the current epoch, or owned), and otherwise in the way that a tree
-pseudo-LRU names. The root bit of the tree points away from the pair of ways
-(0 and 1, or 2 and 3) used last, and each pair bit points away from the way of
-its pair used last. A hit, a fill and a store to an owned word count as a use.
-Ways held by a pending miss are skipped. From reset the four ways of a set
-therefore fill in order 0 to 3, and after lines A, B, C and D fill them and A
-is used again, the next line replaces C.
+The cache has 64 sets of four ways. The set of a line is line-address bits 5 to
+0. A line is placed in the lowest empty way of its set, otherwise in the lowest
+way that holds no word in a current state (Valid in the current epoch, or
+owned), and otherwise in the way that a tree pseudo-LRU names. The root bit of
+the tree points away from the pair of ways (0 and 1, or 2 and 3) used last, and
+each pair bit points away from the way of its pair used last. A hit, a fill and
+a store to an owned word count as a use. Ways held by a pending miss are
+skipped. From reset the four ways of a set therefore fill in order 0 to 3, and
+after lines A, B, C and D fill them and A is used again, the next line replaces
+C.
 
 Registers of ``bbl_llc``
 ------------------------
 
 The APB4 slave takes 32-bit accesses at word-aligned byte offsets, with zero
-wait states. A read returns the register as it stood in the cycle before
-the access completed, because ``prdata`` and ``pslverr`` are registered. ``pready``
+wait states. A read returns the register as it stood in the cycle before the
+access completed, because ``prdata`` and ``pslverr`` are registered. ``pready``
 rises in the second cycle after reset ends, so an access whose setup phase is
 the first cycle after reset completes without a wait state. ``pstrb`` is
-honoured on writable registers. An access to an
-unmapped offset completes with ``pslverr`` and reads as zero. Global registers
-apply to all four slices. Weights, quotas and way masks may change at any
-time and apply from the next arbitration or allocation. The class map may
-change only for an agent that is quiesced and owns nothing.
+honoured on writable registers. An access to an unmapped offset completes with
+``pslverr`` and reads as zero. Reserved bits read as zero. A write to a
+read-only register completes without ``pslverr`` and changes nothing, and
+``MAINT_CMD`` reads as zero. Global registers apply to all four slices.
+Weights, quotas and way masks may change at any time and apply from the next
+arbitration or allocation. The class map may change only for an agent that is
+quiesced and owns nothing.
 
 ==========  ============  ======  ============  ================================
 offset      name          access  reset         fields
@@ -503,6 +511,10 @@ deficit, because every class with deficit left is blocked, is charged to its
 later rounds. Such a lookup goes to the eligible class with the least debt, and
 a debt saturates at 256 lookups.
 
+The weights divide lookups among classes with requests waiting at the slice.
+While the slice keeps up with its request link, the router's choice among the
+pools decides the shares.
+
 A class of weight *w* that is eligible in every cycle is granted before the
 other classes together take 3\ *N* + 2 lookups. Here *K* is 257 / *w* rounded
 up, the most refills that the class needs to climb from the deepest debt, and
@@ -512,7 +524,9 @@ not counted in the bound.
 
 A quota is the number of TSB entries that a class may hold, including waiters.
 Requests from all classes share 28 of the 32 entries, and four are kept for
-operations of the slice itself. A quota above 28 acts as 28.
+operations of the slice itself. A quota above 28 acts as 28. A quota must be
+at least 1, because a quota of zero leaves the class's misses waiting until it
+is raised.
 
 A way mask of zero acts as all ones. A class fills only ways in its mask. A
 line in any way can hit for any class.
@@ -587,11 +601,12 @@ agent 0.
 
 Counter *k* of class *c* in slice *s* is at ``0x100*(s+1) + 0x40 + 0x20*c +
 4*k``. Counters are 32 bits and saturate at ``0xFFFFFFFF``. While
-``CNT_CTRL.FREEZE`` is set no event is counted. Writing 1 to
-``CNT_CTRL.CLEAR`` zeroes every counter of every slice in the next cycle; an
-event in that cycle is lost. ``CLEAR`` works while ``FREEZE`` is set, and it
-does not touch ``CE_COUNT``, ``UE_COUNT`` or ``ILLEGAL_COUNT``. Offsets in the
-counter range that name no counter (index 6 and 7 of a class) are unmapped.
+``CNT_CTRL.FREEZE`` is set no event is counted. Writing 1 to ``CNT_CTRL.CLEAR``
+zeroes every counter of every slice in the next cycle, and an event in that
+cycle is lost. A read returns zero from the second cycle after the write.
+``CLEAR`` works while ``FREEZE`` is set, and it does not touch ``CE_COUNT``,
+``UE_COUNT`` or ``ILLEGAL_COUNT``. Offsets in the counter range that name no
+counter (index 6 and 7 of a class) are unmapped.
 
 Maintenance by range
 ~~~~~~~~~~~~~~~~~~~~
@@ -610,6 +625,12 @@ and also returns to use every retired way of the visited sets, whatever its
 address. A line held by a TSB entry is waited for and then handled. When the
 last set is done the slice clears ``BUSY``, sets ``DONE`` and raises its
 MAINT_DONE cause.
+
+``MAINT_STATUS`` shows a command from the second cycle after its write. A
+read that starts in the cycle right after the write returns the previous
+``BUSY`` and ``DONE``, so wait a cycle before you poll ``DONE``. A walk takes
+one pipeline pass per way, and an INVALIDATE of a whole idle 512 KiB slice
+takes about 49,700 cycles.
 
 Requests keep being served during a walk. A flush guarantees that every word
 released to the home before the walk started (its write or write-back
@@ -650,30 +671,40 @@ worst is logged (fatal, then uncorrectable, then AXI, then corrected) and
 or directory error. When one tag read finds a single-bit error and an
 uncorrectable tag in the same set, the uncorrectable tag is retired and counted
 first, and the single-bit error is corrected and counted when the request is
-replayed. An AXI error response is logged as array 3 with
-UNCORRECTABLE set, raises the AXI cause and is not counted in ``UE_COUNT``. A
-read burst that fails is reported once with its line address. ``ERR_LOC``
-holds the set and way of the logged entry for data, tag and directory errors.
-A directory error logs the byte address of its line (word 0). A tag error has
-no trustworthy address, so ``ERR_ADDR`` then holds zero. A new event in the
-same cycle as a write that clears its ``IRQ_CAUSE`` bit leaves the bit set. A
-misaligned APB offset is unmapped.
+replayed. An AXI error response is logged as array 3 with UNCORRECTABLE set,
+raises the AXI cause and is not counted in ``UE_COUNT``. A read burst that
+fails is reported once with its line address. ``ERR_LOC`` holds the set and way
+of the logged entry for data, tag and directory errors. For a data error
+``ERR_ADDR`` holds the byte address of the word. A directory error logs the
+byte address of its line (word 0). A tag error has no trustworthy address, so
+``ERR_ADDR`` then holds zero. A new event in the same cycle as a write that
+clears its ``IRQ_CAUSE`` bit leaves the bit set. A misaligned APB offset is
+unmapped.
 
 Registers of ``bbl_acc_cache``
 ------------------------------
+
+The APB4 slave follows the rules of the ``bbl_llc`` register block. Reserved
+bits read as zero, a write to a read-only register completes without
+``pslverr`` and changes nothing, and ``pstrb`` is honoured on CONFIG and CTRL.
 
 ==============  ======  ======  ============  ================================
 offset          name    access  reset         fields
 ==============  ======  ======  ============  ================================
 0x0             CONFIG  RW      0x00000000    accelerator configuration word
-0x4             CTRL    RW      0x00000008    7:0 retry limit, 8 FLUSH,
-                                              9 CLEAR_ERROR (reads 0)
+0x4             CTRL    RW      0x00000008    7:0 retry limit (0 acts as
+                                              1), 8 FLUSH, 9 CLEAR_ERROR
+                                              (reads 0)
 0x8             STATUS  RO      0             0 idle, 1 sweep running, 2
                                               WRITE_ERROR
 0xC             BUILD   RO      by build      0 reads 0, 1 reads 1, 2
                                               PRED_EN, 15:8 release minor,
                                               23:16 release major
 ==============  ======  ======  ============  ================================
+
+After reset the cache clears its tags, one set per cycle, and
+``STATUS.idle`` reads 0 until it is done, about 68 cycles. Datapath requests
+taken meanwhile wait.
 
 Writing 1 to ``CTRL.FLUSH`` drains the write-coalescing buffer and writes back
 every owned word with ReqWB. The bit reads 1 until every write-through and
@@ -695,7 +726,8 @@ the home.
 
 CONFIG follows Table 3.6 of the reference. With ``PRED_EN`` 0 the fields
 R_OP, R_CID, W_OP and W_CID are not stored and read as zero, and the other
-fields read back as written.
+fields read back as written. R_TYPE values 2 and 3 and W_TYPE value 3 are
+reserved and must not be written.
 
 =======  ===========  =======================================================
 bits     field        meaning
@@ -765,9 +797,10 @@ ReqWTfwd       Words owned by ACC-class agents other than *R* get FwdWTfwd split
 =============  =====================================================================  ==========================
 
 The home sends FwdInv to every sharer except *R* for invalidations caused by
-*R*'s request on that line. Invalidations of a victim go to every sharer,
-including *R*. An operation that waits for acks or revoke data holds a TSB
-entry, and its response is sent when the last answer is in.
+*R*'s request on that line. A FwdInv carries the full mask. Invalidations of a
+victim go to every sharer, including *R*. An operation that waits for acks or
+revoke data holds a TSB entry, and its response is sent when the last answer is
+in.
 
 A miss allocates a TSB entry, reads the line from memory and chooses a
 victim way among the ways of the requester's class that no TSB entry holds,
@@ -787,7 +820,8 @@ lookup is held in S0 while an older lookup to the same set is in S1 to S4.
 Random traffic over 512 sets barely sees this, but a test on a few sets will.
 
 A write-back buffer of eight lines holds victims until memory accepts them. A
-miss on a line in that buffer takes its data from the buffer.
+miss on a line in that buffer takes its data from the buffer. While all eight
+are taken, the slice holds every lookup until memory accepts a write.
 
 Atomics at the home
 ~~~~~~~~~~~~~~~~~~~
@@ -1142,20 +1176,27 @@ Reset
 -----
 
 Resetting ``bbl_llc`` loses the directory. The SoC resets every agent with it,
-and software flushes the LLC first if DDR must keep its dirty data.
+and software flushes the LLC first if DDR must keep its dirty data. A reset
+of ``bbl_llc`` drops its AXI valids and burst state, so a burst in flight is
+cut. Reset the AXI slaves of the four masters together with ``bbl_llc``.
+
+After reset a slice clears its tags, one set per cycle, before its first
+lookup. Requests taken meanwhile wait, so at 512 sets the first answer comes
+about 580 cycles after reset.
 
 ``bbl_mesi_tu`` and ``bbl_acc_cache`` may be reset alone once software has
-flushed the agent (every owned word written back and acknowledged) and the
-unit has raised ``quiesce_ack`` in answer to ``quiesce_req``. While
-``quiesce_req`` is high the unit takes no new request from its L2 or
-datapath. Once nothing is outstanding (an open write-back still needs its
-FwdWBAck from the forward link) it keeps its forward ``rx_ready`` low, so new
-forwards wait in the NoC, finishes every forward it has accepted, and raises
-``quiesce_ack``. The ack comes at least three cycles after ``rx_ready``
-falls, so a forward that lands in the cycle ``rx_ready`` falls or in the
-cycle after is finished first. After reset it acknowledges every FwdInv,
-including one for a line it does not hold, and nacks FwdReqV and FwdWTfwd for
-words it does not own. Its links come up again as described under Links.
+flushed the agent (every owned word written back and acknowledged) and the unit
+has raised ``quiesce_ack`` in answer to ``quiesce_req``. ``bbl_mesi_tu`` can
+still take an L2 request in the first cycle that ``quiesce_req`` is high, and
+finishes it before ``quiesce_ack``. ``bbl_acc_cache`` takes no datapath request
+while it is high. Once nothing is outstanding (an open write-back still needs
+its FwdWBAck from the forward link) it keeps its forward ``rx_ready`` low, so
+new forwards wait in the NoC, finishes every forward it has accepted, and
+raises ``quiesce_ack``. The ack comes at least three cycles after ``rx_ready``
+falls, so a forward that lands in the cycle ``rx_ready`` falls or in the cycle
+after is finished first. After reset it acknowledges every FwdInv, including
+one for a line it does not hold, and nacks FwdReqV and FwdWTfwd for words it
+does not own. Its links come up again as described under Links.
 
 Performance figures
 -------------------
