@@ -99,10 +99,13 @@ export POST_CTS_TCL = $(BBL_ROOT)/syn/clock_report.tcl
 
 # Hold repair
 #
-# Hold is repaired to 20 ps above zero. Detailed routing adds wire after the
-# last repair, and with no margin bbl_ingress ended 2 ps short at the fast
-# corner.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 10 ps above the 10 ps clock uncertainty, because
+# detailed routing adds wire after the last repair, and with no margin
+# bbl_ingress ended 2 ps short at the fast corner. A margin of 20 ps on top of
+# the uncertainty took the hold buffers of bbl_ingress past the repair's
+# limit of 20% of its cells (RSZ-0060), on the write data of its register
+# files.
+export HOLD_SLACK_MARGIN = 10
 
 # Slack per corner for pnr_report.sh
 export POST_FINAL_REPORT_TCL = $(BBL_ROOT)/syn/corner_report.tcl
