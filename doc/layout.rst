@@ -123,6 +123,14 @@ outputs are due at 35% and the inputs arrive at 40%, so 130 ps remain for the
 wire. For hold, every port changes no sooner than 20 ps after the clock edge
 (input delay ``-min 20``, output delay ``-min -20``).
 
+Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output drives
+3.898 fF, the driver and load that the platform's synthesis assumes. The
+clock has an uncertainty of 100 ps for setup and 30 ps for hold while it is
+ideal, which covers the skew of the tree still to be built and the jitter of
+the clock source. ``syn/cts_uncertainty.tcl`` lowers it to 50 ps and 10 ps
+before clock tree synthesis, because from then on the propagated clock
+carries the skew.
+
 The rule was set from the synthesized units, in which a unit output that
 faces another unit settles at most about 710 ps after the clock edge and such
 an input reaches a flop at most about 1,250 ps after it arrives. The whole
@@ -147,10 +155,11 @@ and latest clock arrival at its macros and flops to
 
 The write ports of a register file need 50 ps of hold, so the flow adds hold
 buffers where a port or a flop drives the write data with less delay than
-that. Hold is repaired to 20 ps above zero (``HOLD_SLACK_MARGIN``), because
-detailed routing adds wire after the last repair. With no margin
-``bbl_ingress`` ended 2 ps short of hold at the fast corner, and with it at
-+18 ps.
+that. Hold is repaired to 10 ps above the clock uncertainty
+(``HOLD_SLACK_MARGIN``), because detailed routing adds wire after the last
+repair. With no margin ``bbl_ingress`` once ended 2 ps short of hold at the
+fast corner. A margin of 20 ps on top of the uncertainty took the hold
+buffers of ``bbl_ingress`` past the repair's limit (RSZ-0060).
 
 Full-size synthesis
 -------------------
