@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Layout results per unit
+# Layout checks and results per unit
 
 set -uo pipefail
 
@@ -11,6 +11,7 @@ pnr_home=$1
 shift
 units=("$@")
 missing=()
+failing=()
 
 echo "pnr_report: reading ${#units[@]} units in $pnr_home"
 
@@ -44,30 +45,72 @@ number() {
   fi
 }
 
-# Write the results table
-printf '\n%-16s %9s %11s %9s %7s %6s %6s %10s %6s %6s %11s %5s %8s\n' \
-  unit "WNS WC" "TNS WC" "hold BC" cells flops macros "core um2" "std %" "mac %" \
-  "wire um" DRC antenna
+# Write the sign-off checks and the size of each unit
+slack_keys="WC_setup_WNS WC_setup_TNS BC_setup_WNS BC_setup_TNS WC_hold_WNS WC_hold_TNS \
+BC_hold_WNS BC_hold_TNS"
+declare -A figure
+declare -A count_name=([unrouted]="unrouted nets" [drc]="DRC violations" [antenna]="antenna violations")
+check_row='%-16s %8s %8s %8s %8s %8s %8s %8s %8s %9s %5s %8s\n'
+size_row='%-16s %7s %6s %6s %10s %6s %6s %11s\n'
+checks=$(printf '%-16s %17s %17s %17s %17s' "" "setup WC" "setup BC" "hold WC" "hold BC")
+checks+=$(printf "\n$check_row" unit WNS TNS WNS TNS WNS TNS WNS TNS unrouted DRC antenna)
+sizes=$(printf "$size_row" unit cells flops macros "core um2" "std %" "mac %" "wire um")
 for unit in "${units[@]}"; do
   work=$pnr_home/$unit
   logs=$work/logs/asap7/$unit/base
   reports=$work/reports/asap7/$unit/base
   results=$work/results/asap7/$unit/base
 
-  # Slack per corner, written by syn/corner_report.tcl
-  setup_wns=-
-  setup_tns=-
-  hold_wns=-
+  # Read slack per corner and unrouted nets, written by syn/corner_report.tcl
+  figure=()
   corners=$reports/6_corners.rpt
   if [ -f "$corners" ]; then
-    read -r setup_wns setup_tns hold_wns < <(awk '
-      $1 == "corner" && $2 == "WC" && $3 == "setup" {wns = $5; tns = $7}
-      $1 == "corner" && $2 == "BC" && $3 == "hold" {hold = $5}
-      END {print (wns == "" ? "-" : wns), (tns == "" ? "-" : tns), (hold == "" ? "-" : hold)}' "$corners")
+    while read -r key value; do
+      figure[$key]=$value
+    done < <(awk '
+      $1 == "corner" && $4 == "wns" && $6 == "tns" {print $2 "_" $3 "_WNS", $5; print $2 "_" $3 "_TNS", $7}
+      $1 == "nets" && $2 == "unrouted" {print "unrouted", $3}' "$corners")
+  else
+    missing+=("$unit: 6_corners.rpt")
   fi
-  for figure in setup_wns setup_tns hold_wns; do
-    [[ "${!figure}" =~ ^-?[0-9.]+$ ]] || missing+=("$unit: $figure in 6_corners.rpt")
+
+  # Read wire, DRC and antenna violations of detailed routing
+  read -r wire drc antenna < <(metrics "$logs/5_2_route.json" \
+    detailedroute__route__wirelength detailedroute__route__drc_errors \
+    detailedroute__antenna__violating__nets || echo "- - -")
+  figure[drc]=$drc
+  figure[antenna]=$antenna
+
+  # Check slack at both corners. A slack printed as -0.0 was negative before
+  # rounding, so any leading minus fails.
+  row=("$unit")
+  for key in $slack_keys; do
+    value=${figure[$key]:--}
+    if ! [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+      [ -f "$corners" ] && missing+=("$unit: ${key//_/ } in 6_corners.rpt")
+      value=-
+    elif [[ "$value" == -* ]]; then
+      failing+=("$unit: ${key//_/ } $value ps")
+    fi
+    row+=("$(number "$value" %.0f)")
   done
+
+  # Check unrouted nets and routing violations
+  for key in unrouted drc antenna; do
+    value=${figure[$key]:--}
+    if ! [[ "$value" =~ ^[0-9]+$ ]]; then
+      if [ "$key" != unrouted ]; then
+        missing+=("$unit: ${count_name[$key]} in 5_2_route.json")
+      elif [ -f "$corners" ]; then
+        missing+=("$unit: ${count_name[$key]} in 6_corners.rpt")
+      fi
+      value=-
+    elif [ "$value" -gt 0 ]; then
+      failing+=("$unit: ${count_name[$key]} $value")
+    fi
+    row+=("$value")
+  done
+  checks+=$(printf "\n$check_row" "${row[@]}")
 
   # Count cells, flops and macros of the final netlist, without fill and taps
   cells=-
@@ -91,15 +134,12 @@ for unit in "${units[@]}"; do
     missing+=("$unit: 6_final.v")
   fi
 
-  # Area, utilization, wire and violations
+  # Read area and utilization
   read -r core std_util macro_area < <(metrics "$logs/6_report.json" \
     finish__design__core__area finish__design__instance__utilization__stdcell \
     finish__design__instance__area__macros || echo "- - -")
-  read -r wire drc antenna < <(metrics "$logs/5_2_route.json" \
-    detailedroute__route__wirelength detailedroute__route__drc_errors \
-    detailedroute__antenna__violating__nets || echo "- - -")
-  for figure in core std_util macro_area wire drc antenna; do
-    [ "${!figure}" != "-" ] || missing+=("$unit: $figure")
+  for name in core std_util macro_area wire; do
+    [ "${!name}" != "-" ] || missing+=("$unit: $name")
   done
   macro_share=-
   if [ "$core" != "-" ] && [ "$macro_area" != "-" ]; then
@@ -108,13 +148,10 @@ for unit in "${units[@]}"; do
   if [ "$std_util" != "-" ]; then
     std_util=$(echo "100 * $std_util" | bc -l)
   fi
-
-  printf '%-16s %9s %11s %9s %7s %6s %6s %10s %6s %6s %11s %5s %8s\n' "$unit" \
-    "$(number "$setup_wns" %.0f)" "$(number "$setup_tns" %.0f)" "$(number "$hold_wns" %.0f)" \
-    "$cells" "$flops" "$macros" "$(number "$core" %.0f)" \
-    "$(number "$std_util" %.1f)" "$(number "$macro_share" %.1f)" \
-    "$(number "$wire" %.0f)" "$drc" "$antenna"
+  sizes+=$(printf "\n$size_row" "$unit" "$cells" "$flops" "$macros" "$(number "$core" %.0f)" \
+    "$(number "$std_util" %.1f)" "$(number "$macro_share" %.1f)" "$(number "$wire" %.0f)")
 done
+printf '\n%s\n\n%s\n' "$checks" "$sizes"
 
 # Write the time and peak memory of every stage, from the GNU time line of
 # each step's log
@@ -176,11 +213,20 @@ for unit in "${units[@]}"; do
   printf '\n'
 done
 
+# List what is missing and what fails
 if [ ${#missing[@]} -gt 0 ]; then
   echo
-  echo "pnr_report: FAILED, missing:"
+  echo "pnr_report: missing:"
   printf '  %s\n' "${missing[@]}" | awk '!seen[$0]++'
-  exit 1
+fi
+if [ ${#failing[@]} -gt 0 ]; then
+  echo
+  echo "pnr_report: failing:"
+  printf '  %s\n' "${failing[@]}"
 fi
 echo
-echo "pnr_report: complete"
+if [ ${#missing[@]} -gt 0 ] || [ ${#failing[@]} -gt 0 ]; then
+  echo "pnr_report: FAILED"
+  exit 1
+fi
+echo "pnr_report: complete, every unit passes"
