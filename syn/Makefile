@@ -47,10 +47,11 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
-# Lay out the unit that UNIT names
+# Lay out the unit that UNIT names and check its slack and routing
 pnr-unit: block-ports
 	@echo "pnr: $(UNIT) in $(WORK_HOME)"
 	$(MAKE) $(FLOW_ARGS)
+	@$(SYN_DIR)/pnr_report.sh $(PNR_HOME) $(UNIT)
 	@echo "pnr: $(UNIT) done"
 
 # List the unit's ports that meet block ports, for the port budgets
