@@ -201,13 +201,17 @@ Reports
 -------
 
 ``make -C syn pnr-report`` reads every run of ``PNR_UNITS`` and prints setup
-WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells,
-flops and macros of the final netlist, core area, standard-cell utilization
-and the macros' share of the core, routed wirelength, DRC and antenna
-violations, and the time and peak memory of every stage. The slack per corner
-comes from ``syn/corner_report.tcl``, which the flow runs after its final
-report. A missing run, report, figure or step log fails the report with a
-list of what is missing, and a step that is still running is named.
+and hold WNS and TNS at the slow corner (WC) and at the fast corner (BC),
+unrouted nets, DRC and antenna violations, cells, flops and macros of the
+final netlist, core area, standard-cell utilization and the macros' share of
+the core, routed wirelength, and the time and peak memory of every stage. The
+slack per corner and the unrouted nets come from ``syn/corner_report.tcl``,
+which the flow runs after its final report. Any negative slack, unrouted net,
+DRC or antenna violation fails the report, as does a missing run, report,
+figure or step log. The report lists every failing or missing figure and
+names a step that is still running. ``make -C syn pnr-unit`` runs the report
+on its unit after the flow, so ``make pnr`` fails on a unit that fails a
+check.
 
 Results
 -------
