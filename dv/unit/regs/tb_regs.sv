@@ -1761,6 +1761,62 @@ module tb_regs #(
     finish_test();
   endtask
 
+  task automatic test_maint_status_after_command();
+    logic [DATA_W-1:0] rdata;
+    start_test("maint_status_after_command");
+
+    // Finish a walk on slice 0 so that DONE reads 1
+    maint_cycles = 0;
+    write_reg(`BBL_REG_MAINT_CMD, 32'h0000_0011);
+    repeat (4) @(negedge clk);
+
+    // Start a long walk and read MAINT_STATUS in the next two transfers
+    maint_cycles = 50;
+    @(negedge clk);
+    s_apb_psel    = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite  = 1'b1;
+    s_apb_paddr   = `BBL_REG_MAINT_CMD;
+    s_apb_pwdata  = 32'h0000_0011;
+    s_apb_pstrb   = '1;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    @(negedge clk);
+    s_apb_penable = 1'b0;
+    s_apb_pwrite  = 1'b0;
+    s_apb_paddr   = `BBL_REG_MAINT_STATUS;
+    s_apb_pstrb   = '0;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    #1;
+    rdata = s_apb_prdata;
+    @(negedge clk);
+    s_apb_penable = 1'b0;
+    $display("  MAINT_STATUS right after the command reads %h", rdata);
+    if (rdata[0] !== 1'b0 || rdata[4] !== 1'b1) begin
+      error($sformatf("first read after MAINT_CMD shows BUSY %b DONE %b, not the previous walk",
+                      rdata[0], rdata[4]));
+    end
+
+    // Check the second read shows the new walk
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    #1;
+    rdata = s_apb_prdata;
+    @(negedge clk);
+    s_apb_psel    = 1'b0;
+    s_apb_penable = 1'b0;
+    $display("  MAINT_STATUS in the next transfer reads %h", rdata);
+    if (rdata[0] !== 1'b1 || rdata[4] !== 1'b0) begin
+      error($sformatf("second read after MAINT_CMD shows BUSY %b DONE %b", rdata[0], rdata[4]));
+    end
+    repeat (60) @(negedge clk);
+    maint_cycles = 0;
+    model_maint_done[0] = 1'b1;
+    for (int slice = 0; slice < SLICES; slice++) clear_causes(slice);
+    finish_test();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1788,6 +1844,7 @@ module tb_regs #(
     test_class_counters();
     test_class_saturation();
     test_maintenance();
+    test_maint_status_after_command();
     test_reset_in_access();
 
     $display("%0d passed, %0d failed", passed, failed);
