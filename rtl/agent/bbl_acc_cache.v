@@ -308,6 +308,8 @@ module bbl_acc_cache #(
   wire [       `BBL_MASK_W-1:0] entry_got_mask;
   wire [       `BBL_MASK_W-1:0] entry_err_mask;
   wire [       `BBL_MASK_W-1:0] entry_own_mask;
+  wire                          entry_pin;
+  wire [             WAY_W-1:0] entry_pin_way;
   wire [           EPOCH_W-1:0] entry_epoch;
   wire                          entry_reserve;
   wire [             IDX_W-1:0] entry_wcb;
@@ -662,6 +664,8 @@ module bbl_acc_cache #(
       .entry_got_mask    (entry_got_mask),
       .entry_err_mask    (entry_err_mask),
       .entry_own_mask    (entry_own_mask),
+      .entry_pin         (entry_pin),
+      .entry_pin_way     (entry_pin_way),
       .entry_epoch       (entry_epoch),
       .entry_reserve     (entry_reserve),
       .entry_wcb         (entry_wcb),
@@ -915,6 +919,8 @@ module bbl_acc_cache #(
       .entry_got_mask    (entry_got_mask),
       .entry_err_mask    (entry_err_mask),
       .entry_own_mask    (entry_own_mask),
+      .entry_pin         (entry_pin),
+      .entry_pin_way     (entry_pin_way),
       .entry_epoch       (entry_epoch),
       .entry_reserve     (entry_reserve),
       .entry_wcb         (entry_wcb),

@@ -15,6 +15,8 @@ module bbl_acc_match #(
     input  wire [WAYS*STATE_W-1:0] states,
     input  wire [        WAYS-2:0] plru_bits,
     input  wire [        WAYS-1:0] pinned_ways,
+    input  wire                    entry_pin,
+    input  wire [       WAY_W-1:0] entry_pin_way,
     input  wire [     EPOCH_W-1:0] epoch,
     // Hit and word states
     output reg  [        WAYS-1:0] hit_ways,
@@ -92,9 +94,13 @@ module bbl_acc_match #(
     end
   end
 
-  // Choose a victim among unpinned ways: empty, then stale, then tree order
+  // Choose a victim among unpinned ways: empty, then stale, then tree order.
+  // An entry that pins a way takes only that way, which is empty when its line
+  // has left it, so its install never waits for another way to be freed.
   always @* begin
-    candidates   = ~pinned_ways;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      candidates[way] = entry_pin ? (entry_pin_way == way[WAY_W-1:0]) : !pinned_ways[way];
+    end
     victim_any   = (candidates != {WAYS{1'b0}});
     victim_found = 1'b0;
     victim_way   = {WAY_W{1'b0}};

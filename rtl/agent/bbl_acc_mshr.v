@@ -93,6 +93,8 @@ module bbl_acc_mshr #(
     output wire [     `BBL_MASK_W-1:0] entry_got_mask,
     output wire [     `BBL_MASK_W-1:0] entry_err_mask,
     output wire [     `BBL_MASK_W-1:0] entry_own_mask,
+    output wire                        entry_pin,
+    output wire [           WAY_W-1:0] entry_pin_way,
     output wire [         EPOCH_W-1:0] entry_epoch,
     output wire                        entry_reserve,
     output wire [           WCB_W-1:0] entry_wcb,
@@ -431,6 +433,8 @@ module bbl_acc_mshr #(
   assign entry_got_mask     = got_reg[entry_idx_reg];
   assign entry_err_mask     = err_reg[entry_idx_reg];
   assign entry_own_mask     = own_reg[entry_idx_reg];
+  assign entry_pin          = pin_reg[entry_idx_reg];
+  assign entry_pin_way      = pin_way_reg[entry_idx_reg];
   assign entry_reserve      = reserve_reg[entry_idx_reg];
   assign entry_send_type    = send_type_reg[entry_idx_reg];
   assign entry_refused_mask = refused_reg[entry_idx_reg];
