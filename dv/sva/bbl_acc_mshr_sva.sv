@@ -127,6 +127,13 @@ module bbl_acc_mshr_sva #(
         one_entry_per_line :
         assert property (@(posedge clk) disable iff (rst)
                          !(valid_reg[entry] && valid_reg[other] && line_reg[entry] == line_reg[other]));
+
+        // A pinned way belongs to one entry
+        one_entry_per_pin :
+        assert property (@(posedge clk) disable iff (rst)
+                         !(valid_reg[entry] && valid_reg[other] && pin_reg[entry] && pin_reg[other] &&
+                           line_reg[entry][SET_W-1:0] == line_reg[other][SET_W-1:0] &&
+                           pin_way_reg[entry] == pin_way_reg[other]));
       end
     end
   endgenerate
