@@ -442,7 +442,9 @@ pseudo-LRU names. The root bit of the tree points away from the pair of ways
 its pair used last. A hit, a fill and a store to an owned word count as a use.
 Ways held by a pending miss are skipped. From reset the four ways of a set
 therefore fill in order 0 to 3, and after lines A, B, C and D fill them and A
-is used again, the next line replaces C.
+is used again, the next line replaces C. A miss that starts while its line is
+in the cache holds the way of that line, and its fill goes to that way even
+when a forward or the epoch sweep has emptied it in the meantime.
 
 Registers of ``bbl_llc``
 ------------------------

@@ -1115,8 +1115,11 @@ P1. The lookup then reads the entry's kind and masks and the pinned ways of
 the set from flops. An entry allocated in the same cycle is matched on the
 line it is allocated for, and an entry that retires in that cycle drops out
 in P1 by its valid bit, so the result in P1 is the one a search in P1 would
-give. The MSHR checker compares the two in every cycle. The MSHR also keeps
-its own copy of the P1 entry index, and it registers the header of each
+give. The MSHR checker compares the two in every cycle. A miss allocated on
+a hit pins the way of its line, and no other install takes that way. A
+forward answer or the sweep can still empty it before the fill, so the
+entry's own install takes the pinned way as its only victim. The MSHR also
+keeps its own copy of the P1 entry index, and it registers the header of each
 response flit from ``s_rsp_flit`` beside the cache's flit register. The
 payload goes from that register to the datapath queue and to the MSHR line
 buffer. Every output of ``bbl_acc_mshr`` therefore leaves a flop, and no path
