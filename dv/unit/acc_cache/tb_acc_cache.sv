@@ -1581,35 +1581,36 @@ module tb_acc_cache #(
   endtask
 
   // Wait until every queued request has completed
-  task automatic drain(string what);
+  task automatic drain(string what, int limit = WAIT_LIMIT);
     int waited = 0;
-    while ((dp_program.size() > 0 || expected.size() > 0) && waited < WAIT_LIMIT) begin
+    while ((dp_program.size() > 0 || expected.size() > 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= WAIT_LIMIT) begin
+    if (dp_program.size() > 0 || expected.size() > 0) begin
       dump_state();
-      error($sformatf("%s: %0d requests never completed", what, expected.size() + dp_program.size()
-            ));
+      error($sformatf("%s: %0d requests not completed within %0d cycles", what,
+                      expected.size() + dp_program.size(), limit));
       dp_program.delete();
       expected.delete();
     end
   endtask
 
-  task automatic wait_records(string what);
+  task automatic wait_records(string what, int limit = WAIT_LIMIT);
     int waited = 0;
-    while (active_records() > 0 && waited < WAIT_LIMIT) begin
+    while (active_records() > 0 && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= WAIT_LIMIT) begin
+    if (active_records() > 0) begin
       for (int id = 0; id < RECORDS; id++) begin
         if (records[id].active) begin
           error($sformatf(
-                "%s: forward %0h on line %0h never answered (left %h/%h)",
+                "%s: forward %0h on line %0h not answered within %0d cycles (left %h/%h)",
                 what,
                 records[id].kind,
                 records[id].line,
+                limit,
                 records[id].x_left,
                 records[id].h_left
                 ));
