@@ -492,6 +492,8 @@ module tb_acc_cache #(
   queued_t rsp_q            [32] [$];
   bit      hold_fwd         [32];
   bit      hold_rsp         [32];
+  bit      hold_grant_line  [longint];
+  queued_t held_grants      [$];
   longint  trace_line = -1;
   int      fwd_current = -1;
   int      rsp_current = -1;
@@ -527,6 +529,7 @@ module tb_acc_cache #(
         entry.flit = make_flit(type_code, src, AGENT, line, mask, req, txn, htxn, half[0], values,
                                send_poison);
         if (forward) fwd_q[src].push_back(entry);
+        else if (hold_grant_line.exists(line)) held_grants.push_back(entry);
         else rsp_q[src].push_back(entry);
       end
     end
@@ -563,6 +566,16 @@ module tb_acc_cache #(
     rsp_offer <= (rsp_current >= 0);
     if (fwd_current >= 0) fwd_offer_flit <= fwd_q[fwd_current][0].flit;
     if (rsp_current >= 0) rsp_offer_flit <= rsp_q[rsp_current][0].flit;
+  endfunction
+
+  // Send the held responses of every line, as if the home sent them now
+  function automatic void release_grants();
+    foreach (held_grants[index]) begin
+      int src = field(held_grants[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+      rsp_q[src].push_back(held_grants[index]);
+    end
+    held_grants.delete();
+    hold_grant_line.delete();
   endfunction
 
   function automatic bit queues_empty();
@@ -1734,6 +1747,8 @@ module tb_acc_cache #(
     refuse_once.delete();
     pred_hold_line.delete();
     pred_held.delete();
+    hold_grant_line.delete();
+    held_grants.delete();
     latency_max = 6;
     salt = int'(random32());
     wait_cycles(2);
