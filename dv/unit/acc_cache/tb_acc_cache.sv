@@ -3110,6 +3110,11 @@ module tb_acc_cache #(
     test_nack_count_limit();
     test_partial_register_writes();
     test_deferred_behind_waiting();
+    test_pinned_lines_given_away(4, 1'b0);
+    test_pinned_lines_given_away(4, 1'b1);
+    test_pinned_lines_given_away(3, 1'b0);
+    test_pinned_lines_given_away(2, 1'b0);
+    test_pinned_lines_given_away(2, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");

@@ -587,3 +587,220 @@ task automatic test_deferred_behind_waiting();
   drain("load after the revoke");
   report("deferred forward behind requests waiting for the install", start_errors);
 endtask
+
+// ---------------------------------------------------------------------
+// Installs into a set whose ways are held by misses of lines that left them
+
+localparam logic [31:0] OWNING_CONFIG = 32'h0000_0905;
+localparam int INSTALL_BOUND = 1500;
+
+longint pinned_lines[4];
+longint other_lines[4];
+
+// Name four lines of one set to pin and four unrelated lines of the same set
+function automatic void name_set_lines(longint base);
+  for (int index = 0; index < 4; index++) begin
+    pinned_lines[index] = base + 64 * index;
+    other_lines[index]  = base + 64 * (4 + index);
+  end
+endfunction
+
+function automatic logic [15:0] request_mask(int type_code, longint line, longint since);
+  logic [15:0] mask = '0;
+  foreach (request_log[index]) begin
+    if (request_log[index].at >= since && request_log[index].type_code == type_code &&
+        request_log[index].line == line) begin
+      mask = request_log[index].mask;
+    end
+  end
+  return mask;
+endfunction
+
+// Owner forwards for the pending word alternate between a revoke and a transfer
+function automatic int deferred_kind(int index);
+  return (index % 2 == 0) ? `BBL_FWD_RVK_O : `BBL_FWD_REQ_ODATA;
+endfunction
+
+// Wait for a number of requests of one type and for the home to serve them
+task automatic wait_requests(int type_code, longint since, int count, string what);
+  int waited = 0;
+  while ((count_requests(type_code, -1, since) < count || requests.size() > 0) &&
+         waited < INSTALL_BOUND) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (count_requests(type_code, -1, since) != count) begin
+    error($sformatf("%s: %0d requests of type %0h, expected %0d", what, count_requests(
+          type_code, -1, since), type_code, count));
+  end
+  wait_cycles(20);
+endtask
+
+// Write back every owned word and wait for CTRL.FLUSH to read 0
+task automatic flush_within(string what);
+  logic   [31:0] value;
+  logic          slverr;
+  longint        start;
+  apb_write(`BBL_ACC_REG_CTRL, 32'h0000_0108);
+  start = cycle;
+  value = 32'h0000_0100;
+  while (value[8] && cycle - start < INSTALL_BOUND) apb_read(`BBL_ACC_REG_CTRL, value, slverr);
+  if (value[8]) error($sformatf("%s: FLUSH still running after %0d cycles", what, INSTALL_BOUND));
+endtask
+
+// Release the held grants and wait a bounded time for every completion
+task automatic finish_installs(string what, int home, output bit done);
+  longint start = cycle;
+  int     rejects = install_rejects;
+  hold_rsp[home] = 1'b0;
+  release_grants();
+  while ((dp_program.size() > 0 || expected.size() > 0) && cycle - start < INSTALL_BOUND) begin
+    @(posedge clk);
+  end
+  done = (dp_program.size() == 0 && expected.size() == 0);
+  $display("  %s: %0s after %0d cycles, %0d installs rejected", what,
+           done ? "every request completed" : "requests still waiting", cycle - start,
+           install_rejects - rejects);
+  if (!done) begin
+    dump_state();
+    error($sformatf("%s: %0d requests not completed within %0d cycles", what,
+                    expected.size() + dp_program.size(), INSTALL_BOUND));
+    dp_program.delete();
+    expected.delete();
+  end
+endtask
+
+// Check word 14 of a pinned line as the home model sees it after its atomic
+function automatic void check_word_14(longint line, bit forwarded, int kind, string what);
+  longint key = word_key(line, 14);
+  if (!forwarded) begin
+    if (owner[key] != OWNER_HOME || home_val[key] != acc_latest(key)) begin
+      error($sformatf("%s: line %0h word 14 owner %0d home %08h, expected the home with %08h",
+                      what, line, owner[key], home_val[key], acc_latest(key)));
+    end
+  end else if (kind == `BBL_FWD_RVK_O) begin
+    if (owner[key] != OWNER_HOME || home_val[key] != acc_latest(key)) begin
+      error($sformatf("%s: revoke of line %0h word 14 left %08h at the home, atomic wrote %08h",
+                      what, line, home_val[key], acc_latest(key)));
+    end
+  end else if ((owner[key] != 13 && owner[key] != OWNER_HOME) || xval[key] != acc_latest(key)) begin
+    // Agent 13 hands the word back to the home after a while
+    error($sformatf("%s: line %0h word 14 reached agent 13 as %08h, atomic wrote %08h", what, line,
+                    xval[key], acc_latest(key)));
+  end
+endfunction
+
+// Atomics whose lines are given away while their misses hold the ways
+task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
+  int     start_errors = errors;
+  word_t  none                     [16];
+  int     home;
+  longint since;
+  bit     done;
+  string  name;
+  for (int word = 0; word < 16; word++) none[word] = 0;
+  name = $sformatf("atomics after the lines of %0d pinned ways are given away", pinned);
+  if (defer_word) name = {name, ", word 14 forwarded"};
+  name_set_lines(34'h0_6021);
+  home = home_node(pinned_lines[0]);
+  fresh_start(OWNING_CONFIG);
+  clear_evidence();
+
+  // Own word 1 of each pinned line by a buffered store
+  since = cycle;
+  for (int index = 0; index < pinned; index++) begin
+    store(pinned_lines[index], 1);
+    fence(2'b10, 2'b10);
+  end
+  drain("stores to word 1", INSTALL_BOUND);
+  for (int index = 0; index < pinned; index++) begin
+    if (request_mask(`BBL_REQ_O, pinned_lines[index], since) != 16'h0002 ||
+        acc_owned_mask(pinned_lines[index]) != 16'h0002) begin
+      error($sformatf("line %0h: word 1 not owned by ReqO", pinned_lines[index]));
+    end
+  end
+
+  // Fill the other ways with valid lines
+  if (pinned < 4) begin
+    apb_write(`BBL_ACC_REG_CONFIG, 32'h0);
+    for (int index = 0; index < 4 - pinned; index++) load(other_lines[index], 14);
+    drain("valid lines in the other ways", INSTALL_BOUND);
+    apb_write(`BBL_ACC_REG_CONFIG, OWNING_CONFIG);
+  end
+
+  // Hold the grants of one atomic per line, each a miss on a resident line
+  hold_rsp[home] = 1'b1;
+  since = cycle;
+  for (int index = 0; index < pinned; index++) begin
+    amo(pinned_lines[index], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
+  end
+  wait_requests(`BBL_REQ_ODATA, since, pinned, "atomics on word 14");
+  for (int index = 0; index < pinned; index++) begin
+    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], since) != 16'h4000) begin
+      error($sformatf("line %0h: atomic did not ask for word 14 alone", pinned_lines[index]));
+    end
+  end
+
+  // Give word 1 away, which is not pending and must be answered at once
+  since = cycle;
+  for (int index = 0; index < pinned; index++) begin
+    void'(forward(`BBL_FWD_REQ_O, pinned_lines[index], 16'h0002, 13, none));
+  end
+  wait_records("FwdReqO of word 1", INSTALL_BOUND);
+  if (count_answers(`BBL_RSP_O, since) != pinned) begin
+    error($sformatf("%0d RspO for %0d FwdReqO of word 1", count_answers(`BBL_RSP_O, since), pinned
+          ));
+  end
+
+  // Ask for the pending word too, so that the forward waits for the install
+  if (defer_word) begin
+    since = cycle;
+    for (int index = 0; index < pinned; index++) begin
+      void'(forward(deferred_kind(index), pinned_lines[index], 16'h4000, 13, none));
+    end
+    wait_cycles(60);
+    if (count_answers(`BBL_RSP_RVK_O, since) + count_answers(`BBL_RSP_ODATA, since) != 0) begin
+      error("owner forward of word 14 answered before its grant");
+    end
+  end
+
+  finish_installs(name, home, done);
+  if (!done) begin
+    report(name, start_errors);
+    return;
+  end
+
+  // Follow word 14 to its owner, then read every line back
+  if (defer_word) begin
+    wait_records("deferred forwards of word 14", INSTALL_BOUND);
+    for (int index = 0; index < pinned; index++) begin
+      check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
+    end
+  end else begin
+    for (int index = 0; index < pinned; index++) begin
+      if (acc_owned_mask(pinned_lines[index]) != 16'h4000) begin
+        error($sformatf("line %0h: home sees words %h owned after the atomic, expected 4000",
+                        pinned_lines[index], acc_owned_mask(pinned_lines[index])));
+      end
+    end
+    since = cycle;
+    flush_within(name);
+    if (count_requests(`BBL_REQ_WB, -1, since) != pinned) begin
+      error($sformatf("FLUSH sent %0d ReqWB for %0d owned words", count_requests(
+            `BBL_REQ_WB, -1, since), pinned));
+    end
+    for (int index = 0; index < pinned; index++) check_word_14(pinned_lines[index], 1'b0, 0, name);
+  end
+  since = cycle;
+  for (int index = 0; index < pinned; index++) load(pinned_lines[index], 14);
+  for (int index = 0; index < 4 - pinned; index++) load(other_lines[index], 14);
+  drain("word 14 read back", INSTALL_BOUND);
+  if (!defer_word) begin
+    for (int index = 0; index < pinned; index++) begin
+      if (count_requests(-1, pinned_lines[index], since) != 0) begin
+        error($sformatf("line %0h: written-back word 14 not kept valid", pinned_lines[index]));
+      end
+    end
+  end
+  report(name, start_errors);
+endtask
