@@ -3115,6 +3115,12 @@ module tb_acc_cache #(
     test_pinned_lines_given_away(3, 1'b0);
     test_pinned_lines_given_away(2, 1'b0);
     test_pinned_lines_given_away(2, 1'b1);
+    test_pinned_lines_swept(3, 4, 1'b0);
+    test_pinned_lines_swept(7, 4, 1'b0);
+    test_pinned_lines_swept(3, 4, 1'b1);
+    test_pinned_lines_swept(3, 3, 1'b0);
+    test_pinned_lines_swept(3, 2, 1'b0);
+    test_pinned_lines_swept(3, 2, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");

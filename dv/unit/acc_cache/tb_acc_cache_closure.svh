@@ -593,6 +593,7 @@ endtask
 
 localparam logic [31:0] OWNING_CONFIG = 32'h0000_0905;
 localparam int INSTALL_BOUND = 1500;
+localparam int SWEEP_WAIT = 400;
 
 longint pinned_lines[4];
 longint other_lines[4];
@@ -802,5 +803,136 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
       end
     end
   end
+  report(name, start_errors);
+endtask
+
+// Atomics on lines that the epoch sweep clears while their misses hold the ways
+task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word);
+  int            start_errors = errors;
+  word_t         none                     [16];
+  int            home;
+  longint        since;
+  longint        misses_since;
+  longint        sweep_start;
+  logic   [31:0] status;
+  bit            done;
+  string         name;
+  for (int word = 0; word < 16; word++) none[word] = 0;
+  name = $sformatf("atomics on %0d pinned lines cleared by the sweep after %0d acquires", pinned,
+                   acquires);
+  if (defer_word) name = {name, ", word 14 forwarded"};
+
+  // Use set 63, which the sweep visits last
+  name_set_lines(34'h0_607F);
+  home = home_node(pinned_lines[0]);
+  fresh_start(OWNING_CONFIG);
+  clear_evidence();
+
+  // Acquires before the lines are read
+  for (int index = 0; index < acquires; index++) fence(2'b11, 2'b11);
+  drain("earlier acquires", INSTALL_BOUND);
+
+  // Own each line by a read, then write it back so that it stays as valid words
+  since = cycle;
+  for (int index = 0; index < pinned; index++) load(pinned_lines[index], 7);
+  drain("owning reads", INSTALL_BOUND);
+  for (int index = 0; index < pinned; index++) begin
+    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], since) != 16'hFFFF) begin
+      error($sformatf("line %0h: read did not ask for the whole line", pinned_lines[index]));
+    end
+  end
+  since = cycle;
+  flush_within("write-back of the read lines");
+  if (count_requests(`BBL_REQ_WB, -1, since) != pinned) begin
+    error($sformatf("FLUSH sent %0d ReqWB for %0d owned lines", count_requests(
+          `BBL_REQ_WB, -1, since), pinned));
+  end
+
+  // Start the sweep and miss on every line while it still hits, with the grants held
+  for (int index = 0; index < pinned; index++) hold_grant_line[pinned_lines[index]] = 1'b1;
+  sweep_start = cycle;
+  fence(2'b11, 2'b11);
+  misses_since = cycle;
+  load(pinned_lines[0], 7);
+  for (int index = 1; index < pinned; index++) begin
+    amo(pinned_lines[index], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
+  end
+  if (pinned == 4) amo(pinned_lines[0], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
+  wait_requests(`BBL_REQ_ODATA, misses_since, pinned, "misses after the acquire");
+  read_status(status);
+  $display("  misses sent %0d cycles after the acquire, sweep %0s", cycle - sweep_start,
+           status[1] ? "running" : "over");
+  if (!status[1]) error("sweep over before the misses were sent");
+
+  // Read unrelated lines into the free ways, valid in the new epoch. They are
+  // queued ahead of the atomic on L0, which would hold them back until its install.
+  if (pinned < 4) begin
+    since = cycle;
+    apb_write(`BBL_ACC_REG_CONFIG, 32'h0);
+    for (int index = 0; index < 4 - pinned; index++) load(other_lines[index], 14);
+    wait_requests(`BBL_REQ_V, since, 4 - pinned, "reads of the other ways");
+    apb_write(`BBL_ACC_REG_CONFIG, OWNING_CONFIG);
+    amo(pinned_lines[0], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
+  end
+
+  // Ask for each pending word 14, so that the forward waits for the install
+  if (defer_word) begin
+    since = cycle;
+    for (int index = 1; index < pinned; index++) begin
+      void'(forward(deferred_kind(index), pinned_lines[index], 16'h4000, 13, none));
+    end
+  end
+
+  // Let the grants go once the sweep is over. A sweep that waits for the
+  // pending misses is not an error, so the grants also go after a while.
+  while (status[1] && cycle - sweep_start < SWEEP_WAIT) read_status(status);
+  $display("  grants sent %0d cycles after the acquire, sweep %0s", cycle - sweep_start,
+           status[1] ? "still running" : "over");
+  if (defer_word &&
+      count_answers(`BBL_RSP_RVK_O, since) + count_answers(`BBL_RSP_ODATA, since) != 0) begin
+    error("owner forward of word 14 answered before its grant");
+  end
+  finish_installs(name, home, done);
+  if (request_mask(`BBL_REQ_ODATA, pinned_lines[0], misses_since) != 16'hFFFF) begin
+    error("load after the acquire did not ask for the whole line");
+  end
+  for (int index = 1; index < pinned; index++) begin
+    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], misses_since) != 16'h4000) begin
+      error($sformatf("line %0h: atomic did not ask for word 14 alone", pinned_lines[index]));
+    end
+  end
+  if (!done) begin
+    report(name, start_errors);
+    return;
+  end
+
+  // Follow word 14 to its owner, then read every line back
+  if (defer_word) begin
+    wait_records("deferred forwards of word 14", INSTALL_BOUND);
+    for (int index = 1; index < pinned; index++) begin
+      check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
+    end
+  end
+  if (acc_owned_mask(pinned_lines[0]) != 16'hFFFF) begin
+    error($sformatf("line %0h: home sees words %h owned after the load, expected ffff",
+                    pinned_lines[0], acc_owned_mask(pinned_lines[0])));
+  end
+  for (int index = 1; index < pinned; index++) begin
+    logic [15:0] want = defer_word ? 16'h0000 : 16'h4000;
+    if (acc_owned_mask(pinned_lines[index]) != want) begin
+      error($sformatf("line %0h: home sees words %h owned after the atomic, expected %h",
+                      pinned_lines[index], acc_owned_mask(pinned_lines[index]), want));
+    end
+  end
+  flush_within(name);
+  check_word_14(pinned_lines[0], 1'b0, 0, name);
+  for (int index = 1; index < pinned; index++) begin
+    if (!defer_word || deferred_kind(index) == `BBL_FWD_RVK_O) begin
+      check_word_14(pinned_lines[index], 1'b0, 0, name);
+    end
+  end
+  for (int index = 0; index < pinned; index++) load(pinned_lines[index], 14);
+  for (int index = 0; index < 4 - pinned; index++) load(other_lines[index], 14);
+  drain("word 14 read back", INSTALL_BOUND);
   report(name, start_errors);
 endtask
