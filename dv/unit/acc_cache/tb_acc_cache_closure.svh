@@ -766,6 +766,7 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
   end
 
   finish_installs(name, home, done);
+  if (defer_word) wait_records("deferred forwards of word 14", INSTALL_BOUND);
   if (!done) begin
     report(name, start_errors);
     return;
@@ -773,7 +774,6 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
 
   // Follow word 14 to its owner, then read every line back
   if (defer_word) begin
-    wait_records("deferred forwards of word 14", INSTALL_BOUND);
     for (int index = 0; index < pinned; index++) begin
       check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
     end
@@ -893,6 +893,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
     error("owner forward of word 14 answered before its grant");
   end
   finish_installs(name, home, done);
+  if (defer_word) wait_records("deferred forwards of word 14", INSTALL_BOUND);
   if (request_mask(`BBL_REQ_ODATA, pinned_lines[0], misses_since) != 16'hFFFF) begin
     error("load after the acquire did not ask for the whole line");
   end
@@ -908,7 +909,6 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
 
   // Follow word 14 to its owner, then read every line back
   if (defer_word) begin
-    wait_records("deferred forwards of word 14", INSTALL_BOUND);
     for (int index = 1; index < pinned; index++) begin
       check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
     end
