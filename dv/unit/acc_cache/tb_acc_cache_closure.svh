@@ -828,7 +828,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   fresh_start(OWNING_CONFIG);
   clear_evidence();
 
-  // Acquires before the lines are read
+  // Run the earlier acquires
   for (int index = 0; index < acquires; index++) fence(2'b11, 2'b11);
   drain("earlier acquires", INSTALL_BOUND);
 
