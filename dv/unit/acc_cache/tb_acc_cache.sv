@@ -492,6 +492,8 @@ module tb_acc_cache #(
   queued_t rsp_q            [32] [$];
   bit      hold_fwd         [32];
   bit      hold_rsp         [32];
+  bit      hold_grant_line  [longint];
+  queued_t held_grants      [$];
   longint  trace_line = -1;
   int      fwd_current = -1;
   int      rsp_current = -1;
@@ -527,6 +529,7 @@ module tb_acc_cache #(
         entry.flit = make_flit(type_code, src, AGENT, line, mask, req, txn, htxn, half[0], values,
                                send_poison);
         if (forward) fwd_q[src].push_back(entry);
+        else if (hold_grant_line.exists(line)) held_grants.push_back(entry);
         else rsp_q[src].push_back(entry);
       end
     end
@@ -563,6 +566,16 @@ module tb_acc_cache #(
     rsp_offer <= (rsp_current >= 0);
     if (fwd_current >= 0) fwd_offer_flit <= fwd_q[fwd_current][0].flit;
     if (rsp_current >= 0) rsp_offer_flit <= rsp_q[rsp_current][0].flit;
+  endfunction
+
+  // Send the held responses of every line, as if the home sent them now
+  function automatic void release_grants();
+    foreach (held_grants[index]) begin
+      int src = field(held_grants[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+      rsp_q[src].push_back(held_grants[index]);
+    end
+    held_grants.delete();
+    hold_grant_line.delete();
   endfunction
 
   function automatic bit queues_empty();
@@ -1581,35 +1594,36 @@ module tb_acc_cache #(
   endtask
 
   // Wait until every queued request has completed
-  task automatic drain(string what);
+  task automatic drain(string what, int limit = WAIT_LIMIT);
     int waited = 0;
-    while ((dp_program.size() > 0 || expected.size() > 0) && waited < WAIT_LIMIT) begin
+    while ((dp_program.size() > 0 || expected.size() > 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= WAIT_LIMIT) begin
+    if (dp_program.size() > 0 || expected.size() > 0) begin
       dump_state();
-      error($sformatf("%s: %0d requests never completed", what, expected.size() + dp_program.size()
-            ));
+      error($sformatf("%s: %0d requests not completed within %0d cycles", what,
+                      expected.size() + dp_program.size(), limit));
       dp_program.delete();
       expected.delete();
     end
   endtask
 
-  task automatic wait_records(string what);
+  task automatic wait_records(string what, int limit = WAIT_LIMIT);
     int waited = 0;
-    while (active_records() > 0 && waited < WAIT_LIMIT) begin
+    while (active_records() > 0 && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= WAIT_LIMIT) begin
+    if (active_records() > 0) begin
       for (int id = 0; id < RECORDS; id++) begin
         if (records[id].active) begin
           error($sformatf(
-                "%s: forward %0h on line %0h never answered (left %h/%h)",
+                "%s: forward %0h on line %0h not answered within %0d cycles (left %h/%h)",
                 what,
                 records[id].kind,
                 records[id].line,
+                limit,
                 records[id].x_left,
                 records[id].h_left
                 ));
@@ -1733,6 +1747,8 @@ module tb_acc_cache #(
     refuse_once.delete();
     pred_hold_line.delete();
     pred_held.delete();
+    hold_grant_line.delete();
+    held_grants.delete();
     latency_max = 6;
     salt = int'(random32());
     wait_cycles(2);
@@ -3094,6 +3110,17 @@ module tb_acc_cache #(
     test_nack_count_limit();
     test_partial_register_writes();
     test_deferred_behind_waiting();
+    test_pinned_lines_given_away(4, 1'b0);
+    test_pinned_lines_given_away(4, 1'b1);
+    test_pinned_lines_given_away(3, 1'b0);
+    test_pinned_lines_given_away(2, 1'b0);
+    test_pinned_lines_given_away(2, 1'b1);
+    test_pinned_lines_swept(3, 4, 1'b0);
+    test_pinned_lines_swept(7, 4, 1'b0);
+    test_pinned_lines_swept(3, 4, 1'b1);
+    test_pinned_lines_swept(3, 3, 1'b0);
+    test_pinned_lines_swept(3, 2, 1'b0);
+    test_pinned_lines_swept(3, 2, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
