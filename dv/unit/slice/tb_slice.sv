@@ -3391,6 +3391,81 @@ module tb_slice #(
     expect_maint = 1'b0;
   endtask
 
+  task automatic test_fatal_while_owner_waits();
+    line_t line;
+    int key;
+    int ue_before;
+    int errors_before;
+    $display("test: a line turns fatal while a ReqS waits for its owner's revoke");
+    expect_inject = 1'b1;
+    line = line_of(370, 15);
+    expect_read(4, `BBL_REQ_V, line, 16'hFFFF, "fill the line");
+    wait_quiet();
+
+    // Store a single flip in the entry with ACC12's ownership of word 0
+    arm_injection(`BBL_ARRAY_DIR, 1'b0, dir_bit(40), 0);
+    take_owner(12, line, 16'h0001, "ACC12 owns word 0 through a single directory flip");
+    wait_quiet();
+    check(!inject_armed, "single directory flip stored");
+
+    // Let the ReqS write the corrected entry back under the armed double flip
+    arm_injection(`BBL_ARRAY_DIR, 1'b1, dir_bit(50), 0);
+    hold_fwd[owner_for(12)] = 1'b1;
+    ue_before = dir_ue_seen;
+    key = issue(0, `BBL_REQ_S, line, 16'hFFFF);
+    repeat (200) @(posedge clk);
+    check(!inject_armed, "double directory flip stored while the ReqS waits");
+    check(requests[key].covered == 16'hFFFE, $sformatf(
+          "home answered the words it holds (%h) before the revoke", requests[key].covered));
+
+    // Release the owner's answer so that the completion meets the fatal entry
+    errors_before = failed;
+    hold_fwd[owner_for(12)] = 1'b0;
+    wait_done(key);
+    repeat (400) @(posedge clk);
+    check(dir_ue_seen == ue_before + 1, "fatal entry reported once");
+    check(failed == errors_before, "ReqS answered once per word after the line turned fatal");
+    wait_quiet();
+    expect_inject = 1'b0;
+  endtask
+
+  task automatic test_miss_in_retired_ways();
+    line_t line_a;
+    line_t line_b;
+    int key;
+    int done_before;
+    $display("test: a miss whose permitted ways are all retired is served once INVALIDATE returns one");
+    expect_inject = 1'b1;
+    expect_maint = 1'b1;
+    line_a = line_of(360, 14);
+    line_b = line_of(361, 14);
+    use_way(7);
+    arm_injection(`BBL_ARRAY_TAG, 1'b1, 3, 7);
+    expect_read(4, `BBL_REQ_V, line_a, 16'hFFFF, "fill way 7 through a double tag injection");
+    wait_quiet();
+    check(!inject_armed, "tag injection applied");
+
+    // Retire way 7, the one way the compute units may fill
+    ways_cpu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+    key = issue(5, `BBL_REQ_V, line_b, 16'hFFFF);
+    repeat (2000) @(posedge clk);
+    $display("  miss with way 7 retired: done %0d, TSB entries %0d", requests[key].done,
+             tsb_busy_count);
+
+    // Return the way and expect the waiting miss to be replayed into it
+    done_before = maint_done_seen;
+    start_walk(`BBL_MAINT_INVALIDATE, line_of(362, 14), line_of(362, 14));
+    wait_walk(done_before, "INVALIDATE returns the retired way");
+    wait_done(key);
+    check(requests[key].nacked == 16'h0 && !requests[key].got_err,
+          "miss served after its way is returned");
+    wait_quiet();
+    ways_cu = 16'hFFFF;
+    expect_inject = 1'b0;
+    expect_maint = 1'b0;
+  endtask
+
   // Main sequence
   initial begin
     int seed;
@@ -3449,6 +3524,8 @@ module tb_slice #(
     scrub_race(RACE_WB, "ReqWB");
     scrub_race(RACE_AMO, "ReqWTdata");
     test_scrub_queue_full();
+    if (ACC_EN != 0) test_fatal_while_owner_waits();
+    test_miss_in_retired_ways();
 
     if (PRED_EN == 0) check(wtfwd_seen.sum() == 0, "no FwdWTfwd in a build without owner prediction");
     $display("tb_slice: %0d cycles, %0d requests, %0d response flits from the slice, %0d forwards",
