@@ -810,10 +810,13 @@ owner. The victim's data, merged with the recalled words, is written to memory
 if the line was dirty or had owned words. When the fill and every victim
 answer are in, the request is carried out as a hit on a Valid line. A miss
 that finds no permitted way free of TSB entries waits in its entry and is
-replayed when an entry that holds a way in its set retires. Waiters hold no
-way, so the victim may be a line that has only waiters, and a woken waiter then
-misses. A miss keeps its victim until its entry retires, and waiters on the
-victim line are replayed then.
+replayed when an entry that holds a way in its set retires. A miss whose
+permitted ways are all retired or hold fatal lines also waits, and is replayed
+when an INVALIDATE walk over its set returns one of those ways to use. It does
+not take a way outside its class's mask. Waiters hold no way, so the victim may
+be a line that has only waiters, and a woken waiter then misses. A miss keeps
+its victim until its entry retires, and waiters on the victim line are replayed
+then.
 
 Lookups to one set are spaced five cycles apart in the pipeline, because a
 lookup is held in S0 while an older lookup to the same set is in S1 to S4.

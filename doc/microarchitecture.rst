@@ -435,6 +435,8 @@ port                     dir  meaning
                               (3), ``write_mask`` (16), ``rvk_class_cpu``
 ``s4_tsb_retire``        out  the op's entry (WAKE or DONE) retires
 ``s4_tsb_retire_idx``    out
+``s4_tsb_way_free``      out  a walk clears the op's way, which wakes a set
+                              waiter of ``s4_tsb_set``
 ``tsb_pay_rd_en``        out  S3 reads a TSB payload
 ``tsb_pay_rd_idx``       out
 ``tsb_pay_rd_data``      in   512 bits, S4
@@ -535,7 +537,11 @@ and the offer. Every retirement, of an owner or of a replayed waiter, marks
 up to three entries ready: the oldest waiter of either kind on its line, the
 oldest on its victim line, and the oldest set waiter of its set that is on
 neither line. Waking only set waiters when no line waiter exists stalls them,
-because a woken set waiter that hits and retires would then wake nobody. The
+because a woken set waiter that hits and retires would then wake nobody. A
+walk pass that clears a way (``s4_tsb_way_free``) retires no entry, so it
+marks the oldest set waiter of its set ready through the same set query. This
+wakes a miss whose permitted ways were all retired or fatal, which no
+retirement would ever wake. The
 victim-line wakeup is skipped while the victim line already has a ready
 entry, so a younger waiter never replays ahead of an older one. Ready entries
 are offered to ingress as WAKE operations, oldest first. An owner entry whose

@@ -44,6 +44,7 @@ module bbl_dir_pipe_sva #(
     input logic [WAY_W-1:0] victim_way,
     input logic [ WAYS-1:0] held_ways,
     input logic [ WAYS-1:0] allowed_ways,
+    input logic [ WAYS-1:0] broken_ways,
     input logic             init_busy,
     input logic             tsb_alloc,
     input logic             tsb_retire,
@@ -121,6 +122,13 @@ module bbl_dir_pipe_sva #(
   victim_allowed :
   assert property (@(posedge clk) disable iff (rst)
       (s1_valid && s1_miss && victim_found) |-> allowed_ways[victim_way]);
+
+  // A miss waits for its set only when every permitted way is held, retired
+  // or fatal
+  usable_way_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      (s1_valid && s1_miss && ((allowed_ways & ~held_ways & ~broken_ways) != '0)) |->
+      victim_found);
 
   // One entry action per operation
   alloc_or_retire :
@@ -243,6 +251,7 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .victim_way        (way_choice.victim_way),
     .held_ways         (tsb_held_ways),
     .allowed_ways      (way_choice.allowed_ways),
+    .broken_ways       (way_double | way_retired | way_fatal),
     .init_busy         (init_busy),
     .tsb_alloc         (s4_tsb_alloc),
     .tsb_retire        (s4_tsb_retire),

@@ -28,6 +28,8 @@ module bbl_tsb_sva #(
     input logic                                      wake_valid_reg,
     input logic [                        LINE_W-1:0] wake_line,
     input logic [          LINE_W-SET_LSB-SET_W-1:0] wake_victim_tag,
+    input logic                                      free_valid_reg,
+    input logic [                         SET_W-1:0] free_set_reg,
     input logic                                      retire_valid,
     input logic [                  `BBL_CLASS_W-1:0] retire_class,
     input logic [                       ENTRIES-1:0] has_victim_reg,
@@ -177,6 +179,21 @@ module bbl_tsb_sva #(
     if (rst) wake_pend_seen <= '0;
     else wake_pend_seen <= wake_pend_reg;
   end
+
+  // A way returned to use wakes a set waiter of its set, if there is one
+  logic [ENTRIES-1:0] free_set_waiters;
+
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      free_set_waiters[entry] = state_of(entry) == ST_WAIT_SET && !wake_pend_reg[entry] &&
+          line_reg[entry*LINE_W+SET_LSB+:SET_W] == free_set_reg;
+    end
+  end
+
+  free_way_wakes_set :
+  assert property (@(posedge clk) disable iff (rst) free_valid_reg && free_set_waiters != '0 |->
+      (wake_sel & free_set_waiters) != '0);
 
   wake_pend_waiting :
   assert property (@(posedge clk) disable iff (rst) (wake_pend_reg & ~waiting_state) == '0);
@@ -511,6 +528,8 @@ bind bbl_tsb bbl_tsb_sva #(
     .wake_valid_reg      (wake_valid_reg),
     .wake_line           (wake_line),
     .wake_victim_tag     (wake_victim_tag),
+    .free_valid_reg      (free_valid_reg),
+    .free_set_reg        (free_set_reg),
     .retire_valid        (retire_valid),
     .retire_class        (retire_class),
     .has_victim_reg      (has_victim_reg),

@@ -141,6 +141,7 @@ module bbl_tsb_formal #(
       .s4_tsb_operand_poison(2'd0),
       .s4_tsb_retire        (s4_tsb_retire),
       .s4_tsb_retire_idx    (s4_tsb_retire_idx),
+      .s4_tsb_way_free      (1'b0),
       .tsb_pay_rd_en        (1'b0),
       .tsb_pay_rd_idx       ('0),
       .tsb_pay_rd_data      (),

@@ -118,6 +118,7 @@ module bbl_dir_pipe #(
     output wire [                 1:0] s4_tsb_operand_poison,
     output wire                        s4_tsb_retire,
     output wire [  `BBL_TSB_IDX_W-1:0] s4_tsb_retire_idx,
+    output wire                        s4_tsb_way_free,
     output wire                        tsb_pay_rd_en,
     output wire [  `BBL_TSB_IDX_W-1:0] tsb_pay_rd_idx,
     input  wire [     `BBL_LINE_W-1:0] tsb_pay_rd_data,
@@ -950,6 +951,9 @@ module bbl_dir_pipe #(
   assign s4_tsb_retire = s4_act && (((s4_kind == OP_DONE) && !s4_amo_read_pass) || s4_internal ||
                                     ((s4_kind == OP_WAKE) && !s4_keep));
   assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];
+
+  // Wake a set waiter whenever a walk clears a way
+  assign s4_tsb_way_free = s4_act && s4_tag_drop_reg;
 
   // An atomic or scrub reading now holds its entry until its write pass
   // retires it

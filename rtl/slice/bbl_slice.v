@@ -449,6 +449,7 @@ module bbl_slice #(
   wire [                        1:0] tsb_operand_rd_poison;
   wire                               s4_tsb_retire;
   wire [         `BBL_TSB_IDX_W-1:0] s4_tsb_retire_idx;
+  wire                               s4_tsb_way_free;
   wire                               tsb_pay_rd_en;
   wire [         `BBL_TSB_IDX_W-1:0] tsb_pay_rd_idx;
   wire [            `BBL_LINE_W-1:0] tsb_pay_rd_data;
@@ -715,6 +716,7 @@ module bbl_slice #(
       .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),
+      .s4_tsb_way_free     (s4_tsb_way_free),
       .tsb_pay_rd_en       (tsb_pay_rd_en),
       .tsb_pay_rd_idx      (tsb_pay_rd_idx),
       .tsb_pay_rd_data     (tsb_pay_rd_data),
@@ -955,6 +957,7 @@ module bbl_slice #(
       .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),
+      .s4_tsb_way_free     (s4_tsb_way_free),
       .tsb_pay_rd_en       (tsb_pay_rd_en),
       .tsb_pay_rd_idx      (tsb_pay_rd_idx),
       .tsb_pay_rd_data     (tsb_pay_rd_data),

@@ -59,6 +59,9 @@ module bbl_tsb #(
     input wire                    s4_tsb_retire,
     input wire [       IDX_W-1:0] s4_tsb_retire_idx,
 
+    // Way cleared by a walk in S4, in the set of s4_tsb_set
+    input wire s4_tsb_way_free,
+
     // S4 entry of an atomic: taken at once, and its operand
     input wire                     s4_tsb_taken,
     input wire                     s4_tsb_operand_valid,
@@ -191,6 +194,10 @@ module bbl_tsb #(
   wire [           LINE_W-1:0] wake_line;
   wire [            TAG_W-1:0] wake_victim_tag;
 
+  // Way cleared last cycle, and its set
+  reg                          free_valid_reg;
+  reg  [            SET_W-1:0] free_set_reg;
+
   // Output registers
   reg                          wb_ready_reg;
   reg  [        WB_SLOT_W-1:0] wb_ready_slot_reg;
@@ -219,6 +226,7 @@ module bbl_tsb #(
   wire [          ENTRIES-1:0] on_wake_line;
   wire [          ENTRIES-1:0] on_wake_victim;
   wire [          ENTRIES-1:0] on_wake_set;
+  wire [          ENTRIES-1:0] on_free_set;
   wire [          ENTRIES-1:0] wake_line_member;
   wire [          ENTRIES-1:0] wake_victim_member;
   wire [          ENTRIES-1:0] wake_set_member;
@@ -301,9 +309,10 @@ module bbl_tsb #(
       assign wake_line_member[entry] = wake_valid_reg && is_wake_free[entry] && on_wake_line[entry];
       assign wake_victim_member[entry] = wake_valid_reg && is_wake_free[entry] &&
           on_wake_victim[entry];
-      assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] &&
-          is_wake_free[entry] && on_wake_set[entry] && !on_wake_line[entry] &&
-          !on_wake_victim[entry];
+      assign on_free_set[entry] = (line[SET_LSB+:SET_W] == free_set_reg);
+      assign wake_set_member[entry] = is_wait_set[entry] && is_wake_free[entry] &&
+          ((wake_valid_reg && on_wake_set[entry] && !on_wake_line[entry] &&
+            !on_wake_victim[entry]) || (free_valid_reg && on_free_set[entry]));
 
       // Candidate for the write-back port
       assign wb_cand[entry] = wb_pend_reg[entry] && count_zero[entry];
@@ -391,6 +400,10 @@ module bbl_tsb #(
   // been woken, so that waiter replays first and keeps line order. Every
   // retirement wakes a set waiter, because a woken set waiter that then hits
   // must pass the wakeup on.
+  //
+  // A way that a walk clears frees no entry, so it wakes the oldest set
+  // waiter of its set on its own. A miss whose permitted ways are all retired
+  // or fatal would otherwise wait forever.
   //
   // The picks are registered in wake_pend_reg and turn ready a cycle later,
   // which keeps the wake age queries and the offer query in separate cycles.
@@ -785,6 +798,7 @@ module bbl_tsb #(
       wb_pend_reg <= {ENTRIES{1'b0}};
       busy_reg <= {(IDX_W + 1) {1'b0}};
       wake_valid_reg <= 1'b0;
+      free_valid_reg <= 1'b0;
       wake_pend_reg <= {ENTRIES{1'b0}};
       wb_ready_reg <= 1'b0;
       retire_valid_reg <= 1'b0;
@@ -797,6 +811,7 @@ module bbl_tsb #(
       wb_pend_reg <= wb_pend_next;
       busy_reg <= busy_next;
       wake_valid_reg <= s4_tsb_retire;
+      free_valid_reg <= s4_tsb_way_free;
       wake_pend_reg <= wake_sel;
       wb_ready_reg <= |wb_cand;
       retire_valid_reg <= s4_tsb_retire;
@@ -825,6 +840,9 @@ module bbl_tsb #(
     end
     if (|wb_cand) begin
       wb_ready_slot_reg <= wb_slot_pick;
+    end
+    if (s4_tsb_way_free) begin
+      free_set_reg <= s4_tsb_set;
     end
   end
 

@@ -83,6 +83,7 @@ module tb_tsb;
   logic [1:0] tsb_operand_rd_poison;
   logic s4_tsb_retire;
   logic [IDX_W-1:0] s4_tsb_retire_idx;
+  logic s4_tsb_way_free;
   logic tsb_pay_rd_en;
   logic [IDX_W-1:0] tsb_pay_rd_idx;
   logic [`BBL_LINE_W-1:0] tsb_pay_rd_data;
@@ -171,6 +172,7 @@ module tb_tsb;
       .s4_tsb_operand_poison(s4_tsb_operand_poison),
       .s4_tsb_retire        (s4_tsb_retire),
       .s4_tsb_retire_idx    (s4_tsb_retire_idx),
+      .s4_tsb_way_free      (s4_tsb_way_free),
       .tsb_pay_rd_en        (tsb_pay_rd_en),
       .tsb_pay_rd_idx       (tsb_pay_rd_idx),
       .tsb_pay_rd_data      (tsb_pay_rd_data),
@@ -311,6 +313,8 @@ module tb_tsb;
   int mw_set;
   longint mw_victim;
   bit mw_has_victim;
+  bit mf_valid;
+  int mf_set;
   bit m_wb_ready;
   int m_wb_ready_slot;
   bit m_retire_valid;
@@ -373,6 +377,8 @@ module tb_tsb;
   bit knob_random_reqs;
   bit hold_rsp;
   bit hold_fill;
+  bit free_req;
+  int free_req_set;
   longint lines[$];
 
   // Bookkeeping
@@ -639,6 +645,8 @@ module tb_tsb;
     end
     m_next_seq = 0;
     mw_valid = 1'b0;
+    mf_valid = 1'b0;
+    free_req = 1'b0;
     m_wb_ready = 1'b0;
     m_retire_valid = 1'b0;
     m_wbd_valid = 1'b0;
@@ -811,7 +819,16 @@ module tb_tsb;
     s4_tsb_retire_idx = '0;
     s4_tsb_waiter = 1'b0;
     s4_tsb_set_waiter = 1'b0;
-    if (op == null) return;
+    s4_tsb_way_free = 1'b0;
+
+    // Return a way of the requested set to use in a cycle without an op
+    if (op == null) begin
+      if (free_req) begin
+        s4_tsb_way_free = 1'b1;
+        s4_tsb_set = free_req_set[SET_W-1:0];
+      end
+      return;
+    end
     if (op.kind == K_AMO) op.tsb = op.partner.tsb;
     if (op.act == ACT_RETIRE) begin
       s4_tsb_retire = 1'b1;
@@ -1108,6 +1125,14 @@ module tb_tsb;
       wake_set = oldest_set_waiter(mw_set, mw_line, mw_has_victim, mw_victim);
     end
 
+    // A returned way shares the set query with the retirement
+    if (mf_valid) begin
+      int free_pick;
+      free_pick = oldest_set_waiter(mf_set, -1, 1'b0, -1);
+      if (free_pick >= 0 && (wake_set < 0 || m_seq[free_pick] < m_seq[wake_set]))
+        wake_set = free_pick;
+    end
+
     // Operand snapshot, taken before this edge's allocation writes
     opd_check_idx   = int'(tsb_operand_rd_idx);
     opd_check_valid = tsb_operand_rd_en && m_operand_valid[opd_check_idx];
@@ -1242,6 +1267,9 @@ module tb_tsb;
     end
     mw_valid = 1'b0;
     m_retire_valid = 1'b0;
+    mf_valid = s4_tsb_way_free;
+    mf_set = free_req_set;
+    if (s4_tsb_way_free) free_req = 1'b0;
     if (op4 != null && op4.kind == K_REQ) entries_reserved--;
     if (op4 != null && op4.act == ACT_RETIRE && m_set[op4.tsb] == last_retire_set) paired_retires++;
     last_retire_set = (op4 != null && op4.act == ACT_RETIRE) ? m_set[op4.tsb] : -1;
@@ -1538,6 +1566,39 @@ module tb_tsb;
     finish_test("set_waiter_woken_by_free_way");
   endtask
 
+  // Return a way to use while every way of the set is held. The oldest set
+  // waiter replays and waits again, and the younger one stays asleep.
+  task automatic test_way_free();
+    longint line_a;
+    longint line_b;
+    longint line_c;
+    start_test("set_waiter_woken_by_returned_way", seed + 9);
+    line_a = line_in(21, 1);
+    line_b = line_in(21, 2);
+    line_c = line_in(21, 3);
+    lines.push_back(line_a);
+    knob_ways = 1;
+    knob_count = 1;
+    knob_own_pct = 0;
+    hold_fill = 1'b1;
+    issue(line_a);
+    wait_until_busy(1, 50);
+    issue(line_b);
+    issue(line_c);
+    wait_until_busy(3, 80);
+    run_cycles(20);
+    if (wake_order.size() != 0) fail("set waiter woken while its way is held");
+    free_req_set = set_of(line_a);
+    free_req = 1'b1;
+    run_cycles(40);
+    if (free_req) fail("returned way never driven");
+    if (wake_order.size() != 1 || wake_addr[0] != line_b)
+      fail($sformatf("%0d set waiters woken by the returned way", wake_order.size()));
+    hold_fill = 1'b0;
+    drain(3000);
+    finish_test("set_waiter_woken_by_returned_way");
+  endtask
+
   // Retire two owners of one set in consecutive cycles. The second wake
   // stage runs while the first one's set waiter is not yet ready, and must
   // wake the next set waiter.
@@ -1787,6 +1848,8 @@ module tb_tsb;
     test_line_waiters();
     watchdog_mark = now;
     test_set_waiter();
+    watchdog_mark = now;
+    test_way_free();
     watchdog_mark = now;
     test_rsp_and_fill();
     watchdog_mark = now;
