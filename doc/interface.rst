@@ -1163,9 +1163,11 @@ When a directory entry is uncorrectable, the line's tag is still known but
 its sharers and owners are not. The line stays in its way, marked fatal, and
 is never chosen as a victim. Every later request to it is answered with its
 usual response type, with every word poisoned where the response carries
-data, and writes to it are dropped. The sharers and owners are not
-recalled, because no entry names them. When a tag is uncorrectable, the line
-in that way is unknown. The way is retired: it never hits and is never
+data, and writes to it are dropped. A request that the home was already
+answering when its line turned fatal is answered the same way, but only for the
+words it is still owed. The sharers and owners are not recalled, because no
+entry names them. When a tag is uncorrectable, the line in that way is
+unknown. The way is retired: it never hits and is never
 chosen as a victim, and a request for the line it held misses and takes the
 copy in memory. In both cases the words of the line are lost, and the FATAL
 cause tells software so. An INVALIDATE walk that visits the set drops a

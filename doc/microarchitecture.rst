@@ -433,10 +433,12 @@ port                     dir  meaning
                               ``has_victim``, ``victim_addr`` (34),
                               ``victim_way`` (4), ``way`` (4), ``wb_slot``
                               (3), ``write_mask`` (16), ``rvk_class_cpu``
+``s4_tsb_done_rsp``      out  the DONE of this owner will answer the request
 ``s4_tsb_retire``        out  the op's entry (WAKE or DONE) retires
 ``s4_tsb_retire_idx``    out
 ``s4_tsb_way_free``      out  a walk clears the op's way, which wakes a set
                               waiter of ``s4_tsb_set``
+``tsb_done_rsp``         in   ``done_rsp`` of every entry, read in S2 by a DONE
 ``tsb_pay_rd_en``        out  S3 reads a TSB payload
 ``tsb_pay_rd_idx``       out
 ``tsb_pay_rd_data``      in   512 bits, S4
@@ -609,6 +611,7 @@ age matrix              496 pair bits   flops          queried in every cycle
 write mask              32 x 16         flops          read by the fill in the
                                                        cycle its index arrives
 write-back slot         32 x 3          flops          read for ``wb_ready``
+``done_rsp``            32 x 1          flops          read by the pipe in S2
 offered fields          32 x 149        register file  read only for the offer
                                                        and the entry read port
 retired fields          32 x 62         register file  line, victim tag and class,
@@ -990,6 +993,15 @@ because its valid bit is clear. A hit on a fatal line is answered with the
 usual response type for the request's mask, with the data taken from the line
 data and every word poisoned (``rsp_poison_all``). Writes are dropped, a ReqWB
 gets FwdWBAck, and no forward is sent. Each error is therefore logged once.
+
+A DONE that meets a fatal line cannot tell from the directory which words its
+first pass and the former owners have already sent. The first pass of a
+request that waits therefore stores ``done_rsp`` in its entry, set when the
+completion is to answer the request. That is the case for a write, an atomic,
+and a ReqO or ReqOdata that waits only for FwdInv acks. It is clear for a ReqS,
+whose home words went out with the first pass, and for a ReqO or ReqOdata
+whose words a CPU cluster answers, because a CPU cluster owns the whole line.
+A fatal DONE answers the whole mask, poisoned, only when ``done_rsp`` is set.
 
 Slice reset
 -----------

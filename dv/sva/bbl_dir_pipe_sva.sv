@@ -61,7 +61,12 @@ module bbl_dir_pipe_sva #(
     input logic             s1_error,
     input logic             s2_error,
     input logic             tag_event,
-    input logic             dir_event
+    input logic             dir_event,
+    input logic             s3_entry_done_rsp,
+    input logic             s4_done,
+    input logic             s4_hit,
+    input logic [     15:0] s4_op_mask,
+    input logic [`BBL_MSG_W-1:0] rsp_type
 );
 
   // Hold the checks off until the first reset
@@ -129,6 +134,22 @@ module bbl_dir_pipe_sva #(
   assert property (@(posedge clk) disable iff (rst)
       (s1_valid && s1_miss && ((allowed_ways & ~held_ways & ~broken_ways) != '0)) |->
       victim_found);
+
+  // A completion on a hit answers exactly when its first pass left the answer
+  // to it, and then answers every word of an ownership request. This holds on
+  // a fatal line too, where the directory no longer tells which words went.
+  logic s4_entry_done_rsp;
+
+  always_ff @(posedge clk) s4_entry_done_rsp <= s3_entry_done_rsp;
+
+  done_answers_as_recorded :
+  assert property (@(posedge clk) disable iff (rst)
+      (s4_done && s4_hit) |-> (rsp_valid == s4_entry_done_rsp));
+
+  done_answers_whole :
+  assert property (@(posedge clk) disable iff (rst)
+      (s4_done && s4_hit && rsp_valid &&
+       ((rsp_type == `BBL_RSP_O) || (rsp_type == `BBL_RSP_ODATA))) |-> (rsp_mask == s4_op_mask));
 
   // One entry action per operation
   alloc_or_retire :
@@ -268,5 +289,10 @@ bind bbl_dir_pipe bbl_dir_pipe_sva #(
     .s1_error          (s1_valid_reg && (fix_valid || tag_retire)),
     .s2_error          (s2_dir_live && (dir_rd_single || dir_rd_double)),
     .tag_event         (tag_ce_pulse || tag_ue_pulse),
-    .dir_event         (dir_ce_pulse || dir_ue_pulse)
+    .dir_event         (dir_ce_pulse || dir_ue_pulse),
+    .s3_entry_done_rsp (s3_done_rsp_reg),
+    .s4_done           (s4_act && (s4_kind == OP_DONE)),
+    .s4_hit            (s4_hit_reg),
+    .s4_op_mask        (s4_op_reg[O_MASK+:`BBL_MASK_W]),
+    .rsp_type          (s4_rsp_type)
 );

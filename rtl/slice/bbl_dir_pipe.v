@@ -86,6 +86,7 @@ module bbl_dir_pipe #(
     input  wire                        tsb_match_owner,
     input  wire [  `BBL_TSB_IDX_W-1:0] tsb_match_idx,
     input  wire [  `BBL_TSB_IDX_W-1:0] tsb_free_idx,
+    input  wire [`BBL_TSB_ENTRIES-1:0] tsb_done_rsp,
 
     // TSB update in S4
     output wire                        s4_tsb_alloc,
@@ -112,6 +113,7 @@ module bbl_dir_pipe #(
     output wire [       WB_SLOT_W-1:0] s4_tsb_wb_slot,
     output wire [     `BBL_MASK_W-1:0] s4_tsb_write_mask,
     output wire                        s4_tsb_rvk_class_cpu,
+    output wire                        s4_tsb_done_rsp,
     output wire                        s4_tsb_taken,
     output wire                        s4_tsb_operand_valid,
     output wire [   2*`BBL_WORD_W-1:0] s4_tsb_operand,
@@ -668,6 +670,13 @@ module bbl_dir_pipe #(
     s3_dir_reg             <= dir_rd_word;
   end
 
+  // Read the completion flag of a DONE's entry
+  reg s3_done_rsp_reg;
+
+  always @(posedge clk) begin
+    s3_done_rsp_reg <= (s2_kind == OP_DONE) && tsb_done_rsp[s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]];
+  end
+
   assign dir_err_way = s3_way_reg;
 
   // S3: protocol decision and payload reads
@@ -709,6 +718,7 @@ module bbl_dir_pipe #(
   wire                    p_scrub_write;
   wire                    p_tag_drop;
   wire                    p_copy_victim;
+  wire                    p_done_rsp;
   wire                    p_rsp_poison_all;
   wire                    s3_maint;
 
@@ -735,6 +745,7 @@ module bbl_dir_pipe #(
       .tsb_match      (s3_tsb_match_reg),
       .tsb_match_owner(s3_tsb_match_owner_reg),
       .tsb_match_idx  (s3_tsb_match_idx_reg),
+      .entry_done_rsp (s3_done_rsp_reg),
       .class_map      (class_map),
       .maint          (s3_maint),
       .maint_flush    (s3_op_reg[O_AMO+:`BBL_MAINT_OP_W] == `BBL_MAINT_FLUSH),
@@ -753,6 +764,7 @@ module bbl_dir_pipe #(
       .touch          (p_touch),
       .tag_drop       (p_tag_drop),
       .copy_victim    (p_copy_victim),
+      .done_rsp       (p_done_rsp),
       .dir_we         (p_dir_we),
       .dir_new        (p_dir_new),
       .data_en        (p_data_en),
@@ -810,6 +822,7 @@ module bbl_dir_pipe #(
   reg  [     COUNT_W-1:0] s4_count_reg;
   reg  [ `BBL_MASK_W-1:0] s4_write_mask_reg;
   reg                     s4_rvk_cpu_reg;
+  reg                     s4_done_rsp_reg;
   reg                     s4_install_reg;
   reg                     s4_touch_reg;
   reg                     s4_dir_we_reg;
@@ -851,6 +864,7 @@ module bbl_dir_pipe #(
     s4_count_reg          <= p_count;
     s4_write_mask_reg     <= p_write_mask;
     s4_rvk_cpu_reg        <= p_rvk_cpu;
+    s4_done_rsp_reg       <= p_done_rsp;
     s4_install_reg        <= p_install;
     s4_touch_reg          <= p_touch;
     s4_dir_we_reg         <= p_dir_we;
@@ -948,6 +962,7 @@ module bbl_dir_pipe #(
   assign s4_tsb_wb_slot = wb_alloc_idx;
   assign s4_tsb_write_mask = s4_write_mask_reg;
   assign s4_tsb_rvk_class_cpu = s4_rvk_cpu_reg;
+  assign s4_tsb_done_rsp = s4_done_rsp_reg;
   assign s4_tsb_retire = s4_act && (((s4_kind == OP_DONE) && !s4_amo_read_pass) || s4_internal ||
                                     ((s4_kind == OP_WAKE) && !s4_keep));
   assign s4_tsb_retire_idx = s4_op_reg[O_TSB+:`BBL_TSB_IDX_W];

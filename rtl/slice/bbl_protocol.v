@@ -22,6 +22,7 @@ module bbl_protocol #(
     input wire                      tsb_match,
     input wire                      tsb_match_owner,
     input wire [`BBL_TSB_IDX_W-1:0] tsb_match_idx,
+    input wire                      entry_done_rsp,
     input wire [ 2*`BBL_AGENTS-1:0] class_map,
 
     // Maintenance pass: the way chosen in S1 and what it holds
@@ -44,6 +45,7 @@ module bbl_protocol #(
     output reg                   touch,
     output reg                   tag_drop,
     output reg                   copy_victim,
+    output reg                   done_rsp,
 
     // Directory and data array
     output reg                   dir_we,
@@ -221,6 +223,7 @@ module bbl_protocol #(
     touch = 1'b0;
     tag_drop = 1'b0;
     copy_victim = 1'b0;
+    done_rsp = 1'b0;
     dir_we = 1'b0;
     data_en = 1'b0;
     data_we = 1'b0;
@@ -323,25 +326,24 @@ module bbl_protocol #(
       end
     end else if (line_fatal) begin
       // A fatal line answers with its usual type and poisoned words, and
-      // drops writes. No entry names its sharers or owners.
+      // drops writes. No entry names its sharers or owners. A completion
+      // answers only if its first pass left the whole answer to it, because
+      // the home's words or the owners' words may already be on their way.
       rsp_from_array = 1'b0;
       rsp_poison_all = 1'b1;
+      rsp_valid      = first_pass || entry_done_rsp;
       if (req_v) begin
-        rsp_valid = 1'b1;
-        rsp_type  = `BBL_RSP_V;
+        rsp_type = `BBL_RSP_V;
       end else if (req_s) begin
-        rsp_valid = 1'b1;
-        rsp_type  = `BBL_RSP_S;
+        rsp_type = `BBL_RSP_S;
       end else if (write_through) begin
-        rsp_valid = 1'b1;
-        rsp_type  = `BBL_RSP_WT;
+        rsp_type = `BBL_RSP_WT;
       end else if (atomic) begin
-        rsp_valid = 1'b1;
-        rsp_type  = `BBL_RSP_WTDATA;
+        rsp_type = `BBL_RSP_WTDATA;
       end else if (req_own) begin
-        rsp_valid = 1'b1;
-        rsp_type  = req_o ? `BBL_RSP_O : `BBL_RSP_ODATA;
+        rsp_type = req_o ? `BBL_RSP_O : `BBL_RSP_ODATA;
       end else begin
+        rsp_valid = 1'b0;
         fwd_valid = first_pass;
         fwd_kind  = FWD_SINGLE;
         fwd_type  = `BBL_FWD_WB_ACK;
@@ -410,8 +412,10 @@ module bbl_protocol #(
       if (need_wait) begin
         // Wait for acks and revoke data. A ReqS gets the home's words at once.
         // An atomic takes revoked words into the payload as its old value.
+        // The entry records whether the completion will answer the request.
         alloc_owner = 1'b1;
         write_mask  = write_through ? op_mask : {`BBL_MASK_W{1'b0}};
+        done_rsp    = req_own ? ((op_mask & ~others) != {`BBL_MASK_W{1'b0}}) : !req_s;
         if ((op_type == `BBL_REQ_S) && ((op_mask & ~line_owned) != {`BBL_MASK_W{1'b0}})) begin
           rsp_valid = 1'b1;
           rsp_type  = `BBL_RSP_S;

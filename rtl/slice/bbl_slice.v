@@ -415,6 +415,7 @@ module bbl_slice #(
   wire                               tsb_match_owner;
   wire [         `BBL_TSB_IDX_W-1:0] tsb_match_idx;
   wire [         `BBL_TSB_IDX_W-1:0] tsb_free_idx;
+  wire [       `BBL_TSB_ENTRIES-1:0] tsb_done_rsp;
   wire                               s4_tsb_alloc;
   wire [         `BBL_TSB_IDX_W-1:0] s4_tsb_idx;
   wire                               s4_tsb_waiter;
@@ -439,6 +440,7 @@ module bbl_slice #(
   wire [              WB_SLOT_W-1:0] s4_tsb_wb_slot;
   wire [            `BBL_MASK_W-1:0] s4_tsb_write_mask;
   wire                               s4_tsb_rvk_class_cpu;
+  wire                               s4_tsb_done_rsp;
   wire                               s4_tsb_taken;
   wire                               s4_tsb_operand_valid;
   wire [          2*`BBL_WORD_W-1:0] s4_tsb_operand;
@@ -689,6 +691,7 @@ module bbl_slice #(
       .tsb_match_owner     (tsb_match_owner),
       .tsb_match_idx       (tsb_match_idx),
       .tsb_free_idx        (tsb_free_idx),
+      .tsb_done_rsp        (tsb_done_rsp),
       .s4_tsb_alloc        (s4_tsb_alloc),
       .s4_tsb_idx          (s4_tsb_idx),
       .s4_tsb_waiter       (s4_tsb_waiter),
@@ -713,6 +716,7 @@ module bbl_slice #(
       .s4_tsb_wb_slot      (s4_tsb_wb_slot),
       .s4_tsb_write_mask   (s4_tsb_write_mask),
       .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_done_rsp     (s4_tsb_done_rsp),
       .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),
@@ -930,6 +934,7 @@ module bbl_slice #(
       .tsb_match_owner     (tsb_match_owner),
       .tsb_match_idx       (tsb_match_idx),
       .tsb_free_idx        (tsb_free_idx),
+      .tsb_done_rsp        (tsb_done_rsp),
       .s4_tsb_alloc        (s4_tsb_alloc),
       .s4_tsb_idx          (s4_tsb_idx),
       .s4_tsb_waiter       (s4_tsb_waiter),
@@ -954,6 +959,7 @@ module bbl_slice #(
       .s4_tsb_wb_slot      (s4_tsb_wb_slot),
       .s4_tsb_write_mask   (s4_tsb_write_mask),
       .s4_tsb_rvk_class_cpu(s4_tsb_rvk_class_cpu),
+      .s4_tsb_done_rsp     (s4_tsb_done_rsp),
       .s4_tsb_copy_victim  (s4_tsb_copy_victim),
       .s4_tsb_retire       (s4_tsb_retire),
       .s4_tsb_retire_idx   (s4_tsb_retire_idx),

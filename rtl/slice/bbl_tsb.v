@@ -55,12 +55,16 @@ module bbl_tsb #(
     input wire [   WB_SLOT_W-1:0] s4_tsb_wb_slot,
     input wire [ `BBL_MASK_W-1:0] s4_tsb_write_mask,
     input wire                    s4_tsb_rvk_class_cpu,
+    input wire                    s4_tsb_done_rsp,
     input wire                    s4_tsb_copy_victim,
     input wire                    s4_tsb_retire,
     input wire [       IDX_W-1:0] s4_tsb_retire_idx,
 
     // Way cleared by a walk in S4, in the set of s4_tsb_set
     input wire s4_tsb_way_free,
+
+    // Completion flag of every entry
+    output wire [ENTRIES-1:0] tsb_done_rsp,
 
     // S4 entry of an atomic: taken at once, and its operand
     input wire                     s4_tsb_taken,
@@ -186,6 +190,7 @@ module bbl_tsb #(
   reg  [          ENTRIES-1:0] has_victim_reg;
   reg  [ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [   ENTRIES*MASK_W-1:0] write_mask_reg;
+  reg  [          ENTRIES-1:0] done_rsp_reg;
 
   // Wake stage, the entry retired last cycle, and the entries it picked
   reg                          wake_valid_reg;
@@ -883,6 +888,7 @@ module bbl_tsb #(
           has_victim_reg[entry] <= s4_tsb_has_victim;
           wb_slot_reg[entry*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
           write_mask_reg[entry*MASK_W+:MASK_W] <= s4_tsb_write_mask;
+          done_rsp_reg[entry] <= s4_tsb_done_rsp;
         end
       end
     end
@@ -892,5 +898,6 @@ module bbl_tsb #(
   assign wb_ready_slot = wb_ready_slot_reg;
   assign retire_valid = retire_valid_reg;
   assign busy_count = busy_reg;
+  assign tsb_done_rsp = done_rsp_reg;
 
 endmodule
