@@ -55,9 +55,16 @@ module bbl_tsb #(
     input wire [   WB_SLOT_W-1:0] s4_tsb_wb_slot,
     input wire [ `BBL_MASK_W-1:0] s4_tsb_write_mask,
     input wire                    s4_tsb_rvk_class_cpu,
+    input wire                    s4_tsb_done_rsp,
     input wire                    s4_tsb_copy_victim,
     input wire                    s4_tsb_retire,
     input wire [       IDX_W-1:0] s4_tsb_retire_idx,
+
+    // Way cleared by a walk in S4, in the set of s4_tsb_set
+    input wire s4_tsb_way_free,
+
+    // Completion flag of every entry
+    output wire [ENTRIES-1:0] tsb_done_rsp,
 
     // S4 entry of an atomic: taken at once, and its operand
     input wire                     s4_tsb_taken,
@@ -183,6 +190,7 @@ module bbl_tsb #(
   reg  [          ENTRIES-1:0] has_victim_reg;
   reg  [ENTRIES*WB_SLOT_W-1:0] wb_slot_reg;
   reg  [   ENTRIES*MASK_W-1:0] write_mask_reg;
+  reg  [          ENTRIES-1:0] done_rsp_reg;
 
   // Wake stage, the entry retired last cycle, and the entries it picked
   reg                          wake_valid_reg;
@@ -190,6 +198,10 @@ module bbl_tsb #(
   reg  [          ENTRIES-1:0] wake_pend_reg;
   wire [           LINE_W-1:0] wake_line;
   wire [            TAG_W-1:0] wake_victim_tag;
+
+  // Way cleared last cycle, and its set
+  reg                          free_valid_reg;
+  reg  [            SET_W-1:0] free_set_reg;
 
   // Output registers
   reg                          wb_ready_reg;
@@ -219,6 +231,7 @@ module bbl_tsb #(
   wire [          ENTRIES-1:0] on_wake_line;
   wire [          ENTRIES-1:0] on_wake_victim;
   wire [          ENTRIES-1:0] on_wake_set;
+  wire [          ENTRIES-1:0] on_free_set;
   wire [          ENTRIES-1:0] wake_line_member;
   wire [          ENTRIES-1:0] wake_victim_member;
   wire [          ENTRIES-1:0] wake_set_member;
@@ -301,9 +314,10 @@ module bbl_tsb #(
       assign wake_line_member[entry] = wake_valid_reg && is_wake_free[entry] && on_wake_line[entry];
       assign wake_victim_member[entry] = wake_valid_reg && is_wake_free[entry] &&
           on_wake_victim[entry];
-      assign wake_set_member[entry] = wake_valid_reg && is_wait_set[entry] &&
-          is_wake_free[entry] && on_wake_set[entry] && !on_wake_line[entry] &&
-          !on_wake_victim[entry];
+      assign on_free_set[entry] = (line[SET_LSB+:SET_W] == free_set_reg);
+      assign wake_set_member[entry] = is_wait_set[entry] && is_wake_free[entry] &&
+          ((wake_valid_reg && on_wake_set[entry] && !on_wake_line[entry] &&
+            !on_wake_victim[entry]) || (free_valid_reg && on_free_set[entry]));
 
       // Candidate for the write-back port
       assign wb_cand[entry] = wb_pend_reg[entry] && count_zero[entry];
@@ -391,6 +405,10 @@ module bbl_tsb #(
   // been woken, so that waiter replays first and keeps line order. Every
   // retirement wakes a set waiter, because a woken set waiter that then hits
   // must pass the wakeup on.
+  //
+  // A way that a walk clears frees no entry, so it wakes the oldest set
+  // waiter of its set on its own. A miss whose permitted ways are all retired
+  // or fatal would otherwise wait forever.
   //
   // The picks are registered in wake_pend_reg and turn ready a cycle later,
   // which keeps the wake age queries and the offer query in separate cycles.
@@ -785,6 +803,7 @@ module bbl_tsb #(
       wb_pend_reg <= {ENTRIES{1'b0}};
       busy_reg <= {(IDX_W + 1) {1'b0}};
       wake_valid_reg <= 1'b0;
+      free_valid_reg <= 1'b0;
       wake_pend_reg <= {ENTRIES{1'b0}};
       wb_ready_reg <= 1'b0;
       retire_valid_reg <= 1'b0;
@@ -797,6 +816,7 @@ module bbl_tsb #(
       wb_pend_reg <= wb_pend_next;
       busy_reg <= busy_next;
       wake_valid_reg <= s4_tsb_retire;
+      free_valid_reg <= s4_tsb_way_free;
       wake_pend_reg <= wake_sel;
       wb_ready_reg <= |wb_cand;
       retire_valid_reg <= s4_tsb_retire;
@@ -825,6 +845,9 @@ module bbl_tsb #(
     end
     if (|wb_cand) begin
       wb_ready_slot_reg <= wb_slot_pick;
+    end
+    if (s4_tsb_way_free) begin
+      free_set_reg <= s4_tsb_set;
     end
   end
 
@@ -865,6 +888,7 @@ module bbl_tsb #(
           has_victim_reg[entry] <= s4_tsb_has_victim;
           wb_slot_reg[entry*WB_SLOT_W+:WB_SLOT_W] <= s4_tsb_wb_slot;
           write_mask_reg[entry*MASK_W+:MASK_W] <= s4_tsb_write_mask;
+          done_rsp_reg[entry] <= s4_tsb_done_rsp;
         end
       end
     end
@@ -874,5 +898,6 @@ module bbl_tsb #(
   assign wb_ready_slot = wb_ready_slot_reg;
   assign retire_valid = retire_valid_reg;
   assign busy_count = busy_reg;
+  assign tsb_done_rsp = done_rsp_reg;
 
 endmodule
