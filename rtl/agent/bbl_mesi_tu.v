@@ -161,7 +161,8 @@ module bbl_mesi_tu (
   assign fwd_hold_next = quiesce_reg && (fwd_hold_reg || mshr_empty);
 
   // Wait two cycles of hold before the ack, because a forward can still land
-  // in the two cycles after the level falls
+  // in the two cycles after the level falls. The ack also takes quiesce_req
+  // itself, so that it falls in the same cycle as s_l2req_ready rises.
   always @(posedge clk) begin
     if (rst) begin
       quiesce_reg      <= 1'b0;
@@ -174,7 +175,7 @@ module bbl_mesi_tu (
       fwd_hold_reg     <= fwd_hold_next;
       fwd_drain_reg    <= {fwd_hold_next && fwd_drain_reg[0], fwd_hold_next && fwd_hold_reg};
       fwd_rx_ready_reg <= !fwd_hold_next;
-      quiesce_ack_reg  <= quiesce_reg && fwd_drain_reg[1] && mshr_idle && fwd_idle;
+      quiesce_ack_reg  <= quiesce_req && quiesce_reg && fwd_drain_reg[1] && mshr_idle && fwd_idle;
     end
   end
 
