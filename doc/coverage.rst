@@ -137,13 +137,16 @@ file and line                  point           reachable   case
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
-``bbl_mesi_tu_fwd.v:528``      ``if``          no          An owner forward that the L2 answers without data,
-                                                           whose words the unit then returns poisoned. The
-                                                           home sends an owner forward only for words that
-                                                           the unit owns, and these are in M in the L2 or in
-                                                           a write-back entry, which answers from its copy.
-                                                           Only a ReqWB answered with RspErr breaks this, and
-                                                           a correct NoC never causes one. The earlier whole
+``bbl_mesi_tu_fwd.v:617``      ``if``          yes         An owner forward that the L2 answers without data
+                                                           while no write-back entry holds its line, whose
+                                                           words the unit then returns poisoned. The home
+                                                           sends an owner forward only for words that the
+                                                           unit owns, and an L2 that gave them up with PutM
+                                                           left them in a write-back entry, which the unit
+                                                           searches. The arm needs a ReqWB answered with
+                                                           RspErr, which a correct NoC never causes, or a
+                                                           PutM that has not reached the head of the request
+                                                           stage when the answer is built. The earlier whole
                                                            run counted the arm on the RTL before the
                                                            translation unit's L2 stages.
 =============================  ==============  ==========  ====================================================

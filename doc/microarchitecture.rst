@@ -1268,6 +1268,31 @@ and waits in a two-entry answer stage until the answer builder is free. When
 the stage is empty and the builder is free, the answer goes straight into the
 builder in the cycle it is taken, as a discarded answer always does.
 
+The L2 can give a line up with PutM while an owner forward for the line is on
+its way to the L2, either replayed or decoded while no entry held the line.
+The L2 then answers the forward without data. Such forwards, and FwdReqV from
+the home, are marked at the decode. A marked answer without data waits at the
+head of the answer stage while the MSHR is searched for its line through the
+decode's lookup port, which holds the decode for that cycle. An entry that
+still owns the words is read like the copy for a forward in the write-back
+window, and an owner forward answered from it gives up the entry's words. The
+search is repeated while the PutM of the line waits at the head of the request
+stage with an entry free. When no entry is found, an owner forward is answered
+with every word poisoned and a FwdReqV with RspNack. A replayed forward never
+meets a write-back entry at the decode, because the PutM of its line waits in
+the request stage until the replaying entry is free.
+
+A PutM entry keeps its copy until such an answer has been built, even when
+FwdWBAck or RspErr closes the window first. The forward unit counts the
+marked forwards that it hands toward the L2 and the marked answers that it
+builds, and a PutM entry records the first count plus one when it is
+allocated. The entry is not handed back to the L2 until the second count
+reaches that mark or every marked forward has been answered. The extra one
+covers a forward decoded in the cycle of the allocation, which missed the
+entry too. At most seven marked forwards wait between the decode and the
+builder (one in the dispatch stage, four at the L2 and two in the answer
+stage), so four-bit counts are enough.
+
 Storage that is read by index is kept in 32x46 register files behind
 ``bbl_ram_1r1w``. Fields that are compared or updated in every cycle stay in
 flops.
@@ -1280,7 +1305,7 @@ line buffer             8 x 512         register file  read by entry, for the L2
                                         32x46)         write-back window
 deferred forward        8 x 35          register file  read by the replaying
                                         (one 32x46)    entry
-entry fields            8 x 74          flops          compared with every
+entry fields            8 x 79          flops          compared with every
                                                        request and forward, or
                                                        updated by the sink
 request stage           2 x 564         flops          the request flit carries
@@ -1292,15 +1317,15 @@ response sink           1 x 289         flops          one flit, written into
 L2 response register    1 x 565         flops          held while
                                                        ``m_l2rsp_ready`` is low
 forward queue           4 x 71          flops          ``BBL_FWD_CREDITS``
-dispatch stage          1 x 80          flops          one forward
-answer queue            4 x 70          flops          forwards at the L2
-answer stage            2 x 599         flops          answers taken while the
+dispatch stage          1 x 81          flops          one forward
+answer queue            4 x 71          flops          forwards at the L2
+answer stage            2 x 600         flops          answers taken while the
                                                        builder is busy
 answer builder line     1 x 528         flops          the flits of one answer
 ======================  ==============  =============  ==========================
 
 The entry fields are the state, the kind, the line, the words received, their
-poison and three flags. The line buffer has one read and one write port. The
+poison, three flags and the hold mark of a PutM entry with its flag. The line buffer has one read and one write port. The
 response sink writes every data flit in the cycle after it arrives and has the
 write port first, so a PutM request, whose line is written as its entry is
 allocated, waits in the cycle after a response flit. The read port serves the
@@ -1338,7 +1363,7 @@ forwards as the link can carry at once before the first answer. In the unit
 test (seeds 1 and 3) the queue held at most three entries and never held a
 forward back, before the ``l2_port_rate`` case was added, which fills it on
 purpose. Both queues stay in flops, because as register files each would
-take two 32x46 macros, more area than its 284 or 280 flops.
+take two 32x46 macros, more area than its 284 flops.
 
 The unit test builds the register files from their models, whose output is
 random in a cycle after no read, so a read used a cycle late fails the test.

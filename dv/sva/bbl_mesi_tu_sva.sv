@@ -7,6 +7,7 @@ module bbl_mesi_tu_sva #(
     parameter int IDX_W = 3,
     parameter int REQ_CREDIT_W = 4,
     parameter int RSP_CREDIT_W = 3,
+    parameter int CLAIM_W = 4,
     parameter int DEFER_W = `BBL_MSG_W + `BBL_MASK_W + `BBL_AGENT_W + `BBL_TXN_W + `BBL_TSB_IDX_W
 ) (
     input logic                                clk,
@@ -60,7 +61,13 @@ module bbl_mesi_tu_sva #(
     input logic                                lookup_deferred,
     input logic                                fwd_freed,
     input logic [              `BBL_MSG_W-1:0] head_type,
-    input logic                                answers_pending
+    input logic                                answers_pending,
+    input logic                                ans_take,
+    input logic [              `BBL_MSG_W-1:0] ans_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] ans_addr,
+    input logic                                ans_has_data,
+    input logic [                 CLAIM_W-1:0] claim_issued,
+    input logic [                 CLAIM_W-1:0] claim_settled
 );
 
   // Hold the checks off until the first reset
@@ -241,6 +248,33 @@ module bbl_mesi_tu_sva #(
       copy_rd_idx
   ) == ST_WBACK));
 
+  // An owner forward that the L2 answers without data while its line is in a
+  // write-back entry takes its words from the copy, never poisoned
+  logic ans_owner;
+  logic ans_window;
+
+  assign ans_owner = (ans_type == `BBL_FWD_REQ_S) || (ans_type == `BBL_FWD_REQ_O) ||
+      (ans_type == `BBL_FWD_REQ_ODATA) || (ans_type == `BBL_FWD_RVK_O);
+
+  always_comb begin
+    ans_window = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (((state_of(entry) == ST_WB) || (state_of(entry) == ST_WBACK)) &&
+          (addr_of(entry) == ans_addr)) begin
+        ans_window = 1'b1;
+      end
+    end
+  end
+
+  window_answer_from_copy :
+  assert property (@(posedge clk) disable iff (rst) ans_take && ans_owner && !ans_has_data &&
+      ans_window |-> copy_rd_en);
+
+  // The marks of the write-back entries assume at most seven marked forwards
+  // between the decode and the answer
+  claim_bound :
+  assert property (@(posedge clk) disable iff (rst) CLAIM_W'(claim_issued - claim_settled) <= 7);
+
   wb_ack_finds_window :
   assert property (@(posedge clk) disable iff (rst) fwd_freed && (head_type == `BBL_FWD_WB_ACK)
       |-> act_wb_ack);
@@ -311,7 +345,8 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .ENTRIES     (ENTRIES),
     .IDX_W       (IDX_W),
     .REQ_CREDIT_W(REQ_CREDIT_W),
-    .RSP_CREDIT_W(RSP_CREDIT_W)
+    .RSP_CREDIT_W(RSP_CREDIT_W),
+    .CLAIM_W     (CLAIM_W)
 ) u_sva (
     .clk            (clk),
     .rst_in         (rst),
@@ -364,5 +399,11 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .lookup_deferred(lookup_deferred),
     .fwd_freed      (fwd_freed),
     .head_type      (u_fwd.head_type),
-    .answers_pending(u_fwd.ans_m_valid)
+    .answers_pending(u_fwd.ans_m_valid),
+    .ans_take       (u_fwd.take_ans),
+    .ans_type       (u_fwd.ans_type),
+    .ans_addr       (u_fwd.ans_addr),
+    .ans_has_data   (u_fwd.ans_has_data),
+    .claim_issued   (claim_issued),
+    .claim_settled  (claim_settled)
 );

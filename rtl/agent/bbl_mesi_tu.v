@@ -70,6 +70,10 @@ module bbl_mesi_tu (
 
   localparam ENTRIES = 8;
   localparam IDX_W = 3;
+
+  // Up to seven marked forwards wait in the dispatch stage, at the L2 and in
+  // the answer stage, so the claim counts need four bits
+  localparam CLAIM_W = 4;
   localparam ADDR_W = `BBL_LINE_ADDR_W;
   localparam MASK_W = `BBL_MASK_W;
   localparam REQ_CREDIT_W = $clog2(`BBL_REQ_POOL_CREDITS + 1);
@@ -123,6 +127,7 @@ module bbl_mesi_tu (
   wire                        lookup_owned;
   wire                        lookup_busy;
   wire                        lookup_deferred;
+  wire                        lookup_putm;
   wire                        act_set_inv;
   wire                        act_defer;
   wire                        act_wb_ack;
@@ -143,10 +148,13 @@ module bbl_mesi_tu (
   wire                        replay_take;
   wire                        copy_rd_en;
   wire [           IDX_W-1:0] copy_rd_idx;
+  wire                        copy_disown;
   wire [     `BBL_LINE_W-1:0] copy_data;
   wire [          MASK_W-1:0] copy_poison;
   wire                        copy_held;
   wire [           IDX_W-1:0] copy_held_idx;
+  wire [         CLAIM_W-1:0] claim_issued;
+  wire [         CLAIM_W-1:0] claim_settled;
   wire                        mshr_empty;
   wire                        mshr_idle;
   wire                        fwd_idle;
@@ -278,7 +286,8 @@ module bbl_mesi_tu (
 
   bbl_mesi_tu_mshr #(
       .ENTRIES(ENTRIES),
-      .IDX_W  (IDX_W)
+      .IDX_W  (IDX_W),
+      .CLAIM_W(CLAIM_W)
   ) u_mshr (
       .clk            (clk),
       .rst            (rst),
@@ -312,6 +321,7 @@ module bbl_mesi_tu (
       .lookup_owned   (lookup_owned),
       .lookup_busy    (lookup_busy),
       .lookup_deferred(lookup_deferred),
+      .lookup_putm    (lookup_putm),
       .act_set_inv    (act_set_inv),
       .act_defer      (act_defer),
       .act_wb_ack     (act_wb_ack),
@@ -333,10 +343,13 @@ module bbl_mesi_tu (
       .replay_take    (replay_take),
       .copy_rd_en     (copy_rd_en),
       .copy_rd_idx    (copy_rd_idx),
+      .copy_disown    (copy_disown),
       .copy_data      (copy_data),
       .copy_poison    (copy_poison),
       .copy_held      (copy_held),
       .copy_held_idx  (copy_held_idx),
+      .claim_issued   (claim_issued),
+      .claim_settled  (claim_settled),
       .state_flat     (state_flat),
       .addr_flat      (addr_flat),
       .empty          (mshr_empty),
@@ -344,8 +357,9 @@ module bbl_mesi_tu (
   );
 
   bbl_mesi_tu_fwd #(
-      .IDX_W(IDX_W),
-      .DEPTH(`BBL_FWD_CREDITS)
+      .IDX_W  (IDX_W),
+      .DEPTH  (`BBL_FWD_CREDITS),
+      .CLAIM_W(CLAIM_W)
   ) u_fwd (
       .clk             (clk),
       .rst             (rst),
@@ -363,6 +377,7 @@ module bbl_mesi_tu (
       .lookup_owned    (lookup_owned),
       .lookup_busy     (lookup_busy),
       .lookup_deferred (lookup_deferred),
+      .lookup_putm     (lookup_putm),
       .act_set_inv     (act_set_inv),
       .act_defer       (act_defer),
       .act_wb_ack      (act_wb_ack),
@@ -383,10 +398,13 @@ module bbl_mesi_tu (
       .replay_take     (replay_take),
       .copy_rd_en      (copy_rd_en),
       .copy_rd_idx     (copy_rd_idx),
+      .copy_disown     (copy_disown),
       .copy_data       (copy_data),
       .copy_poison     (copy_poison),
       .copy_held       (copy_held),
       .copy_held_idx   (copy_held_idx),
+      .claim_issued    (claim_issued),
+      .claim_settled   (claim_settled),
       .m_l2fwd_valid   (m_l2fwd_valid),
       .m_l2fwd_ready   (m_l2fwd_ready),
       .m_l2fwd_type    (m_l2fwd_type),

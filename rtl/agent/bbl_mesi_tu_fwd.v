@@ -5,7 +5,8 @@
 module bbl_mesi_tu_fwd #(
     parameter IDX_W   = 3,
     parameter DEPTH   = `BBL_FWD_CREDITS,
-    parameter ANSWERS = 4
+    parameter ANSWERS = 4,
+    parameter CLAIM_W = 4
 ) (
     input wire                    clk,
     input wire                    rst,
@@ -28,6 +29,7 @@ module bbl_mesi_tu_fwd #(
     input  wire                        lookup_owned,
     input  wire                        lookup_busy,
     input  wire                        lookup_deferred,
+    input  wire                        lookup_putm,
 
     output wire                      act_set_inv,
     output wire                      act_defer,
@@ -51,11 +53,13 @@ module bbl_mesi_tu_fwd #(
 
     output wire                   copy_rd_en,
     output wire [      IDX_W-1:0] copy_rd_idx,
+    output wire                   copy_disown,
     input  wire [`BBL_LINE_W-1:0] copy_data,
     input  wire [`BBL_MASK_W-1:0] copy_poison,
     output wire                   copy_held,
     output wire [      IDX_W-1:0] copy_held_idx,
-
+    output wire [    CLAIM_W-1:0] claim_issued,
+    output wire [    CLAIM_W-1:0] claim_settled,
 
     output wire                        m_l2fwd_valid,
     input  wire                        m_l2fwd_ready,
@@ -89,7 +93,7 @@ module bbl_mesi_tu_fwd #(
   localparam HTXN_W = `BBL_TSB_IDX_W;
   localparam HALF_WORDS = `BBL_HALF_WORDS;
   localparam HALF_W = `BBL_HALF_W;
-  localparam ANS_W = 1 + MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W;
+  localparam ANS_W = 2 + MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W;
   localparam TAKEN_W = ANS_W + `BBL_LINE_W + MASK_W + 1;
   localparam HEAD_W = MSG_W + ADDR_W + MASK_W + AGENT_W + TXN_W + HTXN_W + 2;
   localparam COUNT_W = $clog2(DEPTH + 1);
@@ -128,6 +132,7 @@ module bbl_mesi_tu_fwd #(
   wire [      TXN_W-1:0] cand_txn;
   wire [     HTXN_W-1:0] cand_htxn;
   wire                   cand_half;
+  wire                   cand_claim;
 
   // Decode results
   reg                    dec_stall;
@@ -153,6 +158,7 @@ module bbl_mesi_tu_fwd #(
   reg                    stage_ack_reg;
   reg                    stage_nack_reg;
   reg                    stage_copy_reg;
+  reg                    stage_claim_reg;
   reg  [            1:0] stage_l2_type_reg;
   reg  [      IDX_W-1:0] stage_idx_reg;
   reg  [      MSG_W-1:0] stage_type_reg;
@@ -182,6 +188,11 @@ module bbl_mesi_tu_fwd #(
   wire                   ans_use;
   wire                   ans_empty;
   wire                   ans_discard;
+  wire                   ans_waiting;
+  wire                   ans_claim;
+  wire                   ans_find;
+  wire                   ans_copy;
+  wire                   ans_retry;
   wire [      MSG_W-1:0] ans_type;
   wire [     ADDR_W-1:0] ans_addr;
   wire [     MASK_W-1:0] ans_mask;
@@ -191,6 +202,15 @@ module bbl_mesi_tu_fwd #(
   wire [`BBL_LINE_W-1:0] ans_data;
   wire [     MASK_W-1:0] ans_poison;
   wire                   ans_has_data;
+
+  // Write-back copy search for an answer without data
+  reg                    look_reg;
+  wire                   look_next;
+  reg                    found_valid_reg;
+  reg                    found_reg;
+  reg  [      IDX_W-1:0] found_idx_reg;
+  reg  [    CLAIM_W-1:0] claim_issued_reg;
+  reg  [    CLAIM_W-1:0] claim_settled_reg;
 
   // Response builder
   reg  [            3:0] pend_reg;
@@ -274,7 +294,15 @@ module bbl_mesi_tu_fwd #(
   assign cand_txn = from_replay ? replay_txn : head_txn;
   assign cand_htxn = from_replay ? replay_htxn : head_htxn;
   assign cand_half = !from_replay && head_half;
-  assign lookup_addr = cand_addr;
+
+  // Mark the forwards that the L2 may answer without data after a PutM of
+  // their line, so that they can be answered from the write-back copy
+  assign cand_claim = (cand_type == `BBL_FWD_REQ_S) || (cand_type == `BBL_FWD_REQ_O) ||
+      (cand_type == `BBL_FWD_REQ_ODATA) || (cand_type == `BBL_FWD_RVK_O) ||
+      ((cand_type == `BBL_FWD_REQ_V) && !from_replay && head_from_home);
+
+  // Lend the lookup to the copy search, which holds the decode for that cycle
+  assign lookup_addr = look_reg ? ans_addr : cand_addr;
 
   // Decide the action
   always @* begin
@@ -361,7 +389,7 @@ module bbl_mesi_tu_fwd #(
     end
   end
 
-  assign dec_fire = cand_valid && !dec_stall && (!dec_need_stage || stage_free);
+  assign dec_fire = cand_valid && !dec_stall && (!dec_need_stage || stage_free) && !look_reg;
   assign fifo_m_ready = dec_fire && !from_replay;
   assign fwd_freed = fifo_m_valid && fifo_m_ready;
   assign replay_take = dec_fire && from_replay;
@@ -418,6 +446,7 @@ module bbl_mesi_tu_fwd #(
       stage_ack_reg     <= dec_ack;
       stage_nack_reg    <= dec_nack;
       stage_copy_reg    <= dec_copy;
+      stage_claim_reg   <= dec_l2 && cand_claim;
       stage_l2_type_reg <= dec_l2_type;
       stage_idx_reg     <= lookup_idx;
       stage_type_reg    <= cand_type;
@@ -436,6 +465,7 @@ module bbl_mesi_tu_fwd #(
   // Answer queue
   assign ans_s_data = {
     stage_ack_reg,
+    stage_claim_reg,
     stage_type_reg,
     stage_addr_reg,
     stage_mask_reg,
@@ -481,18 +511,76 @@ module bbl_mesi_tu_fwd #(
       .empty  (ans_empty)
   );
 
-  assign {ans_discard, ans_type, ans_addr, ans_mask, ans_req, ans_txn, ans_htxn, ans_data,
-          ans_poison, ans_has_data} = taken_head;
+  assign {ans_discard, ans_claim, ans_type, ans_addr, ans_mask, ans_req, ans_txn, ans_htxn,
+          ans_data, ans_poison, ans_has_data} = taken_head;
+
+  // An answer without data to a marked forward waits at the head of the
+  // answer stage while the MSHR is searched for a write-back entry of its
+  // line. The L2 gave the line up with a PutM, and the copy holds its words.
+  assign ans_find = ans_claim && !ans_has_data;
+  assign ans_copy = found_valid_reg && found_reg;
+
+  // Search again while the PutM of the line waits at the head of the request
+  // stage, because the L2 may answer in the cycle after it took the PutM
+  assign ans_retry = found_valid_reg && !found_reg && lookup_putm;
+  assign look_next = ans_valid && ans_find && build_free && !look_reg &&
+      (!found_valid_reg || ans_retry);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      look_reg        <= 1'b0;
+      found_valid_reg <= 1'b0;
+    end else begin
+      look_reg <= look_next;
+      if (look_reg) begin
+        found_valid_reg <= 1'b1;
+      end else if (take_ans || ans_retry) begin
+        found_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Take only an entry that still owns the words. The MSHR keeps such an
+  // entry until the marked forwards before its PutM have been answered.
+  always @(posedge clk) begin
+    if (look_reg) begin
+      found_reg     <= lookup_hit && lookup_owned;
+      found_idx_reg <= lookup_idx;
+    end
+  end
 
   // The answer to a FwdInv that only drops a Shared copy carries nothing, and
   // the ack has already gone, so it is dropped here
-  assign ans_use = ans_discard || build_free;
-  assign take_ans = ans_valid && !ans_discard && build_free;
-  assign take_stage = build_free && !take_ans && stage_valid_reg && !stage_l2_reg &&
+  assign ans_waiting = ans_valid && !ans_discard;
+  assign ans_use = ans_discard || (build_free && (!ans_find || (found_valid_reg && !ans_retry)));
+  assign take_ans = ans_waiting && build_free && (!ans_find || (found_valid_reg && !ans_retry));
+  assign take_stage = build_free && !ans_waiting && stage_valid_reg && !stage_l2_reg &&
       stage_direct_reg;
   assign build_load = take_ans || take_stage;
-  assign copy_rd_en = take_stage && stage_copy_reg;
-  assign copy_rd_idx = stage_idx_reg;
+
+  // A found answer is at the head and the builder is free, so it loads in
+  // this cycle. The read is decoded from flops to keep it off the L2 inputs.
+  assign copy_rd_en = (take_stage && stage_copy_reg) || (ans_copy && build_free);
+  assign copy_rd_idx = found_valid_reg ? found_idx_reg : stage_idx_reg;
+  assign copy_disown = ans_copy && (ans_type != `BBL_FWD_REQ_V);
+
+  // Count the marked forwards handed toward the L2 and those answered
+  always @(posedge clk) begin
+    if (rst) begin
+      claim_issued_reg  <= {CLAIM_W{1'b0}};
+      claim_settled_reg <= {CLAIM_W{1'b0}};
+    end else begin
+      if (dec_fire && dec_l2 && cand_claim) begin
+        claim_issued_reg <= claim_issued_reg + 1'b1;
+      end
+      if (take_ans && ans_claim) begin
+        claim_settled_reg <= claim_settled_reg + 1'b1;
+      end
+    end
+  end
+
+  assign claim_issued = claim_issued_reg;
+  assign claim_settled = claim_settled_reg;
 
   // Keep the copied entry in its window until the copy is read
   assign copy_held = stage_valid_reg && stage_copy_reg;
@@ -518,14 +606,15 @@ module bbl_mesi_tu_fwd #(
       load_req_valid = 1'b1;
     end else if (load_type == `BBL_FWD_REQ_V) begin
       load_req_valid = 1'b1;
-      if (!take_ans || ans_has_data) begin
+      if (!take_ans || ans_has_data || ans_copy) begin
         load_req_type = `BBL_RSP_V;
         load_req_data = 1'b1;
       end
     end else begin
-      // An owner forward that finds no M copy is a protocol error. Its words
-      // are answered poisoned so that the home still retires it.
-      if (take_ans && !ans_has_data) begin
+      // An owner forward that finds neither an M copy nor a write-back copy
+      // is a protocol error. Its words are answered poisoned so that the home
+      // still retires it.
+      if (take_ans && !ans_has_data && !ans_copy) begin
         load_poison = MASK_FULL;
       end
       case (load_type)

@@ -4,7 +4,8 @@
 
 module bbl_mesi_tu_mshr #(
     parameter ENTRIES = 8,
-    parameter IDX_W   = 3
+    parameter IDX_W   = 3,
+    parameter CLAIM_W = 4
 ) (
     input wire                    clk,
     input wire                    rst,
@@ -46,6 +47,7 @@ module bbl_mesi_tu_mshr #(
     output wire                        lookup_owned,
     output wire                        lookup_busy,
     output wire                        lookup_deferred,
+    output wire                        lookup_putm,
 
     input wire                      act_set_inv,
     input wire                      act_defer,
@@ -70,10 +72,13 @@ module bbl_mesi_tu_mshr #(
 
     input  wire                   copy_rd_en,
     input  wire [      IDX_W-1:0] copy_rd_idx,
+    input  wire                   copy_disown,
     output wire [`BBL_LINE_W-1:0] copy_data,
     output wire [`BBL_MASK_W-1:0] copy_poison,
     input  wire                   copy_held,
     input  wire [      IDX_W-1:0] copy_held_idx,
+    input  wire [    CLAIM_W-1:0] claim_issued,
+    input  wire [    CLAIM_W-1:0] claim_settled,
 
     output wire [               ENTRIES*3-1:0] state_flat,
     output wire [ENTRIES*`BBL_LINE_ADDR_W-1:0] addr_flat,
@@ -157,6 +162,7 @@ module bbl_mesi_tu_mshr #(
   reg  [        MASK_W-1:0] out_poison_reg;
   reg                       out_inv_reg;
   reg  [        MASK_W-1:0] copy_poison_reg;
+  reg                       lookup_putm_reg;
 
   // Per-entry views
   wire [       ENTRIES-1:0] live;
@@ -345,6 +351,8 @@ module bbl_mesi_tu_mshr #(
       reg                inv_reg;
       reg                owned_reg;
       reg                def_valid_reg;
+      reg                claim_wait_reg;
+      reg  [CLAIM_W-1:0] claim_mark_reg;
 
       wire               alloc_here;
       wire               sink_here;
@@ -360,8 +368,8 @@ module bbl_mesi_tu_mshr #(
       assign free[entry] = (state_reg == ST_FREE);
       assign req_match[entry] = live[entry] && (addr_reg == req_addr);
       assign lookup_match[entry] = live[entry] && (addr_reg == lookup_addr);
-      assign hand_ready[entry] = ((state_reg == ST_DONE) || (state_reg == ST_WBACK)) &&
-          !(copy_held && (copy_held_idx == entry));
+      assign hand_ready[entry] = ((state_reg == ST_DONE) || ((state_reg == ST_WBACK) &&
+          !claim_wait_reg)) && !(copy_held && (copy_held_idx == entry));
       assign replay_ready[entry] = (state_reg == ST_REPLAY);
 
       assign state_flat[entry*STATE_W+:STATE_W] = state_reg;
@@ -423,7 +431,8 @@ module bbl_mesi_tu_mshr #(
             if (act_set_inv && act_here) begin
               inv_reg <= 1'b1;
             end
-            if (act_disown && act_here) begin
+            if ((act_disown && act_here) || (copy_rd_en && copy_disown &&
+                                               (copy_rd_idx == entry))) begin
               owned_reg <= 1'b0;
             end
             if (act_defer && act_here) begin
@@ -440,6 +449,27 @@ module bbl_mesi_tu_mshr #(
         if (alloc_here) begin
           kind_reg <= req_is_putm ? KIND_PUTM : (req_type == L2_GETM) ? KIND_GETM : KIND_GETS;
           addr_reg <= req_addr;
+        end
+      end
+
+      // Keep a write-back entry from the L2 until every marked forward that
+      // was decoded before its PutM has been answered. Such a forward found no
+      // entry of its line, so the L2 may answer it without data, and then only
+      // this copy has the words. A forward decoded in the cycle of the
+      // allocation counts as earlier, because it missed the entry too.
+      always @(posedge clk) begin
+        if (rst) begin
+          claim_wait_reg <= 1'b0;
+        end else if (alloc_here) begin
+          claim_wait_reg <= req_is_putm;
+        end else if ((claim_settled == claim_mark_reg) || (claim_settled == claim_issued)) begin
+          claim_wait_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (alloc_here) begin
+          claim_mark_reg <= claim_issued + 1'b1;
         end
       end
     end
@@ -460,6 +490,16 @@ module bbl_mesi_tu_mshr #(
   assign lookup_busy = lookup_hit && ((lookup_state == ST_HAND) ||
       (lookup_state == ST_REPLAY) || (lookup_state == ST_WBACK));
   assign lookup_deferred = lookup_hit && def_valid_flat[lookup_sel];
+
+  // Register whether the looked-up line is a PutM at the head of the request
+  // stage that has an entry to take. Such a PutM opens its window without
+  // waiting for any forward, so a copy search may wait for it.
+  always @(posedge clk) begin
+    lookup_putm_reg <= req_valid && req_is_putm && !req_hit && any_free &&
+        (req_addr == lookup_addr);
+  end
+
+  assign lookup_putm = lookup_putm_reg;
 
   // Offer deferred forwards
   assign replay_valid = |replay_ready;
