@@ -137,6 +137,7 @@ module tb_mesi_home
   int       ops_done;
   int       poison_seen          [   32];
   int       requests_of          [LINES] [32];
+  message_t last_writeback       [LINES];
 
   function automatic void clear();
     for (int line = 0; line < LINES; line++) begin
@@ -448,6 +449,7 @@ module tb_mesi_home
       fail($sformatf("request type %h", request.kind));
     end
     requests_of[request.line][request.kind & 31]++;
+    if (request.kind == `BBL_REQ_WB) last_writeback[request.line] = request;
     requests.push_back(request);
   endfunction
 
@@ -492,6 +494,9 @@ module tb_mesi_home
       if (assembling.dst != int'(home_node(assembling.line))) begin
         fail($sformatf("home message to node %0d for line %0d", assembling.dst, assembling.line));
       end
+      if (assembling.kind == `BBL_RSP_RVK_O) begin
+        held_take(assembling.line, assembling.mask, assembling.data, assembling.poison);
+      end
       home_inbox.push_back(assembling);
     end else begin
       peer_message(assembling);
@@ -515,6 +520,10 @@ module tb_mesi_home
       if (message.line != wanted.line) fail("peer answer for the wrong line");
       if (message.kind == `BBL_RSP_NACK) nacks_seen++;
       if (message.kind == `BBL_RSP_V) reads_seen++;
+      if (wanted.kind == EXPECT_RSP_ODATA && message.kind == `BBL_RSP_ODATA) begin
+        held_take(message.line, message.mask, message.data, message.poison);
+      end
+      if (wanted.kind == EXPECT_RSP_O) held_lose(message.line, wanted.mask);
       case (wanted.kind)
         EXPECT_RSP_O:
         if (message.kind != `BBL_RSP_O) fail($sformatf("RspO expected, got %h", message.kind));
@@ -746,6 +755,7 @@ module tb_mesi_home
             owner[line][word] = HOME;
           end
         end
+        held_take(line, dut_words, request.data, request.poison);
         fwd_queue.push_back(packet(
                             `BBL_FWD_WB_ACK,
                             home_node(
@@ -790,7 +800,7 @@ module tb_mesi_home
     for (int word = 0; word < WORDS; word++) begin
       if (mask[word]) begin
         owner[line][word] = HOME;
-        value_write(line, word, rnd());
+        outside_write(line, word, rnd());
       end
     end
     ops_done++;
@@ -903,7 +913,7 @@ module tb_mesi_home
     int line = rnd_below(LINES);
     int word = rnd_below(WORDS);
     if ((owner[line][word] == ACC_A || owner[line][word] == ACC_B) && !pending[line][word]) begin
-      value_write(line, word, rnd());
+      outside_write(line, word, rnd());
     end
   endfunction
 

@@ -311,6 +311,26 @@ module tb_mesi_tu;
     repeat (4) tick();
   endtask
 
+  // Compare the words kept outside the unit with the value model
+  function automatic void check_held(int line);
+    logic [15:0] outside = ~u_home.owned_by(line, DUT_AGENT) & held_known[line];
+    logic [15:0] wrong = '0;
+    int first = -1;
+    for (int word = 0; word < WORDS; word++) begin
+      if (outside[word] && (held_poison[line][word] !== poison_truth[line][word] ||
+                            (!poison_truth[line][word] && held[line][word] !== truth[line][word]))) begin
+        wrong[word] = 1'b1;
+        if (first < 0) first = word;
+      end
+    end
+    if (wrong != 0) begin
+      fail($sformatf(
+           "line %0d words %h kept wrong outside the unit: word %0d is %h poison %b, model %h poison %b",
+           line, wrong, first, held[line][first], held_poison[line][first], truth[line][first],
+           poison_truth[line][first]));
+    end
+  endfunction
+
   // Compare the L2 and the home with the value model
   task automatic check_coherence();
     for (int line = 0; line < LINES; line++) begin
@@ -326,6 +346,7 @@ module tb_mesi_tu;
         u_l2.check_owned(line, "final shared");
         if (!u_home.dut_sharer[line]) fail($sformatf("L2 shares line %0d unknown to home", line));
       end
+      check_held(line);
     end
   endtask
 
@@ -494,7 +515,7 @@ module tb_mesi_tu;
     home_do(CMD_ACC_OWN, ACC_A, 2, 16'h000F, 1);
     home_do(CMD_ACC_OWN, ACC_B, 2, 16'h0F00, 1);
     for (int word = 0; word < WORDS; word++) begin
-      if (word < 4 || (word >= 8 && word < 12)) value_write(2, word, rnd());
+      if (word < 4 || (word >= 8 && word < 12)) outside_write(2, word, rnd());
     end
     u_home.auto_service = 0;
     u_l2.post(ACT_LOAD, 2);

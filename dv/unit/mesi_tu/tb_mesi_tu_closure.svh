@@ -36,6 +36,7 @@ task automatic case_writeback_error();
 
   // The words were lost with the write-back; the home model takes them back
   for (int word = 0; word < WORDS; word++) u_home.owner[line][word] = HOME;
+  held_lose(line, FULL);
   l2_do(ACT_LOAD, 1);
   expect_true(u_l2.is_shared(1), "a load after the reset did not complete");
 endtask

@@ -111,6 +111,13 @@ package tb_mesi_tu_pkg;
   // Words whose value was lost to an uncorrectable error, until written again
   logic [15:0] poison_truth[LINES];
 
+  // Value of each word where it is kept outside the unit: in the home's copy
+  // or in the copy of the peer that owns it. A word given away with RspO
+  // carries no value, so it is not known until its new owner writes it.
+  logic [31:0] held[LINES][WORDS];
+  logic [15:0] held_poison[LINES];
+  logic [15:0] held_known[LINES];
+
   function automatic void value_reset();
     for (int line = 0; line < LINES; line++) begin
       for (int word = 0; word < WORDS; word++) begin
@@ -119,17 +126,44 @@ package tb_mesi_tu_pkg;
         history[line][word].push_back('{at: cycle, value: truth[line][word]});
       end
       poison_truth[line] = '0;
+      for (int word = 0; word < WORDS; word++) held[line][word] = truth[line][word];
+      held_poison[line] = '0;
+      held_known[line]  = FULL;
     end
   endfunction
 
   function automatic void poison_set(int line, logic [15:0] mask);
     poison_truth[line] |= mask;
+    held_poison[line]  |= mask;
   endfunction
 
   function automatic void value_write(int line, int word, logic [31:0] value);
     truth[line][word] = value;
     history[line][word].push_back('{at: cycle, value: value});
     poison_truth[line][word] = 1'b0;
+  endfunction
+
+  // Record a write by the home or by a peer that owns the word
+  function automatic void outside_write(int line, int word, logic [31:0] value);
+    value_write(line, word, value);
+    held[line][word] = value;
+    held_poison[line][word] = 1'b0;
+    held_known[line][word] = 1'b1;
+  endfunction
+
+  // Record words that the unit gave up with their data
+  function automatic void held_take(int line, logic [15:0] mask, line_t data, logic [15:0] poison);
+    for (int word = 0; word < WORDS; word++) begin
+      if (mask[word]) begin
+        held[line][word] = word_of(data, word);
+        held_poison[line][word] = poison[word];
+        held_known[line][word] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void held_lose(int line, logic [15:0] mask);
+    held_known[line] &= ~mask;
   endfunction
 
   function automatic line_t truth_line(int line);
