@@ -78,6 +78,11 @@ module tb_mesi_l2
   int              ready_percent = 100;
   int              answer_delay = 3;
   bit              hold_answers = 0;
+  bit              hold_forwards = 0;
+
+  // An L2 that has sent PutM no longer holds the line in M. With this control
+  // cleared it answers a forward in that window without data, as it may.
+  bit              putm_keeps_data = 1;
 
   // Processor operation run in the cycle that the line's answer or forward is
   // taken, as an L2 does that sends its next request for the line at once
@@ -96,6 +101,10 @@ module tb_mesi_l2
   longint          request_takes       [    $];
   longint          answer_takes        [    $];
   logic     [15:0] last_poison         [LINES];
+  state_t          forward_state       [LINES];
+  longint          forward_cycle       [LINES];
+  longint          request_cycle       [LINES];
+  int              dataless_answers    [LINES];
 
   function automatic string state_name(state_t value);
     return value.name();
@@ -124,6 +133,10 @@ module tb_mesi_l2
       last_poison[line]   = '0;
       follow_kind[line]   = -1;
       follow_forward[line] = 0;
+      forward_state[line] = ST_I;
+      forward_cycle[line] = -1;
+      request_cycle[line] = -1;
+      dataless_answers[line] = 0;
     end
     requests.delete();
     actions.delete();
@@ -345,6 +358,8 @@ module tb_mesi_l2
       return;
     end
     forwards_seen[line]++;
+    forward_state[line] = state[line];
+    forward_cycle[line] = cycle;
     case (int'(m_l2fwd_type))
       L2_FWD_GETS: begin
         if (state[line] == ST_M) begin
@@ -352,7 +367,7 @@ module tb_mesi_l2
           has = 1;
           state[line] = ST_S;
         end else if (state[line] == ST_MI) begin
-          has = 1;
+          has = putm_keeps_data;
           state[line] = ST_SI;
         end else begin
           fail($sformatf("FwdGetS for line %0d in %s", line, state_name(state[line])));
@@ -365,7 +380,7 @@ module tb_mesi_l2
           state[line] = ST_I;
           getm_cycle[line] = cycle;
         end else if (state[line] == ST_MI) begin
-          has = 1;
+          has = putm_keeps_data;
           state[line] = ST_II;
         end else begin
           fail($sformatf("FwdGetM for line %0d in %s", line, state_name(state[line])));
@@ -379,7 +394,7 @@ module tb_mesi_l2
             state[line] = ST_I;
           end
           ST_MI: begin
-            has = 1;
+            has = putm_keeps_data;
             state[line] = ST_II;
           end
           ST_S: state[line] = ST_I;
@@ -392,11 +407,19 @@ module tb_mesi_l2
         endcase
       end
       default: begin
-        has = (state[line] == ST_M) || (state[line] == ST_MI);
+        has = (state[line] == ST_M) || (state[line] == ST_MI && putm_keeps_data);
       end
     endcase
-    answers.push_back('{due: cycle + longint'(rnd_below(answer_delay + 1)), data: data[line],
-                      poison: marks[line], has_data: has});
+    // Drive inverted words on an answer without data after PutM, because the
+    // unit must not use them
+    if (!has && forward_state[line] == ST_MI) begin
+      dataless_answers[line]++;
+      answers.push_back('{due: cycle + longint'(rnd_below(answer_delay + 1)), data: ~data[line],
+                        poison: '0, has_data: 0});
+    end else begin
+      answers.push_back('{due: cycle + longint'(rnd_below(answer_delay + 1)), data: data[line],
+                        poison: marks[line], has_data: has});
+    end
     follow(line, 1);
   endfunction
 
@@ -417,6 +440,7 @@ module tb_mesi_l2
         last_accept = cycle;
         request_takes.push_back(cycle);
         requests_sent++;
+        request_cycle[requests[0].line] = cycle;
         void'(requests.pop_front());
       end
       if (s_l2ans_valid && s_l2ans_ready) begin
@@ -440,7 +464,7 @@ module tb_mesi_l2
         s_l2req_poison <= requests[0].poison;
       end
       m_l2rsp_ready <= chance(ready_percent);
-      m_l2fwd_ready <= chance(ready_percent);
+      m_l2fwd_ready <= chance(ready_percent) && !hold_forwards;
       s_l2ans_valid <= !hold_answers && (answers.size() != 0) && (answers[0].due <= cycle);
       if (answers.size() != 0) begin
         s_l2ans_data     <= answers[0].data;

@@ -297,6 +297,8 @@ module tb_mesi_tu;
     u_l2.ready_percent    = 100;
     u_l2.answer_delay     = 3;
     u_l2.hold_answers     = 0;
+    u_l2.hold_forwards    = 0;
+    u_l2.putm_keeps_data  = 1;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
     u_home.op_percent     = 4;
