@@ -274,6 +274,15 @@ module tb_mesi_tu;
     @(posedge clk);
   endtask
 
+  // Count down a bounded wait, and give up the case when it runs out
+  function automatic bit waited_out(ref int left, input string text);
+    if (abort) return 1;
+    if (left-- > 0) return 0;
+    fail({"timed out: ", text});
+    abort = 1;
+    return 1;
+  endfunction
+
   task automatic wait_requests(int count);
     while (u_home.requests.size() < count && !abort) tick();
   endtask
@@ -897,6 +906,7 @@ module tb_mesi_tu;
   endtask
 
   `include "tb_mesi_tu_closure.svh"
+  `include "tb_mesi_tu_replay.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -918,6 +928,10 @@ module tb_mesi_tu;
       15 + RANDOM_RUNS: return "writeback_released";
       16 + RANDOM_RUNS: return "l2_port_rate";
       17 + RANDOM_RUNS: return "writeback_error";
+      18 + RANDOM_RUNS: return "replay_fwd_rvko";
+      19 + RANDOM_RUNS: return "replay_fwd_reqs";
+      20 + RANDOM_RUNS: return "replay_fwd_reqodata";
+      21 + RANDOM_RUNS: return "replay_fwd_reqo";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -948,6 +962,10 @@ module tb_mesi_tu;
       15 + RANDOM_RUNS: case_writeback_released();
       16 + RANDOM_RUNS: case_l2_port_rate();
       17 + RANDOM_RUNS: case_writeback_error();
+      18 + RANDOM_RUNS: case_replay_fwd_rvko();
+      19 + RANDOM_RUNS: case_replay_fwd_reqs();
+      20 + RANDOM_RUNS: case_replay_fwd_reqodata();
+      21 + RANDOM_RUNS: case_replay_fwd_reqo();
       default: case_random(index - 11);
     endcase
     drain();
@@ -970,7 +988,7 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 18 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < 22 + RANDOM_RUNS; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
     end
     $display("%0d passed, %0d failed", passed, failed);
