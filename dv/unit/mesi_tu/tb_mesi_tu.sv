@@ -270,6 +270,30 @@ module tb_mesi_tu;
     end
   end
 
+  // Check the quiesce handshake in every cycle out of reset. The ready rule
+  // looks one cycle back because s_l2req_ready is registered.
+  logic   quiesce_seen;
+  longint ack_fall_cycle;
+
+  always @(posedge clk) begin
+    if (dut_rst) begin
+      quiesce_seen <= 1'b0;
+    end else begin
+      if (quiesce_ack && s_l2req_ready && s_l2req_valid) begin
+        fail("L2 request taken while quiesce_ack is high");
+      end else if (quiesce_ack && s_l2req_ready) begin
+        fail("quiesce_ack and s_l2req_ready both high");
+      end
+      if (quiesce_seen && s_l2req_ready) begin
+        fail("s_l2req_ready high in the cycle after quiesce_req was high");
+      end
+      if (quiesce_ack && s_fwd_rx_ready) fail("quiesce_ack with the forward rx_ready high");
+      quiesce_seen <= quiesce_req;
+    end
+  end
+
+  always @(negedge quiesce_ack) ack_fall_cycle = cycle;
+
   task automatic tick();
     @(posedge clk);
   endtask
@@ -907,6 +931,7 @@ module tb_mesi_tu;
 
   `include "tb_mesi_tu_closure.svh"
   `include "tb_mesi_tu_replay.svh"
+  `include "tb_mesi_tu_quiesce.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -932,6 +957,8 @@ module tb_mesi_tu;
       19 + RANDOM_RUNS: return "replay_fwd_reqs";
       20 + RANDOM_RUNS: return "replay_fwd_reqodata";
       21 + RANDOM_RUNS: return "replay_fwd_reqo";
+      22 + RANDOM_RUNS: return "quiesce_release_idle";
+      23 + RANDOM_RUNS: return "quiesce_release_busy";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -966,6 +993,8 @@ module tb_mesi_tu;
       19 + RANDOM_RUNS: case_replay_fwd_reqs();
       20 + RANDOM_RUNS: case_replay_fwd_reqodata();
       21 + RANDOM_RUNS: case_replay_fwd_reqo();
+      22 + RANDOM_RUNS: case_quiesce_release_idle();
+      23 + RANDOM_RUNS: case_quiesce_release_busy();
       default: case_random(index - 11);
     endcase
     drain();
@@ -988,7 +1017,7 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 22 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < 24 + RANDOM_RUNS; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
     end
     $display("%0d passed, %0d failed", passed, failed);
