@@ -10,6 +10,7 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
+  localparam int CASES = 24 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -1017,8 +1018,14 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 24 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < CASES; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
+    end
+
+    // Fail a +case that names no case, so that it never reads as a clean run
+    if (only_case >= CASES) begin
+      $display("ERROR: +case=%0d names no case, the cases are 0 to %0d", only_case, CASES - 1);
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mesi_tu: %0d cases failed", failed);
