@@ -10,6 +10,7 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
+  localparam int CASES = 24 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -270,9 +271,42 @@ module tb_mesi_tu;
     end
   end
 
+  // Check the quiesce handshake in every cycle out of reset. The ready rule
+  // looks one cycle back because s_l2req_ready is registered.
+  logic   quiesce_seen;
+  longint ack_fall_cycle;
+
+  always @(posedge clk) begin
+    if (dut_rst) begin
+      quiesce_seen <= 1'b0;
+    end else begin
+      if (quiesce_ack && s_l2req_ready && s_l2req_valid) begin
+        fail("L2 request taken while quiesce_ack is high");
+      end else if (quiesce_ack && s_l2req_ready) begin
+        fail("quiesce_ack and s_l2req_ready both high");
+      end
+      if (quiesce_seen && s_l2req_ready) begin
+        fail("s_l2req_ready high in the cycle after quiesce_req was high");
+      end
+      if (quiesce_ack && s_fwd_rx_ready) fail("quiesce_ack with the forward rx_ready high");
+      quiesce_seen <= quiesce_req;
+    end
+  end
+
+  always @(negedge quiesce_ack) ack_fall_cycle = cycle;
+
   task automatic tick();
     @(posedge clk);
   endtask
+
+  // Count down a bounded wait, and give up the case when it runs out
+  function automatic bit waited_out(ref int left, input string text);
+    if (abort) return 1;
+    if (left-- > 0) return 0;
+    fail({"timed out: ", text});
+    abort = 1;
+    return 1;
+  endfunction
 
   task automatic wait_requests(int count);
     while (u_home.requests.size() < count && !abort) tick();
@@ -297,6 +331,8 @@ module tb_mesi_tu;
     u_l2.ready_percent    = 100;
     u_l2.answer_delay     = 3;
     u_l2.hold_answers     = 0;
+    u_l2.hold_forwards    = 0;
+    u_l2.putm_keeps_data  = 1;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
     u_home.op_percent     = 4;
@@ -310,6 +346,26 @@ module tb_mesi_tu;
     dut_rst <= 1'b0;
     repeat (4) tick();
   endtask
+
+  // Compare the words kept outside the unit with the value model
+  function automatic void check_held(int line);
+    logic [15:0] outside = ~u_home.owned_by(line, DUT_AGENT) & held_known[line];
+    logic [15:0] wrong = '0;
+    int first = -1;
+    for (int word = 0; word < WORDS; word++) begin
+      if (outside[word] && (held_poison[line][word] !== poison_truth[line][word] ||
+                            (!poison_truth[line][word] && held[line][word] !== truth[line][word]))) begin
+        wrong[word] = 1'b1;
+        if (first < 0) first = word;
+      end
+    end
+    if (wrong != 0) begin
+      fail($sformatf(
+           "line %0d words %h kept wrong outside the unit: word %0d is %h poison %b, model %h poison %b",
+           line, wrong, first, held[line][first], held_poison[line][first], truth[line][first],
+           poison_truth[line][first]));
+    end
+  endfunction
 
   // Compare the L2 and the home with the value model
   task automatic check_coherence();
@@ -326,6 +382,7 @@ module tb_mesi_tu;
         u_l2.check_owned(line, "final shared");
         if (!u_home.dut_sharer[line]) fail($sformatf("L2 shares line %0d unknown to home", line));
       end
+      check_held(line);
     end
   endtask
 
@@ -494,7 +551,7 @@ module tb_mesi_tu;
     home_do(CMD_ACC_OWN, ACC_A, 2, 16'h000F, 1);
     home_do(CMD_ACC_OWN, ACC_B, 2, 16'h0F00, 1);
     for (int word = 0; word < WORDS; word++) begin
-      if (word < 4 || (word >= 8 && word < 12)) value_write(2, word, rnd());
+      if (word < 4 || (word >= 8 && word < 12)) outside_write(2, word, rnd());
     end
     u_home.auto_service = 0;
     u_l2.post(ACT_LOAD, 2);
@@ -874,6 +931,8 @@ module tb_mesi_tu;
   endtask
 
   `include "tb_mesi_tu_closure.svh"
+  `include "tb_mesi_tu_replay.svh"
+  `include "tb_mesi_tu_quiesce.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -895,6 +954,12 @@ module tb_mesi_tu;
       15 + RANDOM_RUNS: return "writeback_released";
       16 + RANDOM_RUNS: return "l2_port_rate";
       17 + RANDOM_RUNS: return "writeback_error";
+      18 + RANDOM_RUNS: return "replay_fwd_rvko";
+      19 + RANDOM_RUNS: return "replay_fwd_reqs";
+      20 + RANDOM_RUNS: return "replay_fwd_reqodata";
+      21 + RANDOM_RUNS: return "replay_fwd_reqo";
+      22 + RANDOM_RUNS: return "quiesce_release_idle";
+      23 + RANDOM_RUNS: return "quiesce_release_busy";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -925,6 +990,12 @@ module tb_mesi_tu;
       15 + RANDOM_RUNS: case_writeback_released();
       16 + RANDOM_RUNS: case_l2_port_rate();
       17 + RANDOM_RUNS: case_writeback_error();
+      18 + RANDOM_RUNS: case_replay_fwd_rvko();
+      19 + RANDOM_RUNS: case_replay_fwd_reqs();
+      20 + RANDOM_RUNS: case_replay_fwd_reqodata();
+      21 + RANDOM_RUNS: case_replay_fwd_reqo();
+      22 + RANDOM_RUNS: case_quiesce_release_idle();
+      23 + RANDOM_RUNS: case_quiesce_release_busy();
       default: case_random(index - 11);
     endcase
     drain();
@@ -947,8 +1018,14 @@ module tb_mesi_tu;
     tb_rst = 1'b1;
     dut_rst = 1'b1;
     quiesce_req = 1'b0;
-    for (int index = 0; index < 18 + RANDOM_RUNS; index++) begin
+    for (int index = 0; index < CASES; index++) begin
       if (only_case < 0 || only_case == index) run_case(index);
+    end
+
+    // Fail a +case that names no case, so that it never reads as a clean run
+    if (only_case >= CASES) begin
+      $display("ERROR: +case=%0d names no case, the cases are 0 to %0d", only_case, CASES - 1);
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mesi_tu: %0d cases failed", failed);
