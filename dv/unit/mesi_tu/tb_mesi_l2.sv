@@ -79,6 +79,7 @@ module tb_mesi_l2
   int              answer_delay = 3;
   bit              hold_answers = 0;
   bit              hold_forwards = 0;
+  bit              hold_responses = 0;
 
   // An L2 that has sent PutM no longer holds the line in M. With this control
   // cleared it answers a forward in that window without data, as it may.
@@ -463,7 +464,7 @@ module tb_mesi_l2
         s_l2req_data   <= requests[0].data;
         s_l2req_poison <= requests[0].poison;
       end
-      m_l2rsp_ready <= chance(ready_percent);
+      m_l2rsp_ready <= chance(ready_percent) && !hold_responses;
       m_l2fwd_ready <= chance(ready_percent) && !hold_forwards;
       s_l2ans_valid <= !hold_answers && (answers.size() != 0) && (answers[0].due <= cycle);
       if (answers.size() != 0) begin

@@ -10,7 +10,7 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
-  localparam int CASES = 24 + RANDOM_RUNS;
+  localparam int CASES = 25 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -332,6 +332,7 @@ module tb_mesi_tu;
     u_l2.answer_delay     = 3;
     u_l2.hold_answers     = 0;
     u_l2.hold_forwards    = 0;
+    u_l2.hold_responses   = 0;
     u_l2.putm_keeps_data  = 1;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
@@ -960,6 +961,7 @@ module tb_mesi_tu;
       21 + RANDOM_RUNS: return "replay_fwd_reqo";
       22 + RANDOM_RUNS: return "quiesce_release_idle";
       23 + RANDOM_RUNS: return "quiesce_release_busy";
+      24 + RANDOM_RUNS: return "writeback_in_stage";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -996,6 +998,7 @@ module tb_mesi_tu;
       21 + RANDOM_RUNS: case_replay_fwd_reqo();
       22 + RANDOM_RUNS: case_quiesce_release_idle();
       23 + RANDOM_RUNS: case_quiesce_release_busy();
+      24 + RANDOM_RUNS: case_writeback_in_stage();
       default: case_random(index - 11);
     endcase
     drain();
