@@ -137,18 +137,15 @@ file and line                  point           reachable   case
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
-``bbl_mesi_tu_fwd.v:617``      ``if``          yes         An owner forward that the L2 answers without data
-                                                           while no write-back entry holds its line, whose
-                                                           words the unit then returns poisoned. The home
-                                                           sends an owner forward only for words that the
-                                                           unit owns, and an L2 that gave them up with PutM
-                                                           left them in a write-back entry, which the unit
-                                                           searches. The arm needs a ReqWB answered with
-                                                           RspErr, which a correct NoC never causes, or a
-                                                           PutM that has not reached the head of the request
-                                                           stage when the answer is built. The earlier whole
-                                                           run counted the arm on the RTL before the
-                                                           translation unit's L2 stages.
+``bbl_mesi_tu_fwd.v:632``      ``if``          no          An owner forward that the L2 answers without data
+                                                           while neither a write-back entry nor the request
+                                                           stage holds a PutM of its line, whose words the
+                                                           unit then returns poisoned. The home sends an
+                                                           owner forward only for words that the unit owns,
+                                                           and an L2 that gave them up with PutM left them
+                                                           in one of these copies, which the unit searches.
+                                                           The earlier whole run counted the arm on the RTL
+                                                           before the translation unit's L2 stages.
 =============================  ==============  ==========  ====================================================
 
 ``way_mask_zero`` reaches the fill under a way mask of zero
@@ -164,7 +161,7 @@ the accelerator cache reach the rejected install and its back-off, the full
 request link, the response queue under FwdInv and FwdWTfwd, the
 partial ``CONFIG`` writes, the read of an unused APB offset and the second
 write-back copy of a line. The new case of the translation unit reaches the
-write-back answered with RspErr (``bbl_mesi_tu_mshr.v:393``).
+write-back answered with RspErr (``bbl_mesi_tu_mshr.v:431``).
 
 Functional coverage
 -------------------

@@ -1296,10 +1296,14 @@ the home, are marked at the decode. A marked answer without data waits at the
 head of the answer stage while the MSHR is searched for its line through the
 decode's lookup port, which holds the decode for that cycle. An entry that
 still owns the words is read like the copy for a forward in the write-back
-window, and an owner forward answered from it gives up the entry's words. The
-search is repeated while the PutM of the line waits at the head of the request
-stage with an entry free. When no entry is found, an owner forward is answered
-with every word poisoned and a FwdReqV with RspNack. A replayed forward never
+window, and an owner forward answered from it gives up the entry's words. A
+PutM of the line that is still in either entry of the request stage gives its
+words from there in the next cycle, and it is allocated without ownership when
+an owner forward took them. The answer does not wait for the PutM's entry,
+because that entry can need a FwdWBAck held behind the answer. A PutM that is
+allocated during the search is found by a second search. When no copy is
+found, an owner forward is answered with every word poisoned and a FwdReqV
+with RspNack. A replayed forward never
 meets a write-back entry at the decode, because the PutM of its line waits in
 the request stage until the replaying entry is free.
 

@@ -66,6 +66,13 @@ module bbl_mesi_tu_sva #(
     input logic [              `BBL_MSG_W-1:0] ans_type,
     input logic [        `BBL_LINE_ADDR_W-1:0] ans_addr,
     input logic                                ans_has_data,
+    input logic                                ans_stage,
+    input logic                                stage_head_valid,
+    input logic [                         1:0] stage_head_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] stage_head_addr,
+    input logic                                stage_spare_valid,
+    input logic [                         1:0] stage_spare_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] stage_spare_addr,
     input logic [                 CLAIM_W-1:0] claim_issued,
     input logic [                 CLAIM_W-1:0] claim_settled
 );
@@ -249,9 +256,11 @@ module bbl_mesi_tu_sva #(
   ) == ST_WBACK));
 
   // An owner forward that the L2 answers without data while its line is in a
-  // write-back entry takes its words from the copy, never poisoned
+  // write-back entry or a PutM of the request stage takes its words from that
+  // copy, never poisoned
   logic ans_owner;
   logic ans_window;
+  logic ans_staged;
 
   assign ans_owner = (ans_type == `BBL_FWD_REQ_S) || (ans_type == `BBL_FWD_REQ_O) ||
       (ans_type == `BBL_FWD_REQ_ODATA) || (ans_type == `BBL_FWD_RVK_O);
@@ -266,9 +275,18 @@ module bbl_mesi_tu_sva #(
     end
   end
 
+  assign ans_staged = (stage_head_valid && (stage_head_type == 2'(`BBL_L2_PUTM)) &&
+      (stage_head_addr == ans_addr)) || (stage_spare_valid &&
+      (stage_spare_type == 2'(`BBL_L2_PUTM)) && (stage_spare_addr == ans_addr));
+
   window_answer_from_copy :
   assert property (@(posedge clk) disable iff (rst) ans_take && ans_owner && !ans_has_data &&
-      ans_window |-> copy_rd_en);
+      (ans_window || ans_staged) |-> copy_rd_en || ans_stage);
+
+  // The stage copy is read in the cycle after the search, so the answer must
+  // load in that cycle
+  stage_copy_taken :
+  assert property (@(posedge clk) disable iff (rst) ans_stage |-> ans_take);
 
   // The marks of the write-back entries assume at most seven marked forwards
   // between the decode and the answer
@@ -404,6 +422,13 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .ans_type       (u_fwd.ans_type),
     .ans_addr       (u_fwd.ans_addr),
     .ans_has_data   (u_fwd.ans_has_data),
+    .ans_stage      (u_fwd.ans_stage),
+    .stage_head_valid (u_mshr.req_valid),
+    .stage_head_type  (u_mshr.req_type),
+    .stage_head_addr  (u_mshr.req_addr),
+    .stage_spare_valid(u_mshr.spare_valid),
+    .stage_spare_type (u_mshr.spare_type),
+    .stage_spare_addr (u_mshr.spare_addr),
     .claim_issued   (claim_issued),
     .claim_settled  (claim_settled)
 );

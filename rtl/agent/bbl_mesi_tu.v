@@ -128,6 +128,7 @@ module bbl_mesi_tu (
   wire                        lookup_busy;
   wire                        lookup_deferred;
   wire                        lookup_putm;
+  wire                        lookup_stage;
   wire                        act_set_inv;
   wire                        act_defer;
   wire                        act_wb_ack;
@@ -153,6 +154,9 @@ module bbl_mesi_tu (
   wire [          MASK_W-1:0] copy_poison;
   wire                        copy_held;
   wire [           IDX_W-1:0] copy_held_idx;
+  wire [     `BBL_LINE_W-1:0] stage_data;
+  wire [          MASK_W-1:0] stage_poison;
+  wire                        stage_disown;
   wire [         CLAIM_W-1:0] claim_issued;
   wire [         CLAIM_W-1:0] claim_settled;
   wire                        mshr_empty;
@@ -322,6 +326,7 @@ module bbl_mesi_tu (
       .lookup_busy    (lookup_busy),
       .lookup_deferred(lookup_deferred),
       .lookup_putm    (lookup_putm),
+      .lookup_stage   (lookup_stage),
       .act_set_inv    (act_set_inv),
       .act_defer      (act_defer),
       .act_wb_ack     (act_wb_ack),
@@ -348,6 +353,9 @@ module bbl_mesi_tu (
       .copy_poison    (copy_poison),
       .copy_held      (copy_held),
       .copy_held_idx  (copy_held_idx),
+      .stage_data     (stage_data),
+      .stage_poison   (stage_poison),
+      .stage_disown   (stage_disown),
       .claim_issued   (claim_issued),
       .claim_settled  (claim_settled),
       .state_flat     (state_flat),
@@ -378,6 +386,7 @@ module bbl_mesi_tu (
       .lookup_busy     (lookup_busy),
       .lookup_deferred (lookup_deferred),
       .lookup_putm     (lookup_putm),
+      .lookup_stage    (lookup_stage),
       .act_set_inv     (act_set_inv),
       .act_defer       (act_defer),
       .act_wb_ack      (act_wb_ack),
@@ -403,6 +412,9 @@ module bbl_mesi_tu (
       .copy_poison     (copy_poison),
       .copy_held       (copy_held),
       .copy_held_idx   (copy_held_idx),
+      .stage_data      (stage_data),
+      .stage_poison    (stage_poison),
+      .stage_disown    (stage_disown),
       .claim_issued    (claim_issued),
       .claim_settled   (claim_settled),
       .m_l2fwd_valid   (m_l2fwd_valid),

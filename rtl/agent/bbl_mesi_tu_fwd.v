@@ -30,6 +30,7 @@ module bbl_mesi_tu_fwd #(
     input  wire                        lookup_busy,
     input  wire                        lookup_deferred,
     input  wire                        lookup_putm,
+    input  wire                        lookup_stage,
 
     output wire                      act_set_inv,
     output wire                      act_defer,
@@ -58,6 +59,9 @@ module bbl_mesi_tu_fwd #(
     input  wire [`BBL_MASK_W-1:0] copy_poison,
     output wire                   copy_held,
     output wire [      IDX_W-1:0] copy_held_idx,
+    input  wire [`BBL_LINE_W-1:0] stage_data,
+    input  wire [`BBL_MASK_W-1:0] stage_poison,
+    output wire                   stage_disown,
     output wire [    CLAIM_W-1:0] claim_issued,
     output wire [    CLAIM_W-1:0] claim_settled,
 
@@ -193,6 +197,7 @@ module bbl_mesi_tu_fwd #(
   wire                   ans_find;
   wire                   ans_copy;
   wire                   ans_retry;
+  wire                   ans_stage;
   wire [      MSG_W-1:0] ans_type;
   wire [     ADDR_W-1:0] ans_addr;
   wire [     MASK_W-1:0] ans_mask;
@@ -202,6 +207,10 @@ module bbl_mesi_tu_fwd #(
   wire [`BBL_LINE_W-1:0] ans_data;
   wire [     MASK_W-1:0] ans_poison;
   wire                   ans_has_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   taken_spare_valid;
+  wire [    TAKEN_W-1:0] taken_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write-back copy search for an answer without data
   reg                    look_reg;
@@ -499,16 +508,18 @@ module bbl_mesi_tu_fwd #(
       .WIDTH (TAKEN_W),
       .BYPASS(1)
   ) u_taken (
-      .clk    (clk),
-      .rst    (rst),
-      .admit  (answer_owed),
-      .s_valid(s_l2ans_valid),
-      .s_ready(s_l2ans_ready),
-      .s_data ({ans_m_data, s_l2ans_data, s_l2ans_poison, s_l2ans_has_data}),
-      .m_valid(ans_valid),
-      .m_ready(ans_use),
-      .m_data (taken_head),
-      .empty  (ans_empty)
+      .clk        (clk),
+      .rst        (rst),
+      .admit      (answer_owed),
+      .s_valid    (s_l2ans_valid),
+      .s_ready    (s_l2ans_ready),
+      .s_data     ({ans_m_data, s_l2ans_data, s_l2ans_poison, s_l2ans_has_data}),
+      .m_valid    (ans_valid),
+      .m_ready    (ans_use),
+      .m_data     (taken_head),
+      .spare_valid(taken_spare_valid),
+      .spare_data (taken_spare),
+      .empty      (ans_empty)
   );
 
   assign {ans_discard, ans_claim, ans_type, ans_addr, ans_mask, ans_req, ans_txn, ans_htxn,
@@ -520,9 +531,11 @@ module bbl_mesi_tu_fwd #(
   assign ans_find = ans_claim && !ans_has_data;
   assign ans_copy = found_valid_reg && found_reg;
 
-  // Search again while the PutM of the line waits at the head of the request
-  // stage, because the L2 may answer in the cycle after it took the PutM
+  // Search again when the PutM of the line left the request stage for an entry
+  // during the search. A PutM that stayed in the stage gives its words from
+  // there, because its entry may wait for a FwdWBAck behind this answer.
   assign ans_retry = found_valid_reg && !found_reg && lookup_putm;
+  assign ans_stage = found_valid_reg && !found_reg && lookup_stage;
   assign look_next = ans_valid && ans_find && build_free && !look_reg &&
       (!found_valid_reg || ans_retry);
 
@@ -563,6 +576,7 @@ module bbl_mesi_tu_fwd #(
   assign copy_rd_en = (take_stage && stage_copy_reg) || (ans_copy && build_free);
   assign copy_rd_idx = found_valid_reg ? found_idx_reg : stage_idx_reg;
   assign copy_disown = ans_copy && (ans_type != `BBL_FWD_REQ_V);
+  assign stage_disown = found_valid_reg && !found_reg && (ans_type != `BBL_FWD_REQ_V);
 
   // Count the marked forwards handed toward the L2 and those answered
   always @(posedge clk) begin
@@ -596,7 +610,8 @@ module bbl_mesi_tu_fwd #(
     load_home_valid = 1'b0;
     load_home_type  = `BBL_RSP_RVK_O;
     load_home_mask  = MASK_FULL;
-    load_poison     = (take_ans && ans_has_data) ? ans_poison : {MASK_W{1'b0}};
+    load_poison     = (take_ans && ans_has_data) ? ans_poison :
+        (take_ans && ans_stage) ? stage_poison : {MASK_W{1'b0}};
 
     if (!take_ans && stage_ack_reg) begin
       load_home_valid = 1'b1;
@@ -606,7 +621,7 @@ module bbl_mesi_tu_fwd #(
       load_req_valid = 1'b1;
     end else if (load_type == `BBL_FWD_REQ_V) begin
       load_req_valid = 1'b1;
-      if (!take_ans || ans_has_data || ans_copy) begin
+      if (!take_ans || ans_has_data || ans_copy || ans_stage) begin
         load_req_type = `BBL_RSP_V;
         load_req_data = 1'b1;
       end
@@ -614,7 +629,7 @@ module bbl_mesi_tu_fwd #(
       // An owner forward that finds neither an M copy nor a write-back copy
       // is a protocol error. Its words are answered poisoned so that the home
       // still retires it.
-      if (take_ans && !ans_has_data && !ans_copy) begin
+      if (take_ans && !ans_has_data && !ans_copy && !ans_stage) begin
         load_poison = MASK_FULL;
       end
       case (load_type)
@@ -709,7 +724,7 @@ module bbl_mesi_tu_fwd #(
       build_htxn_reg <= take_ans ? ans_htxn : stage_htxn_reg;
       poison_reg     <= load_poison;
       if (take_ans) begin
-        line_reg <= ans_data;
+        line_reg <= ans_stage ? stage_data : ans_data;
       end
     end else if (wait_data_reg) begin
       line_reg   <= copy_data;

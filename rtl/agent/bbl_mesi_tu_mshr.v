@@ -48,6 +48,7 @@ module bbl_mesi_tu_mshr #(
     output wire                        lookup_busy,
     output wire                        lookup_deferred,
     output wire                        lookup_putm,
+    output wire                        lookup_stage,
 
     input wire                      act_set_inv,
     input wire                      act_defer,
@@ -77,6 +78,9 @@ module bbl_mesi_tu_mshr #(
     output wire [`BBL_MASK_W-1:0] copy_poison,
     input  wire                   copy_held,
     input  wire [      IDX_W-1:0] copy_held_idx,
+    output wire [`BBL_LINE_W-1:0] stage_data,
+    output wire [`BBL_MASK_W-1:0] stage_poison,
+    input  wire                   stage_disown,
     input  wire [    CLAIM_W-1:0] claim_issued,
     input  wire [    CLAIM_W-1:0] claim_settled,
 
@@ -137,6 +141,22 @@ module bbl_mesi_tu_mshr #(
   wire [        ADDR_W-1:0] req_addr;
   wire [   `BBL_LINE_W-1:0] req_data;
   wire [        MASK_W-1:0] req_poison;
+  wire                      spare_valid;
+  wire [               1:0] spare_type;
+  wire [        ADDR_W-1:0] spare_addr;
+  wire [   `BBL_LINE_W-1:0] spare_data;
+  wire [        MASK_W-1:0] spare_poison;
+
+  // PutM copies in the request stage
+  wire                      head_putm_hit;
+  wire                      spare_putm_hit;
+  wire                      stage_disown_set;
+  wire                      head_disown;
+  wire                      spare_disown;
+  reg                       head_disown_reg;
+  reg                       spare_disown_reg;
+  reg                       lookup_stage_reg;
+  reg                       stage_head_reg;
 
   // Response sink stage
   reg                       sink_valid_reg;
@@ -235,17 +255,35 @@ module bbl_mesi_tu_mshr #(
       .WIDTH (REQ_W),
       .BYPASS(0)
   ) u_req_stage (
-      .clk    (clk),
-      .rst    (rst),
-      .admit  (!hold_requests),
-      .s_valid(s_l2req_valid),
-      .s_ready(s_l2req_ready),
-      .s_data ({s_l2req_type, s_l2req_addr, s_l2req_data, s_l2req_poison}),
-      .m_valid(req_valid),
-      .m_ready(req_fire),
-      .m_data ({req_type, req_addr, req_data, req_poison}),
-      .empty  (req_empty)
+      .clk        (clk),
+      .rst        (rst),
+      .admit      (!hold_requests),
+      .s_valid    (s_l2req_valid),
+      .s_ready    (s_l2req_ready),
+      .s_data     ({s_l2req_type, s_l2req_addr, s_l2req_data, s_l2req_poison}),
+      .m_valid    (req_valid),
+      .m_ready    (req_fire),
+      .m_data     ({req_type, req_addr, req_data, req_poison}),
+      .spare_valid(spare_valid),
+      .spare_data ({spare_type, spare_addr, spare_data, spare_poison}),
+      .empty      (req_empty)
   );
+
+  // Track the PutMs in the stage whose words an owner answer gave away, so
+  // that their entries are allocated without ownership
+  assign stage_disown_set = stage_disown && lookup_stage_reg;
+  assign head_disown = head_disown_reg || (stage_disown_set && stage_head_reg);
+  assign spare_disown = spare_disown_reg || (stage_disown_set && !stage_head_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_disown_reg  <= 1'b0;
+      spare_disown_reg <= 1'b0;
+    end else begin
+      head_disown_reg  <= req_fire ? (spare_valid && spare_disown) : head_disown;
+      spare_disown_reg <= spare_valid && !req_fire && spare_disown;
+    end
+  end
 
   // Build the request flit
   always @* begin
@@ -421,7 +459,7 @@ module bbl_mesi_tu_mshr #(
             got_reg       <= {MASK_W{1'b0}};
             poison_reg    <= req_is_putm ? req_poison : {MASK_W{1'b0}};
             inv_reg       <= 1'b0;
-            owned_reg     <= req_is_putm;
+            owned_reg     <= req_is_putm && !head_disown;
             def_valid_reg <= 1'b0;
           end else begin
             if (sink_here) begin
@@ -491,15 +529,24 @@ module bbl_mesi_tu_mshr #(
       (lookup_state == ST_REPLAY) || (lookup_state == ST_WBACK));
   assign lookup_deferred = lookup_hit && def_valid_flat[lookup_sel];
 
-  // Register whether the looked-up line is a PutM at the head of the request
-  // stage that has an entry to take. Such a PutM opens its window without
-  // waiting for any forward, so a copy search may wait for it.
+  // Look up a PutM of the line in the request stage. One that is allocated in
+  // this cycle is found in its entry by the next search. One that stays gives
+  // its words from the stage in the next cycle, when it may have moved from
+  // the spare entry to the head.
+  assign head_putm_hit = req_valid && req_is_putm && !head_disown_reg && (req_addr == lookup_addr);
+  assign spare_putm_hit = spare_valid && (spare_type == L2_PUTM) && !spare_disown_reg &&
+      (spare_addr == lookup_addr);
+
   always @(posedge clk) begin
-    lookup_putm_reg <= req_valid && req_is_putm && !req_hit && any_free &&
-        (req_addr == lookup_addr);
+    lookup_putm_reg  <= head_putm_hit && alloc_fire;
+    lookup_stage_reg <= (head_putm_hit && !alloc_fire) || spare_putm_hit;
+    stage_head_reg   <= (head_putm_hit && !alloc_fire) || (spare_putm_hit && req_fire);
   end
 
-  assign lookup_putm = lookup_putm_reg;
+  assign lookup_putm  = lookup_putm_reg;
+  assign lookup_stage = lookup_stage_reg;
+  assign stage_data   = stage_head_reg ? req_data : spare_data;
+  assign stage_poison = stage_head_reg ? req_poison : spare_poison;
 
   // Offer deferred forwards
   assign replay_valid = |replay_ready;

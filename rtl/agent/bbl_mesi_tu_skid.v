@@ -13,6 +13,8 @@ module bbl_mesi_tu_skid #(
     output wire             m_valid,
     input  wire             m_ready,
     output wire [WIDTH-1:0] m_data,
+    output wire             spare_valid,
+    output wire [WIDTH-1:0] spare_data,
     output wire             empty
 );
 
@@ -75,7 +77,9 @@ module bbl_mesi_tu_skid #(
     end
   end
 
-  assign s_ready = ready_reg;
-  assign empty   = !head_valid_reg;
+  assign s_ready     = ready_reg;
+  assign spare_valid = spare_valid_reg;
+  assign spare_data  = spare_reg;
+  assign empty       = !head_valid_reg;
 
 endmodule
