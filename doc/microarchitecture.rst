@@ -1299,13 +1299,13 @@ still owns the words is read like the copy for a forward in the write-back
 window, and an owner forward answered from it gives up the entry's words. A
 PutM of the line that is still in either entry of the request stage gives its
 words from there in the next cycle, and it is allocated without ownership when
-an owner forward took them. The answer does not wait for the PutM's entry,
-because that entry can need a FwdWBAck held behind the answer. A PutM that is
-allocated during the search is found by a second search. When no copy is
-found, an owner forward is answered with every word poisoned and a FwdReqV
-with RspNack. A replayed forward never
-meets a write-back entry at the decode, because the PutM of its line waits in
-the request stage until the replaying entry is free.
+an owner forward took them. The answer does not wait for the PutM to be
+allocated, because a free entry can depend on a FwdWBAck held behind the
+answer. A PutM that is allocated during the search is found by a second
+search. When no copy is found, an owner forward is answered with every word
+poisoned and a FwdReqV with RspNack. A replayed forward never meets a
+write-back entry at the decode, because the PutM of its line waits in the request
+stage until the replaying entry is free.
 
 A PutM entry keeps its copy until such an answer has been built, even when
 FwdWBAck or RspErr closes the window first. The forward unit counts the
