@@ -137,7 +137,7 @@ file and line                  point           reachable   case
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
-``bbl_mesi_tu_fwd.v:632``      ``if``          no          An owner forward that the L2 answers without data
+``bbl_mesi_tu_fwd.v:642``      ``if``          no          An owner forward that the L2 answers without data
                                                            while neither a write-back entry nor the request
                                                            stage holds a PutM of its line, whose words the
                                                            unit then returns poisoned. The home sends an
@@ -161,7 +161,7 @@ the accelerator cache reach the rejected install and its back-off, the full
 request link, the response queue under FwdInv and FwdWTfwd, the
 partial ``CONFIG`` writes, the read of an unused APB offset and the second
 write-back copy of a line. The new case of the translation unit reaches the
-write-back answered with RspErr (``bbl_mesi_tu_mshr.v:431``).
+write-back answered with RspErr (``bbl_mesi_tu_mshr.v:432``).
 
 Functional coverage
 -------------------

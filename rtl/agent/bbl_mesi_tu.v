@@ -154,6 +154,7 @@ module bbl_mesi_tu (
   wire [          MASK_W-1:0] copy_poison;
   wire                        copy_held;
   wire [           IDX_W-1:0] copy_held_idx;
+  wire [          ADDR_W-1:0] search_addr;
   wire [     `BBL_LINE_W-1:0] stage_data;
   wire [          MASK_W-1:0] stage_poison;
   wire                        stage_disown;
@@ -353,6 +354,7 @@ module bbl_mesi_tu (
       .copy_poison    (copy_poison),
       .copy_held      (copy_held),
       .copy_held_idx  (copy_held_idx),
+      .search_addr    (search_addr),
       .stage_data     (stage_data),
       .stage_poison   (stage_poison),
       .stage_disown   (stage_disown),
@@ -412,6 +414,7 @@ module bbl_mesi_tu (
       .copy_poison     (copy_poison),
       .copy_held       (copy_held),
       .copy_held_idx   (copy_held_idx),
+      .search_addr     (search_addr),
       .stage_data      (stage_data),
       .stage_poison    (stage_poison),
       .stage_disown    (stage_disown),

@@ -59,6 +59,7 @@ module bbl_mesi_tu_fwd #(
     input  wire [`BBL_MASK_W-1:0] copy_poison,
     output wire                   copy_held,
     output wire [      IDX_W-1:0] copy_held_idx,
+    output wire [`BBL_LINE_ADDR_W-1:0] search_addr,
     input  wire [`BBL_LINE_W-1:0] stage_data,
     input  wire [`BBL_MASK_W-1:0] stage_poison,
     output wire                   stage_disown,
@@ -214,6 +215,7 @@ module bbl_mesi_tu_fwd #(
 
   // Write-back copy search for an answer without data
   reg                    look_reg;
+  reg  [     ADDR_W-1:0] search_addr_reg;
   wire                   look_next;
   reg                    found_valid_reg;
   reg                    found_reg;
@@ -552,6 +554,14 @@ module bbl_mesi_tu_fwd #(
       end
     end
   end
+
+  // Register the answer's line for the request stage search, which keeps the
+  // compare off the lookup port
+  always @(posedge clk) begin
+    search_addr_reg <= ans_addr;
+  end
+
+  assign search_addr = search_addr_reg;
 
   // Take only an entry that still owns the words. The MSHR keeps such an
   // entry until the marked forwards before its PutM have been answered.

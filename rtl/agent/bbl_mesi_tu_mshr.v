@@ -78,6 +78,7 @@ module bbl_mesi_tu_mshr #(
     output wire [`BBL_MASK_W-1:0] copy_poison,
     input  wire                   copy_held,
     input  wire [      IDX_W-1:0] copy_held_idx,
+    input  wire [`BBL_LINE_ADDR_W-1:0] search_addr,
     output wire [`BBL_LINE_W-1:0] stage_data,
     output wire [`BBL_MASK_W-1:0] stage_poison,
     input  wire                   stage_disown,
@@ -533,9 +534,9 @@ module bbl_mesi_tu_mshr #(
   // this cycle is found in its entry by the next search. One that stays gives
   // its words from the stage in the next cycle, when it may have moved from
   // the spare entry to the head.
-  assign head_putm_hit = req_valid && req_is_putm && !head_disown_reg && (req_addr == lookup_addr);
+  assign head_putm_hit = req_valid && req_is_putm && !head_disown_reg && (req_addr == search_addr);
   assign spare_putm_hit = spare_valid && (spare_type == L2_PUTM) && !spare_disown_reg &&
-      (spare_addr == lookup_addr);
+      (spare_addr == search_addr);
 
   always @(posedge clk) begin
     lookup_putm_reg  <= head_putm_hit && alloc_fire;
