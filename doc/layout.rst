@@ -146,8 +146,8 @@ In the flat layout of the slice the register files took their clock about
 tree synthesis builds one tree for the macro clock pins and one for the flops
 and balances their latencies with delay buffers, and that balance holds when
 the macros of a unit sit together in their columns. The flow's default is
-therefore kept. In ``bbl_ingress`` the macros take their clock 220 to 252 ps
-after the clock port and the flops 226 to 246 ps after it. Merging the two
+therefore kept. In ``bbl_ingress`` the macros take their clock 199 to 231 ps
+after the clock port and the flops 202 to 223 ps after it. Merging the two
 trees (``-no_insertion_delay``) was tried on the same unit and stopped in
 clock tree synthesis after 2,051 hold buffers. Every run writes the earliest
 and latest clock arrival at its macros and flops to
@@ -226,8 +226,8 @@ Results
 -------
 
 The three blocks were floorplanned and timed before placement by ``make -C
-syn floorplan``, at the 64 KiB size with ideal clocks and no wire, on the
-final RTL.
+syn floorplan``, at the 64 KiB size with ideal clocks and no wire, under the
+constraints above and on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -237,156 +237,130 @@ final RTL.
      - Worst path
      - Worst path between units
    * - ``bbl_slice``
-     - 141,289, 120
-     - +359 ps, ``dir_pipe.s4_tsb_victim_way[2]`` to the write data of a tag
-       register file
-     - +523 ps, ``dir_pipe.s1_op_reg[26]`` to ``tsb.fields_bypass_reg[67]``
+     - 145,340, 120
+     - +265 ps, ``dir_pipe`` S4 to the write data of a tag register file
+     - +432 ps, ``dir_pipe.s4_op_reg[1]`` to ``tsb.fields_bypass_reg[67]``
    * - ``bbl_acc_cache``
-     - 163,145, 24
-     - +679 ps, ``issue.p1_line[2]`` through the lookup to
+     - 164,455, 24
+     - +274 ps, ``issue.p1_line[0]`` through the lookup to
        ``array.merge_mask_reg[10]``
      - the same path
    * - ``bbl_mesi_tu``
-     - 53,507, 0
-     - +1,104 ps
-     - +1,117 ps, ``u_mshr`` to ``u_fwd.m_l2fwd_addr``
+     - 58,871, 0
+     - +1,030 ps, ``s_l2ans_valid`` to the read register of the deferred
+       forward store
+     - +1,046 ps, ``u_mshr`` to ``u_fwd.stage_l2_reg``
 
-Every slice output leaves a flop (worst +1,942 ps), and the slice has no path
-from an input straight to an output. The accelerator cache has one, from
-``quiesce_req`` to ``s_dp_ready`` (+1,517 ps).
+Every slice output leaves a flop, and the slice and the translation unit
+have no path from an input straight to an output. The accelerator cache has
+one, from ``quiesce_req`` to ``s_dp_ready`` (+1,387 ps).
 
-Five units have been laid out to the end, with every net routed, no DRC or
-antenna violation and positive slack at both corners. The first four rows are
-the output of ``make -C syn pnr-report PNR_UNITS="bbl_scrub bbl_maint_walk
-bbl_fwd_engine bbl_ingress"`` over the runs of the tree in the last column,
-whose RTL, file lists, port lists and flow files for these units are those of
-the final tree. The ``bbl_mem_unit`` row is described below the table. The
-full ``make -C syn pnr-report`` fails, because the other units have no
-finished run.
+The units below have been laid out to the end under the constraints above,
+each from an empty work folder, with every net routed, no DRC or antenna
+violation and no negative slack at either corner. The rows are the output of
+``make -C syn pnr-report`` over their runs, at the commit in the last column.
+The RTL, file list and port list of each of these units are those of the
+final tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Setup WNS, TNS (WC)
-     - Hold WNS (BC)
+     - Setup WNS WC, BC
+     - Hold WNS WC, BC
      - Cells, flops, macros
      - Core, std-cell utilization
      - Wirelength
-     - DRC, antenna
      - Route step
-     - Tree
+     - Commit
    * - ``bbl_scrub``
-     - +237 ps, 0
-     - +32 ps
-     - 1,121, 162, 0
-     - 358 um^2, 41.9%
-     - 3,199 um
-     - 0, 0
-     - 2 min, 1.1 GB
-     - 0469382
+     - +180 ps, +475 ps
+     - +36 ps, +23 ps
+     - 1,122, 162, 0
+     - 358 um^2, 41.8%
+     - 3,123 um
+     - 2 min, 1.3 GB
+     - 55d0d7d
    * - ``bbl_maint_walk``
-     - +716 ps, 0
-     - +37 ps
-     - 1,705, 152, 0
-     - 568 um^2, 38.2%
-     - 5,429 um
-     - 0, 0
-     - 5 min, 1.1 GB
-     - 0469382
-   * - ``bbl_fwd_engine``
-     - +128 ps, 0
-     - +20 ps
-     - 28,444, 6,344, 0
-     - 10,378 um^2, 45.0%
-     - 162,457 um
-     - 0, 0
-     - 88 min, 8.9 GB
-     - 0469382
+     - +651 ps, +765 ps
+     - +50 ps, +29 ps
+     - 1,704, 152, 0
+     - 568 um^2, 38.1%
+     - 5,388 um
+     - 3 min, 1.4 GB
+     - f0d5c6a
    * - ``bbl_ingress``
-     - +168 ps, 0
-     - +18 ps
-     - 13,281, 1,527, 14
-     - 9,198 um^2, 20.8%
-     - 116,574 um
-     - 0, 0
-     - 35 min, 6.3 GB
-     - 4c20827
-   * - ``bbl_mem_unit``
-     - +24 ps, 0
-     - +8 ps
-     - 41,272, 6,635, 8
-     - 16,608 um^2, 36.8%
-     - 258,647 um
-     - 0, 0
-     - 132 min, 12.8 GB
-     - dc0e233
+     - +96 ps, +427 ps
+     - +29 ps, +14 ps
+     - 12,929, 1,527, 14
+     - 9,198 um^2, 20.5%
+     - 115,367 um
+     - 21 min, 5.5 GB
+     - 55d0d7d
+   * - ``bbl_fwd_engine``
+     - +105 ps, +453 ps
+     - +22 ps, +11 ps
+     - 28,441, 6,344, 0
+     - 10,378 um^2, 44.9%
+     - 162,124 um
+     - 43 min, 12.0 GB
+     - 55d0d7d
+   * - ``bbl_acc_mshr``
+     - +19 ps, +451 ps
+     - +53 ps, +27 ps
+     - 33,702, 6,471, 0
+     - 11,629 um^2, 44.2%
+     - 195,997 um
+     - 44 min, 11.8 GB
+     - ea8d30e
 
-The ``bbl_mem_unit`` row comes from a run on dc0e233 with the flow files of
-the final tree, whose reports were not kept. Its RTL and file list are
-unchanged since, but its port list is not: ``wb_ready`` now comes from a flop
-of the slice's glue logic and has the block budget. A run on 0469382 was
-stopped in the first optimization iteration of detailed routing, with 12,844
-violations, to leave memory for the others.
+The run of ``bbl_ingress`` was synthesized, floorplanned and placed at
+41ad465 and taken on from clock tree synthesis at 55d0d7d, whose only change
+to the flow files is the hold margin. Total negative slack is zero in every
+row.
 
-The other units stand as follows. The slack figures are the flow's own
-reports of each step (``reports/asap7/<unit>/base``).
+The other units stand as follows. Before placement means ``syn/unit_timing.sh``
+at the slow corner under the same constraints.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Tree
      - State
    * - ``bbl_datapath``
-     - 4c20827
-     - Response flits, victim and ``inject_applied`` from flops. +99 ps
-       setup slack after clock tree synthesis and +55 ps after global
-       routing, where the earlier RTL missed by 510 ps after clock tree
-       synthesis (input ``rst`` to output ``rsp_flit_sent[1]``). 21,497
-       cells and 42 macros in a core 344 um square. Detailed routing was
-       still in its first iteration when this page was written
-   * - ``bbl_acc_mshr``
-     - e426880
-     - Search in P0, response header registered in the unit, payload wired
-       around it. +37 ps after clock tree synthesis and +9 ps after global
-       routing, where the earlier RTL missed by 289 ps and 248 ps on
-       ``lookup_line`` to ``lookup_req_mask`` and ``rsp_flit`` to
-       ``sink_half_data``. 33,963 cells in a core 108 um square. Detailed
-       routing had 7,331 violations halfway
-       through its second iteration when the run was stopped to leave memory
-       for the netlist checks
+     - Setup +55 ps after clock tree synthesis and +69 ps after global
+       routing. Detailed routing was stopped twice by the machine's memory,
+       at 13.6 GB beside another run and at 17.3 GB in 80% of its first
+       iteration beside a smaller one, so it needs the machine to itself
+   * - ``bbl_mesi_tu_fwd``
+     - Misses setup by 204 ps after clock tree synthesis and by 162 ps after
+       global routing, on the path from the input ``replay_valid`` through
+       the forward decode to the output ``act_defer``, which the port budgets
+       give 30% of the cycle. Its flop-to-flop paths keep +1,045 ps, and the
+       whole translation unit +1,030 ps in its floorplan timing. 15,302 cells
+       before placement, where it has +185 ps
    * - ``bbl_tsb``
-     - 0469382
-     - Misses setup on the path from the input ``s1_lookup_addr`` through
-       the line search to the output ``tsb_match_owner``: -157 ps (TNS
-       -21,848 ps) after placement, -314 ps (TNS -8,200 ps) after clock tree
-       synthesis and -262 ps (TNS -11,020 ps) after global routing. Detailed
-       routing left 15,424 violations after its first iteration, and the run
-       was stopped in the second
+     - -94 ps before placement (-54 ps before the set wakeup on a way freed
+       by a walk), on ``s4_tsb_idx`` to ``fields_bypass_reg``. Not laid out
    * - ``bbl_dir_pipe``
-     - 0469382
-     - Misses setup by 275 ps (TNS -9,621 ps) after clock tree synthesis, on
-       the path from the input ``pay_rd_data`` (the TSB payload read)
-       through the operand pair select to the output ``s4_amo_operand``.
-       Stopped in global routing
+     - -309 ps before placement (-304 ps before the fatal-completion flag),
+       on ``s4_way_reg`` to the write data of a tag register file. Not laid
+       out
    * - ``bbl_acc_lookup``
-     - not run
-     - -157 ps before placement on ``p1_line`` to ``data_wr_mask``, with
-       437 failing endpoints on 21 outputs, because its P1 stage runs from
-       the unit inputs through the tag compare, the state decode and the
-       access decision to its outputs. The same chain in the whole
-       accelerator cache has +679 ps
-   * - the other accelerator cache units, ``bbl_mesi_tu_fwd``,
-       ``bbl_mesi_tu_mshr``
-     - not run
-     - Not reached. The machine's 24 GB held two or three runs in detailed
-       routing at a time
+     - -261 ps before placement (-292 ps before the pinned-way install), on
+       ``p1_line`` to ``tag_wr_states``. Not laid out
+   * - ``bbl_mesi_tu_mshr``
+     - -6 ps before placement, on ``lookup_addr`` to ``lookup_getm``. Not
+       laid out
+   * - ``bbl_mem_unit`` and the accelerator cache units other than
+       ``bbl_acc_mshr`` and ``bbl_acc_lookup``
+     - Not run under these constraints. The machine's 24 GB held two runs in
+       detailed routing at a time
 
-The failing units share one shape: a path from a unit input through logic
-to a unit output, which the port budgets give 30% of the cycle. The whole
-slice's floorplan timing shows that the chains they belong to fit the cycle
-(+523 ps from ``dir_pipe.s1_op_reg`` through the TSB search to
-``tsb.fields_bypass_reg``), so the fix is in the RTL, as it was for the data
-path and the MSHR: a search started a cycle earlier with a registered
-result, or a payload wired around the unit.
+The units that miss before placement share one shape: a path from a unit
+input through logic to a unit output or into a macro, which the port
+budgets and the clock uncertainty leave little room for. The whole slice's
+floorplan timing shows that the chains they belong to fit the cycle (+432 ps
+through the TSB search to ``tsb.fields_bypass_reg``), so the fix is in the
+RTL: a search started a cycle earlier with a registered result, or a payload
+wired around the unit, as in the data path and the MSHR.

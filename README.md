@@ -8,7 +8,8 @@ protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
 encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
 of `bbl_acc_cache` reports. Release 1.0 has not yet passed the layout that a
-release needs (see Known issues). Its netlist checks pass.
+release needs (see Known issues). Its netlist checks passed on an earlier
+tree and were not run again on this one.
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -243,7 +244,7 @@ way.
 ## Measured results
 
 The figures from system tests were read from the logs of a `.ci/run` of a
-clean clone of this release, with every checker bound and the macro models.
+clean clone of this tree, with every checker bound and the macro models.
 Rows that name an earlier tree or commit were not repeated on this release.
 
 | figure | measured | target | measured by |
@@ -261,55 +262,62 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| CI run of a clean clone of this release (commit 4c20827; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with layout runs on the machine beside it | passed in 2,503 s with 6,021 s of user and 331 s of system CPU: 150 checks passed, 0 failed, 1 listed known failure; mutants 87 rows, 78 killed, 8 proved equivalent, M62 waived. Not timed on 2 cores | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of this tree (commit 57d7618; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with two layout runs and a full-size synthesis on the machine beside it | passed in 2,000 s with 6,994 s of user and 384 s of system CPU: 150 checks passed, 0 failed, 1 listed known failure; mutants 87 rows, 78 killed, 8 proved equivalent, M62 waived. The CPU it used would fill 2 cores for 3,689 s (61 min). Not timed on 2 cores | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
-| Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 2-core CI run above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement | `bbl_datapath` +704 ps (21,379 cells, 2,901 flops) on `s4_amo_write` to the write data of a data bank, with no path from an input to an output (+601 ps before the registered response flits, whose worst path was `m_rsp_credit[0]` to `m_rsp_valid[0]`); `bbl_acc_mshr` +80 ps (34,009 cells, 6,471 flops) on `refused_reg` to `install_line` (+111 ps before, with `lookup_line` to `lookup_req_mask` at +139 ps); `bbl_acc_lookup` -157 ps (6,101 cells, 437 failing endpoints on 21 outputs) on `p1_line[21]` to `data_wr_mask[13]`; `bbl_tsb` +789 ps (30,576 cells, 4,275 flops) and `bbl_dir_pipe` +494 ps (18,946 cells) on an earlier tree. The other units were not timed again | 0 | `make timing-units` (`syn/unit_timing.sh`) |
-| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement | slice: 141,289 cells, 120 macros, worst path +359 ps (`dir_pipe.s4_tsb_victim_way[2]` to a tag register file's write data), worst path between units +523 ps (`dir_pipe.s1_op_reg[26]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 163,145 cells, 24 macros, worst +679 ps (`issue.p1_line[2]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 53,507 cells, worst +1,104 ps, between units +1,117 ps (`u_mshr` to `u_fwd.m_l2fwd_addr`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), third round | 5 of 20 units laid out clean: `bbl_scrub`, `bbl_maint_walk`, `bbl_fwd_engine` and `bbl_ingress` on this release, `bbl_mem_unit` on an earlier tree with the same RTL. `bbl_datapath` (+55 ps) and `bbl_acc_mshr` (+9 ps) meet setup after global routing; the data path was still in detailed routing when this was written, and the MSHR's run was stopped there with 7,331 violations in its second iteration. `bbl_tsb` misses setup by 262 ps after global routing and `bbl_dir_pipe` by 275 ps after clock tree synthesis, both on a path from a unit input to a unit output; `bbl_acc_lookup` misses by 157 ps before placement and was not run; eleven units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
-| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires, SDC unchanged) | +23 ps, 0 failing endpoints, on the path from the slice's reset register to `tsb.fields_bypass_reg[102]`; -7,508 ps before buffering, which added 139,289 cells. Whole LLC 701,211 cells, 98,342 flops and 1,096 macros, of which each slice is 169,215 cells, 23,554 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 3 min 55 s at 498 MB, the LLC around it in 50 s, and the timing took 5 min 46 s at a peak of 5.1 GB. The RTL before the registered response flits gave +73 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, final RTL (a clean clone of this release) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 144,907 cells (120 macros), LLC top 24,206, whole LLC 603,834 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 163,152 (24 macros). 25 min 14 s on an empty build folder beside a layout run, at a peak of 5.3 GB; the system testbench build took 310 s at 4.1 GB. On 0469382 it passed alike | passes | `make gate` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_fwd` +185 ps (15,302 cells; +152 ps before the write-back copy taken from the request stage); `bbl_mesi_tu_mshr` -6 ps on `lookup_addr` to `lookup_getm` (-6 ps before the changes of this tree); `bbl_acc_mshr` +14 ps (33,928 cells) on `refused_reg` to `install_line` (-58 ps at 55d0d7d, the same RTL less two outputs); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states` (-292 ps and 443 before the pinned-way install); `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg` (-54 ps before the set wakeup on a freed way); `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data (-304 ps before the fatal-completion flag). The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
+| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,455 cells, 24 macros, worst +274 ps (`issue.p1_line[0]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 58,871 cells, worst +1,030 ps, between units +1,046 ps (`u_mshr` to `u_fwd.stage_l2_reg`) | positive slack | `make -C syn floorplan` |
+| Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` misses setup by 162 ps after global routing on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
+| Synthesized netlists in simulation, commit 4c20827 (before the fixes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 144,907 cells (120 macros), LLC top 24,206, whole LLC 603,834 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 163,152 (24 macros). 25 min 14 s on an empty build folder beside a layout run, at a peak of 5.3 GB; the system testbench build took 310 s at 4.1 GB. On 0469382 it passed alike | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
 | Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
-`syn/config.mk` and one `syn/constraint.sdc`. These units are laid out to the
-end with the final flow, and their RTL, file lists and port lists are those of
-this release, except that `bbl_mem_unit` was run on dc0e233, before `wb_ready`
-came from a flop of the slice's glue logic, and its reports were not kept.
+`syn/config.mk` and one `syn/constraint.sdc`, with every port driven by a
+`BUFx2_ASAP7_75t_R`, loaded with 3.898 fF and timed with a clock uncertainty
+of 100 ps (setup) and 30 ps (hold) before clock tree synthesis and 50 ps and
+10 ps from then on. These units are laid out to the end from empty work
+folders under those constraints, and their RTL, file lists and port lists
+are those of this tree. The figures are the output of `make -C syn
+pnr-report` over their runs, and total negative slack is zero in every row.
 
-| unit | setup WNS / TNS (slow) | hold WNS (fast) | cells | flops | macros | core | std-cell utilization | wire | DRC, antenna | tree |
+| unit | setup WNS slow, fast | hold WNS slow, fast | cells | flops | macros | core | std-cell utilization | wire | unrouted, DRC, antenna | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bbl_scrub` | +237 ps / 0 | +32 ps | 1,121 | 162 | 0 | 358 um2 | 41.9% | 3,199 um | 0, 0 | 0469382 |
-| `bbl_maint_walk` | +716 ps / 0 | +37 ps | 1,705 | 152 | 0 | 568 um2 | 38.2% | 5,429 um | 0, 0 | 0469382 |
-| `bbl_fwd_engine` | +128 ps / 0 | +20 ps | 28,444 | 6,344 | 0 | 10,378 um2 | 45.0% | 162,457 um | 0, 0 | 0469382 |
-| `bbl_ingress` | +168 ps / 0 | +18 ps | 13,281 | 1,527 | 14 | 9,198 um2 | 20.8% | 116,574 um | 0, 0 | 4c20827 |
-| `bbl_mem_unit` | +24 ps / 0 | +8 ps | 41,272 | 6,635 | 8 | 16,608 um2 | 36.8% | 258,647 um | 0, 0 | dc0e233 |
+| `bbl_scrub` | +180 ps, +475 ps | +36 ps, +23 ps | 1,122 | 162 | 0 | 358 um2 | 41.8% | 3,123 um | 0, 0, 0 | 55d0d7d |
+| `bbl_maint_walk` | +651 ps, +765 ps | +50 ps, +29 ps | 1,704 | 152 | 0 | 568 um2 | 38.1% | 5,388 um | 0, 0, 0 | f0d5c6a |
+| `bbl_ingress` | +96 ps, +427 ps | +29 ps, +14 ps | 12,929 | 1,527 | 14 | 9,198 um2 | 20.5% | 115,367 um | 0, 0, 0 | 55d0d7d |
+| `bbl_fwd_engine` | +105 ps, +453 ps | +22 ps, +11 ps | 28,441 | 6,344 | 0 | 10,378 um2 | 44.9% | 162,124 um | 0, 0, 0 | 55d0d7d |
+| `bbl_acc_mshr` | +19 ps, +451 ps | +53 ps, +27 ps | 33,702 | 6,471 | 0 | 11,629 um2 | 44.2% | 195,997 um | 0, 0, 0 | ea8d30e |
 
-Detailed routing took 2 to 5 minutes for the two small units, 35 minutes for
-`bbl_ingress`, 88 minutes for `bbl_fwd_engine` and 132 minutes for
-`bbl_mem_unit`, at peaks of 1.1 to 12.8 GB. The state of every other unit is
-in the known issues and in `doc/layout.rst`.
+Detailed routing took 2 to 3 minutes for the two small units, 21 minutes for
+`bbl_ingress` and 43 to 44 minutes for `bbl_fwd_engine` and `bbl_acc_mshr`,
+at peaks of 1.3 to 12.0 GB. The state of every other unit is in the known
+issues and in `doc/layout.rst`.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. After the third round, five units are laid out clean (table above). `bbl_datapath` (+99 ps after clock tree synthesis, +55 ps after global routing) and `bbl_acc_mshr` (+37 ps, +9 ps), whose port paths were moved to flops in this release, did not finish detailed routing: the data path was still in its first iteration when this was written, and the MSHR's run was stopped in its second with 7,331 violations to leave memory for the netlist checks. `bbl_tsb` misses setup on `s1_lookup_addr` through the line search to `tsb_match_owner` (-314 ps after clock tree synthesis, -262 ps after global routing) and left 15,424 violations after the first iteration of detailed routing; `bbl_dir_pipe` misses by 275 ps after clock tree synthesis on the TSB payload read `pay_rd_data` through the operand pair select to `s4_amo_operand`; `bbl_acc_lookup` misses by 157 ps before placement and was not run. The other accelerator cache units and both units of `bbl_mesi_tu` were not reached. This is the second attempt at `bbl_tsb` and the first at `bbl_dir_pipe` | the failing units have a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle; the whole slice's floorplan timing gives the chain through the TSB search +523 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two or three runs in detailed routing at a time |
-| The full-size `bbl_llc` keeps only +23 ps before placement, and the wire of a placed design will take more than that from its worst path, which runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, five units are laid out clean (table above). `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` misses setup by 204 ps after clock tree synthesis and by 162 ps after global routing on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps, `bbl_tsb` by 94 ps and `bbl_mesi_tu_mshr` by 6 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the other accelerator cache units were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro; the whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path needs it alone |
+| The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
-| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -157 ps on `p1_line` to `data_wr_mask` and 437 failing endpoints on 21 outputs, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and gave -196 ps, because the other outputs then got slower in synthesis | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` |
+| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+274 ps) |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
-| `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,517 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
-| `bbl_acc_mshr` has +80 ps before placement on `refused_reg` to `install_line`, a thin margin for its layout | the install pick is a priority search over the eight entries' state flops, and its index then selects the entry's line, all in one cycle |
-| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| `make coverage` ran on commit 0469382, before the registered response flits and the MSHR search in P0, and was not run again after them. It needed a run limit of 7,200 s (`COVERAGE_TIMEOUT`) beside the layout runs; the longest run took 412 s | a whole run takes 73 minutes with two jobs on the shared machine |
-| The release set of the four builds that CI does not test (`make test-options`) was last run on release 1.0 before the output registers, and passed 16 of 16 | each of its system testbenches takes about 20 minutes to build |
+| `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
+| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,378 s of CPU, which would fill 2 cores for 61 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| `make coverage`, `make xinit`, `make gate` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382, the netlist checks on 4c20827 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs, the initial-value run an hour and the netlist checks 25 minutes, and the machine was given to the layout runs |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
+| An accelerator cache whose four ways of a set are pinned by misses allocated on hits can deadlock through the home: if a pinned entry's ReqOdata misses in the LLC and the LLC picks, as its victim, the line of another of the cache's pending misses in the same cache set, the FwdRvkO for that line is deferred until that miss installs, and the install waits for a way that only the pinned entry's response frees. Found by reading the RTL, not run | breaking it needs an install that finds no free way to write its owned words straight back with ReqWB |
+| A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
+| A completion that meets a directory entry turned fatal while it waited answers from one flag per TSB entry (`done_rsp`), which holds because a CPU cluster owns whole lines, so a waiting completion owes either every word or none. The directory pipeline checker asserts both cases | a mask per entry would remove the assumption at the cost of 512 flops |
+| The 4-entry TSB proof ties the two TSB inputs of the fatal-completion flag and of the set wakeup on a way freed by a walk to zero, so both are checked by simulation and the TSB checker only | the proof harness predates them |
+| In `bbl_mesi_tu`, a write-back entry left open by an RspErr still holds a later owner forward for its line and then answers it poisoned, not from its copy | error path, left as it was |
+| The accelerator cache unit test's `test_full_response_queue` fails at seeds 2, 4, 6 and 12 (no FwdWTfwd meets a full response queue), and failed at seeds 8 and 10 before the pinned-way install change; CI runs seed 1, which passes | the case depends on the random state at its start: with that state fixed, the old and new RTL fail at the same seeds |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
