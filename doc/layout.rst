@@ -333,12 +333,15 @@ at the slow corner under the same constraints.
        at 13.6 GB beside another run and at 17.3 GB in 80% of its first
        iteration beside a smaller one, so it needs the machine to itself
    * - ``bbl_mesi_tu_fwd``
-     - Misses setup by 204 ps after clock tree synthesis and by 162 ps after
-       global routing, on the path from the input ``replay_valid`` through
-       the forward decode to the output ``act_defer``, which the port budgets
-       give 30% of the cycle. Its flop-to-flop paths keep +1,045 ps, and the
-       whole translation unit +1,030 ps in its floorplan timing. 15,302 cells
-       before placement, where it has +185 ps
+     - Routed to the end with no unrouted net, DRC or antenna violation and
+       positive hold (+48 ps slow, +19 ps fast), but it misses setup at the
+       slow corner by 103 ps (TNS -1,952 ps, fast corner +281 ps). The worst
+       path runs from the input ``replay_valid`` through the forward decode
+       to the output ``act_defer``, which the port budgets give 30% of the
+       cycle (-204 ps after clock tree synthesis, -162 ps after global
+       routing). Its flop-to-flop paths keep +1,045 ps, and the whole
+       translation unit +1,030 ps in its floorplan timing. 17,412 cells, 2,537
+       flops, core 17,942 um^2, commit 57d7618
    * - ``bbl_tsb``
      - -94 ps before placement (-54 ps before the set wakeup on a way freed
        by a walk), on ``s4_tsb_idx`` to ``fields_bypass_reg``. Not laid out

@@ -269,7 +269,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_fwd` +185 ps (15,302 cells; +152 ps before the write-back copy taken from the request stage); `bbl_mesi_tu_mshr` -6 ps on `lookup_addr` to `lookup_getm` (-6 ps before the changes of this tree); `bbl_acc_mshr` +14 ps (33,928 cells) on `refused_reg` to `install_line` (-58 ps at 55d0d7d, the same RTL less two outputs); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states` (-292 ps and 443 before the pinned-way install); `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg` (-54 ps before the set wakeup on a freed way); `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data (-304 ps before the fatal-completion flag). The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,455 cells, 24 macros, worst +274 ps (`issue.p1_line[0]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 58,871 cells, worst +1,030 ps, between units +1,046 ps (`u_mshr` to `u_fwd.stage_l2_reg`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` misses setup by 162 ps after global routing on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, commit 4c20827 (before the fixes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 144,907 cells (120 macros), LLC top 24,206, whole LLC 603,834 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 163,152 (24 macros). 25 min 14 s on an empty build folder beside a layout run, at a peak of 5.3 GB; the system testbench build took 310 s at 4.1 GB. On 0469382 it passed alike | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
@@ -302,7 +302,7 @@ issues and in `doc/layout.rst`.
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, five units are laid out clean (table above). `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` misses setup by 204 ps after clock tree synthesis and by 162 ps after global routing on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps, `bbl_tsb` by 94 ps and `bbl_mesi_tu_mshr` by 6 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the other accelerator cache units were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro; the whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path needs it alone |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, five units are laid out clean (table above). `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps, `bbl_tsb` by 94 ps and `bbl_mesi_tu_mshr` by 6 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the other accelerator cache units were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro; the whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path needs it alone |
 | The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+274 ps) |
