@@ -8,8 +8,7 @@ protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
 encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
 of `bbl_acc_cache` reports. Release 1.0 has not yet passed the layout that a
-release needs (see Known issues). Its netlist checks passed on an earlier
-tree and were not run again on this one.
+release needs (see Known issues). Its netlist checks pass.
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -271,7 +270,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,455 cells, 24 macros, worst +274 ps (`issue.p1_line[0]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 58,871 cells, worst +1,030 ps, between units +1,046 ps (`u_mshr` to `u_fwd.stage_l2_reg`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, commit 4c20827 (before the fixes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc` (16 of 33 control outputs known), `bbl_mesi_tu` (13 of 22) and `bbl_acc_cache` (16 of 21, `m_dp_error` and `s_apb_pslverr` included); the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 144,907 cells (120 macros), LLC top 24,206, whole LLC 603,834 (480 macros), `bbl_mesi_tu` 54,282, `bbl_acc_cache` 163,152 (24 macros). 25 min 14 s on an empty build folder beside a layout run, at a peak of 5.3 GB; the system testbench build took 310 s at 4.1 GB. On 0469382 it passed alike | passes | `make gate` |
+| Synthesized netlists in simulation, RTL of this tree (commit e7736c5) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
 | Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
@@ -309,7 +308,7 @@ issues and in `doc/layout.rst`.
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,378 s of CPU, which would fill 2 cores for 61 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| `make coverage`, `make xinit`, `make gate` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382, the netlist checks on 4c20827 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs, the initial-value run an hour and the netlist checks 25 minutes, and the machine was given to the layout runs |
+| `make coverage`, `make xinit` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs and the initial-value run an hour, and the machine was given to the layout runs |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | An accelerator cache whose four ways of a set are pinned by misses allocated on hits can deadlock through the home: if a pinned entry's ReqOdata misses in the LLC and the LLC picks, as its victim, the line of another of the cache's pending misses in the same cache set, the FwdRvkO for that line is deferred until that miss installs, and the install waits for a way that only the pinned entry's response frees. Found by reading the RTL, not run | breaking it needs an install that finds no free way to write its owned words straight back with ReqWB |
