@@ -1540,15 +1540,13 @@ module tb_tsb;
     finish_test("line_waiters_oldest_first");
   endtask
 
-  task automatic test_set_waiter();
-    longint line_a;
-    longint line_b;
-    longint line_c;
-    int first_wake;
-    start_test("set_waiter_woken_by_free_way", seed + 2);
-    line_a = line_in(17, 1);
-    line_b = line_in(17, 2);
-    line_c = line_in(17, 3);
+  // Hold the one permitted way of a set with a miss whose fill is held back,
+  // and put two misses of the same set to sleep behind it
+  task automatic park_set_waiters(int set, output longint line_a, output longint line_b,
+                                  output longint line_c);
+    line_a = line_in(set, 1);
+    line_b = line_in(set, 2);
+    line_c = line_in(set, 3);
     lines.push_back(line_a);
     knob_ways = 1;
     knob_count = 1;
@@ -1561,6 +1559,15 @@ module tb_tsb;
     wait_until_busy(3, 80);
     run_cycles(20);
     if (wake_order.size() != 0) fail("set waiter woken while its way is held");
+  endtask
+
+  task automatic test_set_waiter();
+    longint line_a;
+    longint line_b;
+    longint line_c;
+    int first_wake;
+    start_test("set_waiter_woken_by_free_way", seed + 2);
+    park_set_waiters(17, line_a, line_b, line_c);
     hold_fill = 1'b0;
     drain(3000);
     if (set_wakes < 2) fail($sformatf("only %0d set waiters woken", set_wakes));
@@ -1575,21 +1582,7 @@ module tb_tsb;
     longint line_b;
     longint line_c;
     start_test("set_waiter_woken_by_returned_way", seed + 9);
-    line_a = line_in(21, 1);
-    line_b = line_in(21, 2);
-    line_c = line_in(21, 3);
-    lines.push_back(line_a);
-    knob_ways = 1;
-    knob_count = 1;
-    knob_own_pct = 0;
-    hold_fill = 1'b1;
-    issue(line_a);
-    wait_until_busy(1, 50);
-    issue(line_b);
-    issue(line_c);
-    wait_until_busy(3, 80);
-    run_cycles(20);
-    if (wake_order.size() != 0) fail("set waiter woken while its way is held");
+    park_set_waiters(21, line_a, line_b, line_c);
     free_req_set = set_of(line_a);
     free_req = 1'b1;
     run_cycles(40);
