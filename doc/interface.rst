@@ -359,7 +359,12 @@ a response before a forward that it takes in the same cycle. The L2 keeps M
 data until the answer to a FwdGetM or FwdInv is taken. The L2 must not send a
 request for a line until it has taken the answer to its previous request for
 that line. An L2 whose PutM for the line is not yet answered may answer a
-forward for it without data. The unit can take one L2 request and one answer in
+forward for it without data. A PutM counts as sent from the first cycle in
+which the L2 presents it, even while ``s_l2req_ready`` is low, and the L2 must
+keep presenting it until it is taken. The unit answers such a forward from
+the PutM's words wherever the PutM waits at that moment: at the port, in the
+request stage or in its MSHR entry. The PutM then leaves as ReqWB as usual,
+and the home drops the words that the answer gave away. The unit can take one L2 request and one answer in
 every cycle. Both readies come from flops, and each stays high while the unit
 has room for one more item in a two-entry stage behind it, so it falls only
 when two requests, or two answers, wait inside the unit. ``s_l2req_ready`` is
@@ -451,6 +456,13 @@ after lines A, B, C and D fill them and A is used again, the next line replaces
 C. A miss that starts while its line is in the cache holds the way of that
 line, and its fill goes to that way even when a forward or the epoch sweep has
 emptied it in the meantime.
+
+At most three ways of a set are held by pending misses. While three are held,
+a datapath request or a buffer write-out that would start a miss in that set
+waits, as it does when every MSHR entry is busy, and is tried again until one
+of those misses installs. A fill that must place owned words therefore always finds a
+way that no other miss holds, and an install, its atomic and any forward
+deferred on it never wait for another miss of the same set.
 
 Registers of ``bbl_llc``
 ------------------------
