@@ -414,7 +414,11 @@ otherwise as not owned. A read miss asks for every word of the line that the
 cache does not own. Only requested words are ever pending, so a flush
 writes the words it already owns in place and requests only the rest. An AMO
 runs on the arriving word before any deferred forward is answered.
-``STATUS.idle`` is set when no miss, write-back, forward, queued request,
+The request queue holds four requests and, beyond them, the ReqWB of every
+write-back slot, so a fill that evicts owned words always finds room for its
+ReqWB. An install, and any forward deferred on it, therefore never waits for
+the request link, whose credits the home may hold until that forward is
+answered. ``STATUS.idle`` is set when no miss, write-back, forward, queued request,
 response or datapath request is outstanding. Open lines of the
 write-coalescing buffer do not count.
 
