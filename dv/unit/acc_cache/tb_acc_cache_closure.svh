@@ -936,3 +936,94 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   drain("word 14 read back", INSTALL_BOUND);
   report(name, start_errors);
 endtask
+
+// ---------------------------------------------------------------------
+// Owner forward deferred on an install that must write back a victim
+
+task automatic test_deferred_install_request_link_full();
+  int     start_errors = errors;
+  word_t  none                  [16];
+  longint set_lines             [ 5];
+  longint fill_base = 34'h0_7000;
+  longint atomic_line;
+  longint since;
+  int     home;
+  int     waited;
+  int     rejects;
+  bit     answered;
+  for (int word = 0; word < 16; word++) none[word] = 0;
+  for (int index = 0; index < 5; index++) set_lines[index] = 34'h0_7800 + 64 * index + 9;
+  atomic_line = set_lines[4];
+  home = home_node(atomic_line);
+  fresh_start(32'h0);
+  clear_evidence();
+  latency_max = 1;
+
+  // Own a word in every way of one set
+  for (int index = 0; index < 4; index++) begin
+    store(set_lines[index], 0);
+    fence(2'b10, 2'b10);
+  end
+  drain("owned set");
+  wait_cycles(60);
+  if (req_owed != 0) error($sformatf("%0d request credits still owed after the set up", req_owed));
+
+  // Spend seven request credits on misses served by another slice
+  req_credit_hold = 1'b1;
+  for (int index = 0; index < 7; index++) load(fill_base + 4 * index + 2, 1);
+  drain("misses that spend the credits");
+  wait_cycles(40);
+  $display("  request credits spent: %0d of %0d", req_owed, `BBL_REQ_POOL_CREDITS);
+  if (req_owed != 7) error($sformatf("%0d credits spent, expected 7", req_owed));
+
+  // Send the atomic's ReqOdata on the last credit and hold its grant
+  hold_rsp[home] = 1'b1;
+  since = cycle;
+  amo(atomic_line, 0, `BBL_AMO_ADD, 32'd9, 1'b0, 1'b0);
+  waited = 0;
+  while (count_requests(`BBL_REQ_ODATA, atomic_line, since) == 0 && waited < 400) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (count_requests(`BBL_REQ_ODATA, atomic_line, since) != 1) error("atomic sent no ReqOdata");
+
+  // Fill the request queue with younger misses
+  for (int index = 0; index < 6; index++) load(fill_base + 4 * (8 + index) + 2, 1);
+  wait_cycles(100);
+  $display("  request queue %0d entries, space %0b, credits spent %0d", dut.req_count,
+           dut.req_space, req_owed);
+  if (dut.req_space) error("request queue never filled");
+
+  // Revoke the granted word, which the cache defers on the pending atomic
+  since = cycle;
+  void'(forward(`BBL_FWD_RVK_O, atomic_line, 16'h0001, AGENT, none));
+  wait_cycles(40);
+  if (count_answers(`BBL_RSP_RVK_O, since) != 0) error("revoke answered before the grant");
+
+  // Release the grant, whose install must evict an owned way
+  rejects = install_rejects;
+  hold_rsp[home] = 1'b0;
+  waited = 0;
+  while (count_answers(`BBL_RSP_RVK_O, since) == 0 && waited < 4 * INSTALL_BOUND) begin
+    @(posedge clk);
+    waited++;
+  end
+  answered = (count_answers(`BBL_RSP_RVK_O, since) != 0);
+  $display("  deferred revoke %0s after %0d cycles, %0d installs rejected",
+           answered ? "answered" : "still waiting", waited, install_rejects - rejects);
+  if (!answered) begin
+    dump_state();
+    error($sformatf("deferred FwdRvkO not answered within %0d cycles %s", 4 * INSTALL_BOUND,
+                    "while its install waits for request queue space"));
+  end
+
+  // Return the credits and let everything finish
+  req_credit_hold = 1'b0;
+  drain("atomic and misses after the credits return");
+  wait_records("deferred revoke after the credits return");
+  since = cycle;
+  load(atomic_line, 0);
+  for (int index = 0; index < 4; index++) load(set_lines[index], 0);
+  drain("reload");
+  report("deferred owner forward on an install behind a full request link", start_errors);
+endtask
