@@ -89,6 +89,8 @@ module bbl_acc_cache #(
   localparam WB_COUNT_W = 3;
   localparam MSHR_COUNT_W = 4;
   localparam REQ_DEPTH = 4;
+  localparam REQ_QUEUE_DEPTH = REQ_DEPTH + WB_N;
+  localparam REQ_COUNT_W = 4;
   localparam RSP_DEPTH = 4;
   localparam QUEUE_COUNT_W = 3;
   localparam FWDQ_DEPTH = 2;
@@ -385,7 +387,10 @@ module bbl_acc_cache #(
   wire [   `BBL_HALF_WORDS-1:0] rsp_half_poison;
   wire [     QUEUE_COUNT_W-1:0] job_count;
   wire                          rspq_empty;
+  reg                           p1_writeback_reg;
   wire                          req_space;
+  wire                          writeback_space;
+  wire                          p1_req_space;
   wire                          rsp_space;
   wire                          fwd_space;
   wire                          fwdq_empty;
@@ -405,9 +410,12 @@ module bbl_acc_cache #(
   reg  [             IDX_W-1:0] req_push_buffer;
   reg  [       `BBL_LINE_W-1:0] req_push_data;
   reg  [       `BBL_MASK_W-1:0] req_push_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Seen only by the checkers
   wire                          req_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                          reqq_empty;
-  wire [     QUEUE_COUNT_W-1:0] req_count;
+  wire [       REQ_COUNT_W-1:0] req_count;
   wire [             IDX_W-1:0] send_wcb_idx;
   wire [       `BBL_LINE_W-1:0] send_wcb_row;
   wire [              WB_W-1:0] send_wb_idx;
@@ -685,7 +693,7 @@ module bbl_acc_cache #(
       .wb_free_any       (wb_free_any),
       .wb_free_idx       (wb_free_idx),
       .wb_spare          (wb_spare),
-      .req_space         (req_space),
+      .req_space         (p1_req_space),
       .rsp_space         (rsp_space),
       .fwd_space         (fwd_space),
       .fwd_type          (fwd_type),
@@ -1132,13 +1140,30 @@ module bbl_acc_cache #(
   );
 
   // Space for one more push after the one already in P2
-  assign rsp_space  = ({1'b0, job_count} + {3'b000, p2_job}) < RSP_DEPTH;
-  assign req_space  = ({1'b0, req_count} + {3'b000, p2_req} + {3'b000, retry_take}) < REQ_DEPTH;
+  assign rsp_space = ({1'b0, job_count} + {3'b000, p2_job}) < RSP_DEPTH;
+  assign req_space = ({1'b0, req_count} + {4'b0000, p2_req} + {4'b0000, retry_take}) < REQ_DEPTH;
 
-  // Request injection: P2 first, then retries; a predicted forward leaves on
-  // the forward injection link instead
-  assign retry_take = retry_valid && !p2_req_valid && req_fifo_ready;
-  assign req_push   = (p2_req_valid && !p2_req_fwd) || retry_take;
+  // Give a ReqWB the places beyond the four requests. Its write-back slot is
+  // held until the FwdWBAck or RspErr that follows the send, so each slot has
+  // at most one ReqWB queued, and an install or flush walk that has a slot
+  // never waits for the request link.
+  assign writeback_space = ({1'b0, req_count} + {4'b0000, req_push}) < REQ_QUEUE_DEPTH;
+
+  // Select the bound by the kind that enters P1, from a flop
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_writeback_reg <= 1'b0;
+    end else begin
+      p1_writeback_reg <= install_take || clean_take;
+    end
+  end
+
+  assign p1_req_space = p1_writeback_reg ? writeback_space : req_space;
+
+  // Request injection: P2 first, then retries within the four places of
+  // requests; a predicted forward leaves on the forward injection link instead
+  assign retry_take = retry_valid && !p2_req_valid && (req_count < REQ_DEPTH);
+  assign req_push = (p2_req_valid && !p2_req_fwd) || retry_take;
 
   // Queue the header alone, with the buffer that holds its data
   always @* begin
@@ -1163,7 +1188,7 @@ module bbl_acc_cache #(
   end
 
   bbl_acc_reqq #(
-      .DEPTH  (REQ_DEPTH),
+      .DEPTH  (REQ_QUEUE_DEPTH),
       .CREDITS(REQ_CREDITS),
       .IDX_W  (IDX_W),
       .WB_W   (WB_W)

@@ -3,7 +3,7 @@
 `include "bbl_defs.vh"
 
 module bbl_acc_reqq #(
-    parameter DEPTH   = 4,
+    parameter DEPTH   = 8,
     parameter CREDITS = `BBL_REQ_POOL_CREDITS,
     parameter IDX_W   = 3,
     parameter WB_W    = 2,
