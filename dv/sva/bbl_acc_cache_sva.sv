@@ -25,6 +25,17 @@ module bbl_acc_cache_sva #(
     input logic                        p2_data_wr_en,
     input logic                        req_push,
     input logic                        req_fifo_ready,
+    input logic [                 3:0] req_count,
+    input logic                        p2_wb,
+    input logic                        p1_valid,
+    input logic [                 2:0] p1_kind,
+    input logic                        p1_writeback,
+    input logic                        p1_req_space,
+    input logic                        wb_free_any,
+    input logic [                 3:0] wb_valid,
+    input logic                        queue_pop,
+    input logic [      `BBL_MSG_W-1:0] queue_pop_type,
+    input logic [                 1:0] queue_pop_slot,
     input logic                        p2_job,
     input logic [                 2:0] job_count,
     input logic [                 3:0] reserved_count,
@@ -112,6 +123,24 @@ module bbl_acc_cache_sva #(
   request_fits :
   assert property (@(posedge clk) disable iff (rst) req_push |-> req_fifo_ready);
 
+  // Only a ReqWB, which holds a write-back slot, goes beyond the fourth place
+  request_within_four :
+  assert property (@(posedge clk) disable iff (rst) req_push && !p2_wb |-> req_count < 4'd4);
+
+  queued_writeback_holds_slot :
+  assert property (@(posedge clk) disable iff (rst) queue_pop && queue_pop_type == `BBL_REQ_WB |->
+                   wb_valid[queue_pop_slot]);
+
+  // The deeper bound is for an install or a flush walk in P1, and either one
+  // finds a place for its ReqWB whenever a write-back slot is free
+  writeback_bound_in_p1 :
+  assert property (@(posedge clk) disable iff (rst) p1_valid |->
+                   p1_writeback == (p1_kind == 3'd1 || p1_kind == 3'd6));
+
+  writeback_finds_place :
+  assert property (@(posedge clk) disable iff (rst) p1_valid && p1_writeback && wb_free_any
+                   |-> p1_req_space);
+
   response_fits :
   assert property (@(posedge clk) disable iff (rst) p2_job |-> job_count < 3'd4);
 
@@ -171,6 +200,17 @@ bind bbl_acc_cache bbl_acc_cache_sva #(
     .p2_data_wr_en (p2_data_wr_en),
     .req_push      (req_push),
     .req_fifo_ready(req_fifo_ready),
+    .req_count     (req_count),
+    .p2_wb         (p2_wb),
+    .p1_valid      (p1_valid),
+    .p1_kind       (p1_kind),
+    .p1_writeback  (p1_writeback_reg),
+    .p1_req_space  (p1_req_space),
+    .wb_free_any   (wb_free_any),
+    .wb_valid      (wb.valid_reg),
+    .queue_pop     (reqq.head_pop),
+    .queue_pop_type(reqq.head_hdr[reqq.HDR_W-1-:`BBL_MSG_W]),
+    .queue_pop_slot(reqq.head_buffer[1:0]),
     .p2_job        (p2_job),
     .job_count     (job_count),
     .reserved_count(reserved_count),
