@@ -3122,6 +3122,7 @@ module tb_acc_cache #(
     test_pinned_lines_swept(3, 2, 1'b0);
     test_pinned_lines_swept(3, 2, 1'b1);
     test_deferred_install_request_link_full();
+    test_retry_request_link_full();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");

@@ -1027,3 +1027,60 @@ task automatic test_deferred_install_request_link_full();
   drain("reload");
   report("deferred owner forward on an install behind a full request link", start_errors);
 endtask
+
+// ---------------------------------------------------------------------
+// Retry of a nacked read while four requests wait for the request link
+
+task automatic test_retry_request_link_full();
+  int     start_errors = errors;
+  longint fill_base = 34'h0_7000;
+  longint line = 34'h0_7c05;
+  longint key = word_key(line, 3);
+  longint since;
+  int     waited;
+  int     refused = 0;
+  int     deepest = 0;
+  fresh_start(32'h0);
+  clear_evidence();
+  latency_max = 1;
+
+  // Give word 3 to another agent, which nacks every valid-read
+  touch(key);
+  owner[key] = 2;
+  xval[key] = home_val[key];
+  nack_all = 1'b1;
+
+  // Spend seven request credits, then send the ReqV on the last one
+  req_credit_hold = 1'b1;
+  for (int index = 0; index < 7; index++) load(fill_base + 4 * index + 2, 1);
+  drain("misses that spend the credits");
+  wait_cycles(40);
+  since = cycle;
+  load(line, 3);
+  waited = 0;
+  while (count_requests(`BBL_REQ_V, line, since) == 0 && waited < 400) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (count_requests(`BBL_REQ_V, line, since) != 1) error("nacked read sent no ReqV");
+
+  // Fill the request queue with younger misses while the retry backs off
+  for (int index = 0; index < 6; index++) load(fill_base + 4 * (8 + index) + 2, 1);
+  for (int cycles = 0; cycles < 600; cycles++) begin
+    @(posedge clk);
+    if (dut.retry_valid && !dut.retry_take) refused++;
+    if (dut.req_count > deepest) deepest = dut.req_count;
+  end
+  $display("  request queue at most %0d entries, retry refused for %0d cycles, credits spent %0d",
+           deepest, refused, req_owed);
+  if (deepest != 4) error($sformatf("request queue held %0d requests, expected 4", deepest));
+  if (refused == 0) error("the retry never met a full request queue");
+  if (count_requests(`BBL_REQ_V, line, since) != 1) error("retry sent without a credit");
+
+  // Return the credits and let the owner answer
+  nack_all = 1'b0;
+  req_credit_hold = 1'b0;
+  drain("retry and misses after the credits return");
+  if (count_requests(`BBL_REQ_V, line, since) < 2) error("nacked read never retried");
+  report("retry of a nacked read behind four waiting requests", start_errors);
+endtask
