@@ -1178,7 +1178,7 @@ write-back copies        16 x (4 x 33)    flops           one bank per word, eac
                                                           word by its own copy, and
                                                           whole by the request queue
 datapath payload         8 x 70           flops           next issue entry
-request queue            4 x 65           flops           head
+request queue            8 x 65           flops           head
 response job queue       4 x 632          flops           head
 forward queue            4 x 331          flops           head
 forward injection queue  2 x 612          flops           head, ``PRED_EN`` 1 only
@@ -1202,11 +1202,19 @@ push per cycle while the link sends one message per cycle needs three places:
 the head that leaves in the cycle, the push in P2 and the push that P1
 decides. The request queue has a fourth place for the retry, and the response
 job queue a fourth that keeps P1 going while the head job sends its second
-flit. The forward queue takes every flit that the link has a credit for, so
-its depth is ``BBL_FWD_CREDITS`` (4). The forward injection queue takes only
-predicted forwards, at most one per read miss or buffer write-out, and has
-two places. A P1 operation that finds no place waits or is retried, as for
-any other resource.
+flit. The request queue has four more places, one for the ReqWB of each
+write-back slot. A request or a retry is taken only while fewer than four
+headers are queued. Only an install or a flush walk, whose ReqWB holds a slot,
+uses the deeper bound, which a flop selects as the operation enters P1. A slot
+is freed by the FwdWBAck or RspErr that answers its ReqWB, so at most four
+ReqWBs are queued and an install that has a slot always finds a place. An
+install is then never held up by request credits, which the home may keep
+until a forward deferred on that install has been answered. The forward queue
+takes every flit that the link has a credit for, so its depth is
+``BBL_FWD_CREDITS`` (4). The forward injection queue takes only predicted
+forwards, at most one per read miss or buffer write-out, and has two places. A
+P1 operation that finds no place waits or is retried, as for any other
+resource.
 
 A request that finds the request queue and its fetch stage empty and the
 send stage free goes from P2 straight into the send stage, with the data that
