@@ -200,9 +200,9 @@ reformatted (M39 and M69), and rows drawn on parallel branches were
 renumbered when those branches merged (the scrub rows to M41 to M49, the
 arbiter and link-queue rows to M50 to M56, and later rows to M75 to M78).
 M88 removes the data path's injection gate, so a write of the chosen word in
-the cycle after the flipped write is flipped as well. M89 and M90 cover the
-request queue places that the accelerator cache keeps for ReqWBs: M89 gives an
-install or a flush walk the bound of four again, and M90 lets a retry take the
+the cycle after the flipped write is flipped as well. M91 and M92 cover the
+request queue places that the accelerator cache keeps for ReqWBs: M91 gives an
+install or a flush walk the bound of four again, and M92 lets a retry take the
 places kept for ReqWBs.
 
 `dv/mutants/waived.tsv` may waive at most two survivors, each with its reason.
