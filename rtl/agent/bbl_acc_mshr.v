@@ -117,6 +117,8 @@ module bbl_acc_mshr #(
   localparam BACKOFF_W = $clog2(BACKOFF + 1);
   localparam [BACKOFF_W-1:0] BACKOFF_COUNT = BACKOFF;
   localparam [`BBL_MASK_W-1:0] LOW_HALF = {{`BBL_HALF_WORDS{1'b0}}, {`BBL_HALF_WORDS{1'b1}}};
+  localparam [COUNT_W-1:0] HELD_LIMIT = WAYS - 1;
+  localparam [COUNT_W-1:0] HELD_BEFORE = WAYS - 2;
 
   reg     [         ENTRIES-1:0] valid_reg;
   reg     [                 1:0] kind_reg          [0:ENTRIES-1];
@@ -144,6 +146,10 @@ module bbl_acc_mshr #(
   // Line search
   reg     [         ENTRIES-1:0] line_match;
   reg     [         ENTRIES-1:0] pin_match;
+  reg     [         ENTRIES-1:0] pin_held;
+  reg     [         COUNT_W-1:0] held_count;
+  reg                            set_held;
+  reg                            set_held_reg;
   reg     [         ENTRIES-1:0] line_match_reg;
   reg     [         ENTRIES-1:0] pin_match_reg;
   wire                           alloc_same_line;
@@ -310,13 +316,23 @@ module bbl_acc_mshr #(
                            (alloc_line[SET_W-1:0] == search_line[SET_W-1:0]);
 
   always @* begin
+    held_count = {COUNT_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       line_match[entry] = (valid_reg[entry] && line_reg[entry] == search_line) ||
                           (alloc_same_line && free_idx == entry[IDX_W-1:0]);
-      pin_match[entry]  = (valid_reg[entry] && pin_reg[entry] &&
-                           line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0]) ||
-                          (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+      pin_held[entry]   = valid_reg[entry] && pin_reg[entry] &&
+                          line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0];
+      pin_match[entry] = pin_held[entry] || (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+      held_count = held_count + {{(COUNT_W - 1) {1'b0}}, pin_held[entry]};
     end
+  end
+
+  // Hold back a miss in a set whose pending misses hold all ways but one, so
+  // that an install without a pin always finds a way. The allocation of this
+  // cycle is added apart to keep alloc_en off the count, and an entry that
+  // retires before P1 still counts, which only delays a miss by a cycle.
+  always @* begin
+    set_held = (held_count >= HELD_LIMIT) || (alloc_same_set && held_count >= HELD_BEFORE);
   end
 
   // Hold the search and the P0 entry for P1
@@ -324,6 +340,15 @@ module bbl_acc_mshr #(
     line_match_reg <= line_match;
     pin_match_reg  <= pin_match;
     entry_idx_reg  <= entry_read_idx;
+  end
+
+  // Register the set limit for P1
+  always @(posedge clk) begin
+    if (rst) begin
+      set_held_reg <= 1'b0;
+    end else begin
+      set_held_reg <= set_held;
+    end
   end
 
   // Read the entry found, the set pins and the free entry
@@ -358,6 +383,7 @@ module bbl_acc_mshr #(
         reserved_count = reserved_count + 1'b1;
       end
     end
+    free_any = free_any && !set_held_reg;
   end
 
   // Write-through entries re-send buffer data through the pipeline

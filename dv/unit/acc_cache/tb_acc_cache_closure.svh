@@ -201,9 +201,9 @@ task automatic test_install_without_victim();
   wait_cycles(60);
 
   // An ownership miss is allocated while its set has valid ways, and its
-  // grant is held at the owner. Three atomics upgrade resident lines and a
-  // load reads a missing word of the fourth, all with their answers held, so
-  // every way is pinned when the first grant arrives.
+  // grant is held at the owner. Three atomics then upgrade resident lines
+  // with their answers held, so three ways are pinned, and a load of a
+  // missing word of the fourth line must wait instead of pinning the last way.
   store(pinned_set[4], 0);
   fence(2'b10, 2'b10);
   for (int index = 1; index < 4; index++) load(pinned_set[index], 1);
@@ -221,16 +221,28 @@ task automatic test_install_without_victim();
   hold_rsp[home_node(pinned_set[4])] = 1'b1;
   load(pinned_set[4], 1);
   wait_cycles(100);
-  $display("  upgrades and re-reads held: %0d ReqOdata, %0d ReqV", count_requests(
-           `BBL_REQ_ODATA, -1, since), count_requests(`BBL_REQ_V, -1, since));
+  $display("  upgrades held: %0d ReqOdata, %0d requests for the fourth line", count_requests(
+           `BBL_REQ_ODATA, -1, since), count_requests(-1, pinned_set[4], since));
+  if (count_requests(`BBL_REQ_ODATA, -1, since) != 3) error("upgrades not sent once each");
+  if (count_requests(-1, pinned_set[4], since) != 0)
+    error("fourth line read with three ways held");
+
+  // The first grant takes the fourth way and writes back its owned word
   hold_rsp[5] = 1'b0;
   wait_cycles(300);
-  $display("  installs rejected with every way pinned: %0d", install_rejects);
-  if (install_rejects == 0) error("no install rejected with every way pinned");
+  $display("  installs rejected with one way free: %0d, ReqWB of the fourth line: %0d",
+           install_rejects, count_requests(`BBL_REQ_WB, pinned_set[4], since));
+  if (install_rejects != 0) error("install rejected while a way was free");
+  if (count_requests(`BBL_REQ_WB, pinned_set[4], since) != 1)
+    error("owned victim not written back");
+  if (count_requests(`BBL_REQ_V, pinned_set[4], since) != 0)
+    error("fourth line read with three ways held");
   hold_rsp[6] = 1'b0;
   hold_rsp[home_node(pinned_set[4])] = 1'b0;
   drain("atomics after the upgrades");
   wait_cycles(60);
+  if (count_requests(`BBL_REQ_V, pinned_set[4], since) != 1)
+    error("fourth line not read after the upgrades");
 
   // Every word reads back its last value
   for (int index = 0; index < 9; index++) load(fill_lines[index], 0);
@@ -594,6 +606,7 @@ endtask
 localparam logic [31:0] OWNING_CONFIG = 32'h0000_0905;
 localparam int INSTALL_BOUND = 1500;
 localparam int SWEEP_WAIT = 400;
+localparam int HELD_WAYS = 3;
 
 longint pinned_lines[4];
 longint other_lines[4];
@@ -696,10 +709,13 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
   int     start_errors = errors;
   word_t  none                     [16];
   int     home;
+  int     held;
   longint since;
+  longint misses_since;
   bit     done;
   string  name;
   for (int word = 0; word < 16; word++) none[word] = 0;
+  held = (pinned < HELD_WAYS) ? pinned : HELD_WAYS;
   name = $sformatf("atomics after the lines of %0d pinned ways are given away", pinned);
   if (defer_word) name = {name, ", word 14 forwarded"};
   name_set_lines(34'h0_6021);
@@ -729,16 +745,22 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
     apb_write(`BBL_ACC_REG_CONFIG, OWNING_CONFIG);
   end
 
-  // Hold the grants of one atomic per line, each a miss on a resident line
+  // Hold the grants of one atomic per line, each a miss on a resident line.
+  // Three misses hold their ways, and a fourth waits for one of them to install.
   hold_rsp[home] = 1'b1;
-  since = cycle;
+  misses_since = cycle;
   for (int index = 0; index < pinned; index++) begin
     amo(pinned_lines[index], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
   end
-  wait_requests(`BBL_REQ_ODATA, since, pinned, "atomics on word 14");
-  for (int index = 0; index < pinned; index++) begin
-    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], since) != 16'h4000) begin
+  wait_requests(`BBL_REQ_ODATA, misses_since, held, "atomics on word 14");
+  for (int index = 0; index < held; index++) begin
+    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], misses_since) != 16'h4000) begin
       error($sformatf("line %0h: atomic did not ask for word 14 alone", pinned_lines[index]));
+    end
+  end
+  for (int index = held; index < pinned; index++) begin
+    if (count_requests(-1, pinned_lines[index], misses_since) != 0) begin
+      error($sformatf("line %0h: atomic missed with three ways held", pinned_lines[index]));
     end
   end
 
@@ -756,7 +778,7 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
   // Ask for the pending word too, so that the forward waits for the install
   if (defer_word) begin
     since = cycle;
-    for (int index = 0; index < pinned; index++) begin
+    for (int index = 0; index < held; index++) begin
       void'(forward(deferred_kind(index), pinned_lines[index], 16'h4000, 13, none));
     end
     wait_cycles(60);
@@ -773,9 +795,20 @@ task automatic test_pinned_lines_given_away(int pinned, bit defer_word);
   end
 
   // Follow word 14 to its owner, then read every line back
+  for (int index = held; index < pinned; index++) begin
+    if (request_mask(`BBL_REQ_ODATA, pinned_lines[index], misses_since) != 16'h4000) begin
+      error($sformatf("line %0h: waiting atomic did not ask for word 14", pinned_lines[index]));
+    end
+  end
   if (defer_word) begin
-    for (int index = 0; index < pinned; index++) begin
+    for (int index = 0; index < held; index++) begin
       check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
+    end
+    for (int index = held; index < pinned; index++) begin
+      if (acc_owned_mask(pinned_lines[index]) != 16'h4000) begin
+        error($sformatf("line %0h: home sees words %h owned after the atomic, expected 4000",
+                        pinned_lines[index], acc_owned_mask(pinned_lines[index])));
+      end
     end
   end else begin
     for (int index = 0; index < pinned; index++) begin
@@ -811,6 +844,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   int            start_errors = errors;
   word_t         none                     [16];
   int            home;
+  int            held;
   longint        since;
   longint        misses_since;
   longint        sweep_start;
@@ -818,6 +852,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   bit            done;
   string         name;
   for (int word = 0; word < 16; word++) none[word] = 0;
+  held = (pinned < HELD_WAYS) ? pinned : HELD_WAYS;
   name = $sformatf("atomics on %0d pinned lines cleared by the sweep after %0d acquires", pinned,
                    acquires);
   if (defer_word) name = {name, ", word 14 forwarded"};
@@ -848,7 +883,8 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
           `BBL_REQ_WB, -1, since), pinned));
   end
 
-  // Start the sweep and miss on every line while it still hits, with the grants held
+  // Start the sweep and miss on every line while it still hits, with the grants
+  // held. The misses of three lines hold their ways, and a fourth waits.
   for (int index = 0; index < pinned; index++) hold_grant_line[pinned_lines[index]] = 1'b1;
   sweep_start = cycle;
   fence(2'b11, 2'b11);
@@ -858,19 +894,30 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
     amo(pinned_lines[index], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
   end
   if (pinned == 4) amo(pinned_lines[0], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
-  wait_requests(`BBL_REQ_ODATA, misses_since, pinned, "misses after the acquire");
+  wait_requests(`BBL_REQ_ODATA, misses_since, held, "misses after the acquire");
+  for (int index = held; index < pinned; index++) begin
+    if (count_requests(-1, pinned_lines[index], misses_since) != 0) begin
+      error($sformatf("line %0h: atomic missed with three ways held", pinned_lines[index]));
+    end
+  end
   read_status(status);
   $display("  misses sent %0d cycles after the acquire, sweep %0s", cycle - sweep_start,
            status[1] ? "running" : "over");
   if (!status[1]) error("sweep over before the misses were sent");
 
   // Read unrelated lines into the free ways, valid in the new epoch. They are
-  // queued ahead of the atomic on L0, which would hold them back until its install.
+  // queued ahead of the atomic on L0, which would hold them back until its
+  // install. With three ways held, the read waits for an install instead.
   if (pinned < 4) begin
     since = cycle;
     apb_write(`BBL_ACC_REG_CONFIG, 32'h0);
     for (int index = 0; index < 4 - pinned; index++) load(other_lines[index], 14);
-    wait_requests(`BBL_REQ_V, since, 4 - pinned, "reads of the other ways");
+    if (pinned < HELD_WAYS) begin
+      wait_requests(`BBL_REQ_V, since, 4 - pinned, "reads of the other ways");
+    end else begin
+      wait_cycles(60);
+      if (count_requests(-1, other_lines[0], since) != 0) error("read sent with three ways held");
+    end
     apb_write(`BBL_ACC_REG_CONFIG, OWNING_CONFIG);
     amo(pinned_lines[0], 14, `BBL_AMO_ADD, 32'd1, 1'b0, 1'b0);
   end
@@ -878,7 +925,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   // Ask for each pending word 14, so that the forward waits for the install
   if (defer_word) begin
     since = cycle;
-    for (int index = 1; index < pinned; index++) begin
+    for (int index = 1; index < held; index++) begin
       void'(forward(deferred_kind(index), pinned_lines[index], 16'h4000, 13, none));
     end
   end
@@ -909,7 +956,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
 
   // Follow word 14 to its owner, then read every line back
   if (defer_word) begin
-    for (int index = 1; index < pinned; index++) begin
+    for (int index = 1; index < held; index++) begin
       check_word_14(pinned_lines[index], 1'b1, deferred_kind(index), name);
     end
   end
@@ -918,7 +965,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
                     pinned_lines[0], acc_owned_mask(pinned_lines[0])));
   end
   for (int index = 1; index < pinned; index++) begin
-    logic [15:0] want = defer_word ? 16'h0000 : 16'h4000;
+    logic [15:0] want = (defer_word && index < held) ? 16'h0000 : 16'h4000;
     if (acc_owned_mask(pinned_lines[index]) != want) begin
       error($sformatf("line %0h: home sees words %h owned after the atomic, expected %h",
                       pinned_lines[index], acc_owned_mask(pinned_lines[index]), want));
@@ -927,7 +974,7 @@ task automatic test_pinned_lines_swept(int acquires, int pinned, bit defer_word)
   flush_within(name);
   check_word_14(pinned_lines[0], 1'b0, 0, name);
   for (int index = 1; index < pinned; index++) begin
-    if (!defer_word || deferred_kind(index) == `BBL_FWD_RVK_O) begin
+    if (!defer_word || index >= held || deferred_kind(index) == `BBL_FWD_RVK_O) begin
       check_word_14(pinned_lines[index], 1'b0, 0, name);
     end
   end
