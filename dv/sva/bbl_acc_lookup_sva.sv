@@ -17,6 +17,7 @@ module bbl_acc_lookup_sva #(
     input logic [        WAYS-1:0] pinned_ways,
     input logic                    entry_pin,
     input logic [       WAY_W-1:0] entry_pin_way,
+    input logic                    victim_any,
     input logic                    tag_wr_en,
     input logic [  WAYS*TAG_W-1:0] tag_wr_tags,
     input logic [WAYS*STATE_W-1:0] tag_wr_states,
@@ -73,6 +74,11 @@ module bbl_acc_lookup_sva #(
   pinned_install_done :
   assert property (@(posedge clk) disable iff (rst) install && entry_pin |-> !install_reject);
 
+  // Other misses hold at most all ways but one, so an install without a pin
+  // waits for nothing but write-back and request space
+  unpinned_install_has_way :
+  assert property (@(posedge clk) disable iff (rst) install && !entry_pin |-> victim_any);
+
   // An install never takes a way that another entry pins
   pinned_way_not_given :
   assert property (@(posedge clk) disable iff (rst) install |->
@@ -107,6 +113,7 @@ bind bbl_acc_lookup bbl_acc_lookup_sva #(
     .pinned_ways   (pinned_ways),
     .entry_pin     (entry_pin),
     .entry_pin_way (entry_pin_way),
+    .victim_any    (line.victim_any),
     .tag_wr_en     (tag_wr_en),
     .tag_wr_tags   (tag_wr_tags),
     .tag_wr_states (tag_wr_states),

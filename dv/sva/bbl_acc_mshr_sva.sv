@@ -24,6 +24,7 @@ module bbl_acc_mshr_sva #(
     input logic [  IDX_W-1:0] lookup_idx,
     input logic [   WAYS-1:0] pinned_ways,
     input logic               alloc_en,
+    input logic [       33:0] alloc_line,
     input logic               free_any,
     input logic               lookup_hit,
     input logic               retry_take,
@@ -53,10 +54,13 @@ module bbl_acc_mshr_sva #(
   );
 
   // Search the entries afresh for the line that entered P1
-  logic [       33:0] p1_line;
-  logic               fresh_hit;
-  logic [  IDX_W-1:0] fresh_idx;
-  logic [   WAYS-1:0] fresh_pins;
+  logic [     33:0] p1_line;
+  logic             fresh_hit;
+  logic [IDX_W-1:0] fresh_idx;
+  logic [ WAYS-1:0] fresh_pins;
+  int               fresh_held;
+  int               alloc_held;
+  int               set_held   [ENTRIES];
 
   always_ff @(posedge clk) p1_line <= search_line;
 
@@ -64,7 +68,13 @@ module bbl_acc_mshr_sva #(
     fresh_hit  = 1'b0;
     fresh_idx  = '0;
     fresh_pins = '0;
+    fresh_held = 0;
+    alloc_held = 0;
     for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (valid_reg[index] && pin_reg[index]) begin
+        if (line_reg[index][SET_W-1:0] == p1_line[SET_W-1:0]) fresh_held++;
+        if (line_reg[index][SET_W-1:0] == alloc_line[SET_W-1:0]) alloc_held++;
+      end
       if (valid_reg[index] && line_reg[index] == p1_line) begin
         fresh_hit = 1'b1;
         fresh_idx = IDX_W'(index);
@@ -84,6 +94,14 @@ module bbl_acc_mshr_sva #(
   // Allocation takes a free entry and never a second one for a line
   alloc_free :
   assert property (@(posedge clk) disable iff (rst) alloc_en |-> free_any && !lookup_hit);
+
+  // Pending misses hold at most all ways but one of a set, and a set at that
+  // limit offers no free entry and takes no new miss
+  held_set_not_free :
+  assert property (@(posedge clk) disable iff (rst) fresh_held >= WAYS - 1 |-> !free_any);
+
+  held_set_no_alloc :
+  assert property (@(posedge clk) disable iff (rst) alloc_en |-> alloc_held < WAYS - 1);
 
   retry_offered :
   assert property (@(posedge clk) disable iff (rst) retry_take |-> retry_valid);
@@ -108,10 +126,28 @@ module bbl_acc_mshr_sva #(
                    (install_done || install_reject) |-> installing_reg[install_result_idx] &&
                    valid_reg[install_result_idx] && !(install_done && install_reject));
 
+  // Count the entries that hold a way of each entry's set
+  always_comb begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      set_held[index] = 0;
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (valid_reg[other] && pin_reg[other] &&
+            line_reg[other][SET_W-1:0] == line_reg[index][SET_W-1:0]) begin
+          set_held[index]++;
+        end
+      end
+    end
+  end
+
   genvar entry;
   genvar other;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : entry_gen
+      // No set has every way held
+      held_ways_limit :
+      assert property (@(posedge clk) disable iff (rst) valid_reg[entry] |->
+                       set_held[entry] <= WAYS - 1);
+
       // Every requested word is outstanding, refused or answered, exactly once
       words_accounted :
       assert property (@(posedge clk) disable iff (rst) valid_reg[entry] |->
@@ -164,6 +200,7 @@ bind bbl_acc_mshr bbl_acc_mshr_sva #(
     .lookup_idx        (lookup_idx),
     .pinned_ways       (pinned_ways),
     .alloc_en          (alloc_en),
+    .alloc_line        (alloc_line),
     .free_any          (free_any),
     .lookup_hit        (lookup_hit),
     .retry_take        (retry_take),
