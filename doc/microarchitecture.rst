@@ -1143,6 +1143,15 @@ payload goes from that register to the datapath queue and to the MSHR line
 buffer. Every output of ``bbl_acc_mshr`` therefore leaves a flop, and no path
 crosses the unit from an input to an output.
 
+The P0 search also counts the entries that pin a way of the set, and a flag
+is registered when three or more do, an allocation in the same cycle
+included. The flag clears ``free_any`` in P1, so a datapath request or buffer
+write-out that would start a miss in that set is rejected and tried again, as
+when every entry is busy. An entry that retires between P0 and P1 still
+counts, which delays such a miss by a cycle. An install of an entry without a
+pin therefore always has an unpinned way to take, and it waits only for
+request space and a write-back slot.
+
 An install, a buffer write-out, a flush set visit and an atomic write data or
 make a write-back copy in P2, so the issue stage leaves P1 empty behind each
 of them. A data-array read in P1 therefore never comes with a write, which
