@@ -126,7 +126,7 @@ file and line                  point           reachable   case
                                                            further miss. The unit test now reaches the
                                                            ``else`` arm (woken, then neither taken nor
                                                            deferred).
-``bbl_acc_mshr.v:472``         ``else``        no          The nack count of one miss entry saturating at 255.
+``bbl_acc_mshr.v:502``         ``else``        no          The nack count of one miss entry saturating at 255.
                                                            The retry limit is eight bits and the entry
                                                            escalates at its limit-th nacked round, and an
                                                            escalated ReqOdata or ReqWT is never nacked, so no
