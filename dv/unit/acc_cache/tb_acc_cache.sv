@@ -578,6 +578,28 @@ module tb_acc_cache #(
     hold_grant_line.delete();
   endfunction
 
+  // Send the held responses of one line, and optionally keep holding later ones
+  function automatic void release_line(longint line, bit keep_holding = 1'b0);
+    int index = 0;
+    while (index < held_grants.size()) begin
+      if (longint'(held_grants[index].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == line) begin
+        int src = field(held_grants[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+        rsp_q[src].push_back(held_grants[index]);
+        held_grants.delete(index);
+      end else begin
+        index++;
+      end
+    end
+    if (!keep_holding) hold_grant_line.delete(line);
+  endfunction
+
+  function automatic bit line_held(longint line);
+    foreach (held_grants[index]) begin
+      if (longint'(held_grants[index].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == line) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit queues_empty();
     for (int src = 0; src < 32; src++) begin
       if (fwd_q[src].size() > 0 || rsp_q[src].size() > 0) return 0;
