@@ -3075,6 +3075,7 @@ module tb_acc_cache #(
   endtask
 
   `include "tb_acc_cache_closure.svh"
+  `include "tb_acc_cache_held_ways.svh"
 
   // ---------------------------------------------------------------------
   // Main
@@ -3143,6 +3144,14 @@ module tb_acc_cache #(
     test_pinned_lines_swept(3, 3, 1'b0);
     test_pinned_lines_swept(3, 2, 1'b0);
     test_pinned_lines_swept(3, 2, 1'b1);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_AMO_FIRST, 1'b1);
+    test_held_ways(`BBL_FWD_REQ_ODATA, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_REQ_S, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_LOADS_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_WRITE_OUT_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_LOADS_BEFORE_WRITE_OUT, 1'b0);
+    test_held_way_limit();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
