@@ -26,7 +26,8 @@ word_answer_t watched          [$];
 // the falling edge, so that a flit is recorded before the home model takes it.
 always @(negedge clk) begin
   if (!rst && m_rsp_valid && watched_key >= 0) begin
-    int word = int'(watched_key % 16);
+    int word;
+    word = int'(watched_key % 16);
     if (longint'(m_rsp_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == watched_key / 16 &&
         m_rsp_flit[`BBL_HDR_MASK_LSB+word] && m_rsp_flit[`BBL_HDR_HALF_BIT] == (word >= 8)) begin
       word_answer_t entry;
