@@ -50,7 +50,7 @@ endfunction
 
 // Lines of sets 1 to 8 that fill the write-coalescing buffer
 function automatic longint buffer_line(int index);
-  return 34'h0_9000 + 64 * index + index + 1;
+  return 34'h0_9000 + 64 * index + index;
 endfunction
 
 function automatic string message_name(int type_code);
