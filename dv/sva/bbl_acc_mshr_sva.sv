@@ -60,7 +60,7 @@ module bbl_acc_mshr_sva #(
   logic [ WAYS-1:0] fresh_pins;
   int               fresh_held;
   int               alloc_held;
-  int               set_held   [ENTRIES];
+  int               held_in_set[ENTRIES];
 
   always_ff @(posedge clk) p1_line <= search_line;
 
@@ -129,11 +129,11 @@ module bbl_acc_mshr_sva #(
   // Count the entries that hold a way of each entry's set
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      set_held[index] = 0;
+      held_in_set[index] = 0;
       for (int other = 0; other < ENTRIES; other++) begin
         if (valid_reg[other] && pin_reg[other] &&
             line_reg[other][SET_W-1:0] == line_reg[index][SET_W-1:0]) begin
-          set_held[index]++;
+          held_in_set[index]++;
         end
       end
     end
@@ -146,7 +146,7 @@ module bbl_acc_mshr_sva #(
       // No set has every way held
       held_ways_limit :
       assert property (@(posedge clk) disable iff (rst) valid_reg[entry] |->
-                       set_held[entry] <= WAYS - 1);
+                       held_in_set[entry] <= WAYS - 1);
 
       // Every requested word is outstanding, refused or answered, exactly once
       words_accounted :

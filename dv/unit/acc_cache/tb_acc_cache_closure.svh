@@ -227,7 +227,7 @@ task automatic test_install_without_victim();
   if (count_requests(-1, pinned_set[4], since) != 0)
     error("fourth line read with three ways held");
 
-  // The first grant takes the fourth way and writes back its owned word
+  // Release the first grant, which takes the fourth way and writes back its owned word
   hold_rsp[5] = 1'b0;
   wait_cycles(300);
   $display("  installs rejected with one way free: %0d, ReqWB of the fourth line: %0d",
