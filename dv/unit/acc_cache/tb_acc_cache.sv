@@ -1140,6 +1140,7 @@ module tb_acc_cache #(
     entry.txn = dst;
     entry.at = cycle;
     answer_log.push_back(entry);
+    record_watched(flit);
     if (line == trace_line) begin
       $display("  trace [%0d] ans %0h to %0d words %h txn %0d htxn %0d", cycle, type_code, dst,
                words, txn, htxn);

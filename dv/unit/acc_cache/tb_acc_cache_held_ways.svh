@@ -19,26 +19,22 @@ typedef struct {
   longint at;
 } word_answer_t;
 
-longint       watched_key = -1;
-word_answer_t watched          [$];
+longint watched_key = -1;
+word_answer_t watched[$];
 
-// Record every answer of the cache that carries the watched word. Sample at
-// the falling edge, so that a flit is recorded before the home model takes it.
-always @(negedge clk) begin
-  if (!rst && m_rsp_valid && watched_key >= 0) begin
-    int word;
-    word = int'(watched_key % 16);
-    if (longint'(m_rsp_flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == watched_key / 16 &&
-        m_rsp_flit[`BBL_HDR_MASK_LSB+word] && m_rsp_flit[`BBL_HDR_HALF_BIT] == (word >= 8)) begin
-      word_answer_t entry;
-      entry.type_code = field(m_rsp_flit, `BBL_HDR_TYPE_LSB, `BBL_HDR_TYPE_MSB);
-      entry.dst = field(m_rsp_flit, `BBL_HDR_DST_LSB, `BBL_HDR_DST_MSB);
-      entry.value = m_rsp_flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
-      entry.at = cycle;
-      watched.push_back(entry);
-    end
-  end
-end
+// Record an answer of the cache that carries the watched word
+function automatic void record_watched(flit_t flit);
+  int word = int'(watched_key % 16);
+  word_answer_t entry;
+  if (watched_key < 0) return;
+  if (longint'(flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) != watched_key / 16) return;
+  if (!flit[`BBL_HDR_MASK_LSB+word] || flit[`BBL_HDR_HALF_BIT] != (word >= 8)) return;
+  entry.type_code = field(flit, `BBL_HDR_TYPE_LSB, `BBL_HDR_TYPE_MSB);
+  entry.dst = field(flit, `BBL_HDR_DST_LSB, `BBL_HDR_DST_MSB);
+  entry.value = flit[`BBL_FLIT_DATA_LSB+32*(word%8)+:32];
+  entry.at = cycle;
+  watched.push_back(entry);
+endfunction
 
 function automatic void name_held_lines();
   set_line[0] = 34'h0_6817;
