@@ -910,7 +910,7 @@ module tb_mesi_home
 
   // Peer writes to words it owns
   function automatic void peer_store();
-    int line = rnd_below(LINES);
+    int line = rnd_below(TRAFFIC_LINES);
     int word = rnd_below(WORDS);
     if ((owner[line][word] == ACC_A || owner[line][word] == ACC_B) && !pending[line][word]) begin
       outside_write(line, word, rnd());
@@ -936,7 +936,7 @@ module tb_mesi_home
 
   function automatic command_t random_command();
     command_t command;
-    command.line  = rnd_below(LINES);
+    command.line  = rnd_below(TRAFFIC_LINES);
     command.agent = chance(50) ? ACC_A : ACC_B;
     command.mask  = random_mask();
     command.flag  = chance(50);

@@ -454,7 +454,7 @@ module tb_mesi_l2
         perform(actions[0].kind, actions[0].line);
         void'(actions.pop_front());
       end else if (random_ops && requests.size() < 3 && chance(op_percent)) begin
-        perform(random_action(), rnd_below(LINES));
+        perform(random_action(), rnd_below(TRAFFIC_LINES));
       end
 
       s_l2req_valid <= (requests.size() != 0);

@@ -370,6 +370,9 @@ module tb_mesi_tu;
 
   // Compare the L2 and the home with the value model
   task automatic check_coherence();
+    // Keep this loop rolled. Unrolled over every line, it doubles the C++ of
+    // the testbench and its build time.
+    /*verilator unroll_disable*/
     for (int line = 0; line < LINES; line++) begin
       logic [15:0] dut_words = u_home.owned_by(line, DUT_AGENT);
       if (u_l2.is_modified(line)) begin
@@ -582,7 +585,7 @@ module tb_mesi_tu;
     repeat (3000) tick();
     u_l2.random_ops = 0;
     while (!u_l2.quiet() && !abort) tick();
-    for (int line = 0; line < LINES; line++) u_l2.post(ACT_EVICT, line);
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.post(ACT_EVICT, line);
     tick();
     while (!u_l2.quiet() && !abort) tick();
     $display("[%0d] quiesce_reset: L2 flushed, asking for quiesce", cycle);
@@ -860,13 +863,14 @@ module tb_mesi_tu;
   task automatic request_burst(int kind, string name);
     longint span;
     u_l2.request_takes.delete();
-    for (int line = 0; line < LINES; line++) u_l2.post(kind, line);
-    while (u_l2.request_takes.size() < LINES && !abort) tick();
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.post(kind, line);
+    while (u_l2.request_takes.size() < TRAFFIC_LINES && !abort) tick();
     if (abort) return;
-    span = u_l2.request_takes[LINES-1] - u_l2.request_takes[0] + 1;
-    $display("[%0d] l2_port_rate: %0d %s requests taken in %0d cycles", cycle, LINES, name, span);
-    expect_true(span == LINES, {"the ", name, " requests were not taken one per cycle"});
-    for (int line = 0; line < LINES; line++) u_l2.wait_stable(line);
+    span = u_l2.request_takes[TRAFFIC_LINES-1] - u_l2.request_takes[0] + 1;
+    $display("[%0d] l2_port_rate: %0d %s requests taken in %0d cycles", cycle, TRAFFIC_LINES, name,
+             span);
+    expect_true(span == TRAFFIC_LINES, {"the ", name, " requests were not taken one per cycle"});
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.wait_stable(line);
   endtask
 
   // Hold answers at the L2, then offer them in consecutive cycles
@@ -891,16 +895,16 @@ module tb_mesi_tu;
   task automatic case_l2_port_rate();
     repeat (20) tick();
     request_burst(ACT_LOAD, "GetS");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_shared(line), "a load of the burst did not install its line");
     end
     request_burst(ACT_STORE, "GetM");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_modified(line), "an upgrade of the burst did not complete");
     end
     answer_burst(4);
     request_burst(ACT_EVICT, "PutM");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_invalid(line), "a write-back of the burst did not complete");
     end
   endtask

@@ -31,8 +31,10 @@ package tb_mesi_tu_pkg;
   localparam int CMD_CPU_READ = 6;
   localparam int CMD_RECALL = 7;
 
-  // Agents and lines
-  localparam int LINES = 6;
+  // Agents and lines. Random traffic and most cases use the first six lines,
+  // and the cases that fill every entry of the unit use the rest.
+  localparam int LINES = 12;
+  localparam int TRAFFIC_LINES = 6;
   localparam int WORDS = 16;
   localparam int DUT_AGENT = 2;
   localparam int CPU_PEER = 1;

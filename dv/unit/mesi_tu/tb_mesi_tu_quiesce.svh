@@ -84,7 +84,7 @@ task automatic case_quiesce_release_idle();
   int index = 0;
   foreach (holds[hold]) begin
     for (int offset = -1; offset <= 2; offset++) begin
-      quiesce_release(index % LINES, holds[hold], offset);
+      quiesce_release(index % TRAFFIC_LINES, holds[hold], offset);
       index++;
     end
   end
