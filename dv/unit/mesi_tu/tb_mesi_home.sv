@@ -128,6 +128,9 @@ module tb_mesi_home
   bit       answer_wb_error = 0;
   int       source_delay         [   32];
 
+  // Held requests to serve at once, with no delay, in the time step this is set
+  int       grant_count = 0;
+
   // Observations
   int       dut_messages         [LINES];
   int       dut_flits            [LINES];
@@ -160,6 +163,7 @@ module tb_mesi_home
     fwd_busy = 0;
     rsp_busy = 0;
     for (int node = 0; node < 32; node++) source_delay[node] = -1;
+    grant_count = 0;
     assembling_open = 0;
     busy            = 0;
     commands.delete();
@@ -977,6 +981,23 @@ module tb_mesi_home
       default: recall(command.line, command.mask);
     endcase
   endtask
+
+  // Serve held requests together, apart from the executor, so that their
+  // grants leave in the cycle asked for
+  initial begin
+    forever begin
+      int delay;
+      wait (grant_count != 0);
+      delay = rsp_delay;
+      rsp_delay = 0;
+      while (grant_count != 0 && requests.size() != 0 && !abort) begin
+        serve(requests.pop_front());
+        grant_count--;
+      end
+      rsp_delay = delay;
+      grant_count = 0;
+    end
+  end
 
   // The home serves one operation at a time, as a TSB entry would serialize
   // one line: posted operations first, then requests of the unit, then peer

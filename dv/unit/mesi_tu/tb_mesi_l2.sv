@@ -85,6 +85,9 @@ module tb_mesi_l2
   // cleared it answers a forward in that window without data, as it may.
   bit              putm_keeps_data = 1;
 
+  // Word that a store writes, or -1 for a random word
+  int              store_word = -1;
+
   // Processor operation run in the cycle that the line's answer or forward is
   // taken, as an L2 does that sends its next request for the line at once
   int              follow_kind         [LINES];
@@ -175,7 +178,7 @@ module tb_mesi_l2
   endfunction
 
   function automatic void write_word(int line);
-    int word = rnd_below(WORDS);
+    int word = (store_word >= 0) ? store_word : rnd_below(WORDS);
     logic [31:0] value = rnd();
     check_owned(line, "store");
     data[line][word*32+:32] = value;

@@ -334,6 +334,7 @@ module tb_mesi_tu;
     u_l2.hold_forwards    = 0;
     u_l2.hold_responses   = 0;
     u_l2.putm_keeps_data  = 1;
+    u_l2.store_word       = -1;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
     u_home.op_percent     = 4;
