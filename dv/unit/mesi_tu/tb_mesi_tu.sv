@@ -10,7 +10,8 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
-  localparam int CASES = 25 + RANDOM_RUNS;
+  localparam int PORT_CASES = 25 + RANDOM_RUNS;
+  localparam int CASES = 31 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -939,6 +940,7 @@ module tb_mesi_tu;
   `include "tb_mesi_tu_closure.svh"
   `include "tb_mesi_tu_replay.svh"
   `include "tb_mesi_tu_quiesce.svh"
+  `include "tb_mesi_tu_putm_port.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -967,17 +969,17 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: return "quiesce_release_idle";
       23 + RANDOM_RUNS: return "quiesce_release_busy";
       24 + RANDOM_RUNS: return "writeback_in_stage";
+      25 + RANDOM_RUNS: return "putm_port_fwd_reqs";
+      26 + RANDOM_RUNS: return "putm_port_fwd_rvko";
+      27 + RANDOM_RUNS: return "putm_port_fwd_reqodata";
+      28 + RANDOM_RUNS: return "putm_port_fwd_reqo";
+      29 + RANDOM_RUNS: return "putm_port_fwd_reqv";
+      30 + RANDOM_RUNS: return "putm_port_sweep";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
 
-  task automatic run_case(int index);
-    int errors_before = errors;
-    rng_seed(base_seed * 1000 + index);
-    reset_all();
-    case_start = cycle;
-    in_case = 1;
-    $display("[%0d] case %s: start", cycle, case_name(index));
+  task automatic run_body(int index, int run);
     case (index)
       0: case_inv_in_is();
       1: case_inv_upgrade();
@@ -1004,9 +1006,29 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: case_quiesce_release_idle();
       23 + RANDOM_RUNS: case_quiesce_release_busy();
       24 + RANDOM_RUNS: case_writeback_in_stage();
+      // Give the six PutM cases one call, because every call is inlined
+      25 + RANDOM_RUNS, 26 + RANDOM_RUNS, 27 + RANDOM_RUNS, 28 + RANDOM_RUNS, 29 + RANDOM_RUNS,
+          30 + RANDOM_RUNS:
+      port_case_run(index - PORT_CASES, run);
       default: case_random(index - 11);
     endcase
-    drain();
+  endtask
+
+  // Start every run of a case from reset and drain it
+  task automatic run_case(int index);
+    int errors_before = errors;
+    int runs = (index >= PORT_CASES) ? port_runs(index - PORT_CASES) : 1;
+    rng_seed(base_seed * 1000 + index);
+    for (int run = 0; run < runs; run++) begin
+      reset_all();
+      if (run == 0) begin
+        case_start = cycle;
+        in_case = 1;
+        $display("[%0d] case %s: start", cycle, case_name(index));
+      end
+      run_body(index, run);
+      drain();
+    end
     in_case = 0;
     if (abort) repeat (50) tick();
     if (errors == errors_before) begin
