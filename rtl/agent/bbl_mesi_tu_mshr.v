@@ -136,6 +136,17 @@ module bbl_mesi_tu_mshr #(
     end
   endfunction
 
+  function [IDX_W-1:0] onehot_index;
+    input [ENTRIES-1:0] bits;
+    integer index;
+    begin
+      onehot_index = {IDX_W{1'b0}};
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        onehot_index = onehot_index | (bits[index] ? index[IDX_W-1:0] : {IDX_W{1'b0}});
+      end
+    end
+  endfunction
+
   // Request stage
   wire                      req_valid;
   wire [               1:0] req_type;
@@ -191,6 +202,10 @@ module bbl_mesi_tu_mshr #(
   wire [       ENTRIES-1:0] req_match;
   wire [       ENTRIES-1:0] lookup_match;
   wire [       ENTRIES-1:0] hand_ready;
+  wire [       ENTRIES-1:0] gets_flags;
+  wire [       ENTRIES-1:0] getm_flags;
+  wire [       ENTRIES-1:0] wb_flags;
+  wire [       ENTRIES-1:0] busy_flags;
   wire [       ENTRIES-1:0] replay_ready;
   wire [ENTRIES*KIND_W-1:0] kind_flat;
   wire [ENTRIES*MASK_W-1:0] poison_flat;
@@ -233,10 +248,6 @@ module bbl_mesi_tu_mshr #(
   wire [         IDX_W-1:0] hand_idx;
   wire                      hand_kind_putm;
   wire                      out_done;
-
-  wire [         IDX_W-1:0] lookup_sel;
-  wire [       STATE_W-1:0] lookup_state;
-  wire [        KIND_W-1:0] lookup_kind;
 
   assign req_is_puts = (req_type == L2_PUTS);
   assign req_is_putm = (req_type == L2_PUTM);
@@ -409,6 +420,13 @@ module bbl_mesi_tu_mshr #(
       assign lookup_match[entry] = live[entry] && (addr_reg == lookup_addr);
       assign hand_ready[entry] = ((state_reg == ST_DONE) || ((state_reg == ST_WBACK) &&
           !claim_wait_reg)) && !(copy_held && (copy_held_idx == entry));
+      assign gets_flags[entry] = (kind_reg == KIND_GETS) &&
+          ((state_reg == ST_WAIT) || (state_reg == ST_DONE));
+      assign getm_flags[entry] = (kind_reg == KIND_GETM) &&
+          ((state_reg == ST_WAIT) || (state_reg == ST_DONE));
+      assign wb_flags[entry] = (state_reg == ST_WB);
+      assign busy_flags[entry] = (state_reg == ST_HAND) || (state_reg == ST_REPLAY) ||
+          (state_reg == ST_WBACK);
       assign replay_ready[entry] = (state_reg == ST_REPLAY);
 
       assign state_flat[entry*STATE_W+:STATE_W] = state_reg;
@@ -514,21 +532,17 @@ module bbl_mesi_tu_mshr #(
     end
   endgenerate
 
-  // Look up a forward
-  assign lookup_sel = lowest(lookup_match);
-  assign lookup_state = state_flat[lookup_sel*STATE_W+:STATE_W];
-  assign lookup_kind = kind_flat[lookup_sel*KIND_W+:KIND_W];
+  // Look up a forward. At most one live entry holds a line, because a request
+  // waits while an entry of its line is live, so each result is an AND-OR of
+  // the match with a flag of each entry.
   assign lookup_hit = |lookup_match;
-  assign lookup_idx = lookup_sel;
-  assign lookup_gets = lookup_hit && (lookup_kind == KIND_GETS) &&
-      ((lookup_state == ST_WAIT) || (lookup_state == ST_DONE));
-  assign lookup_getm = lookup_hit && (lookup_kind == KIND_GETM) &&
-      ((lookup_state == ST_WAIT) || (lookup_state == ST_DONE));
-  assign lookup_wb = lookup_hit && (lookup_state == ST_WB);
-  assign lookup_owned = lookup_hit && owned_flat[lookup_sel];
-  assign lookup_busy = lookup_hit && ((lookup_state == ST_HAND) ||
-      (lookup_state == ST_REPLAY) || (lookup_state == ST_WBACK));
-  assign lookup_deferred = lookup_hit && def_valid_flat[lookup_sel];
+  assign lookup_idx = onehot_index(lookup_match);
+  assign lookup_gets = |(lookup_match & gets_flags);
+  assign lookup_getm = |(lookup_match & getm_flags);
+  assign lookup_wb = |(lookup_match & wb_flags);
+  assign lookup_owned = |(lookup_match & owned_flat);
+  assign lookup_busy = |(lookup_match & busy_flags);
+  assign lookup_deferred = |(lookup_match & def_valid_flat);
 
   // Look up a PutM of the line in the request stage. One that is allocated in
   // this cycle is found in its entry by the next search. One that stays gives
