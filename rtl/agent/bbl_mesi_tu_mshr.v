@@ -159,16 +159,24 @@ module bbl_mesi_tu_mshr #(
   wire [   `BBL_LINE_W-1:0] spare_data;
   wire [        MASK_W-1:0] spare_poison;
 
-  // PutM copies in the request stage
+  // PutM copies at the port and in the request stage
+  wire                      port_take;
+  wire                      port_to_head;
+  wire                      port_putm_hit;
   wire                      head_putm_hit;
   wire                      spare_putm_hit;
   wire                      stage_disown_set;
+  wire                      port_disown;
   wire                      head_disown;
   wire                      spare_disown;
+  reg                       port_disown_reg;
   reg                       head_disown_reg;
   reg                       spare_disown_reg;
   reg                       lookup_stage_reg;
+  reg                       stage_port_reg;
   reg                       stage_head_reg;
+  wire [   `BBL_LINE_W-1:0] held_data;
+  wire [        MASK_W-1:0] held_poison;
 
   // Response sink stage
   reg                       sink_valid_reg;
@@ -281,19 +289,30 @@ module bbl_mesi_tu_mshr #(
       .empty      (req_empty)
   );
 
-  // Track the PutMs in the stage whose words an owner answer gave away, so
-  // that their entries are allocated without ownership
+  // Track the PutMs at the port and in the stage whose words an owner answer
+  // gave away, so that their entries are allocated without ownership. The
+  // port's mark follows its PutM into the stage: to the head when the head is
+  // empty or leaving, otherwise to the spare entry, which is always empty
+  // while the ready is high.
+  assign port_take = s_l2req_valid && s_l2req_ready;
+  assign port_to_head = !req_valid || req_fire;
   assign stage_disown_set = stage_disown && lookup_stage_reg;
-  assign head_disown = head_disown_reg || (stage_disown_set && stage_head_reg);
-  assign spare_disown = spare_disown_reg || (stage_disown_set && !stage_head_reg);
+  assign port_disown = port_disown_reg || (stage_disown_set && stage_port_reg);
+  assign head_disown = head_disown_reg || (stage_disown_set && !stage_port_reg && stage_head_reg);
+  assign spare_disown = spare_disown_reg ||
+      (stage_disown_set && !stage_port_reg && !stage_head_reg);
 
   always @(posedge clk) begin
     if (rst) begin
+      port_disown_reg  <= 1'b0;
       head_disown_reg  <= 1'b0;
       spare_disown_reg <= 1'b0;
     end else begin
-      head_disown_reg  <= req_fire ? (spare_valid && spare_disown) : head_disown;
-      spare_disown_reg <= spare_valid && !req_fire && spare_disown;
+      port_disown_reg  <= port_disown && !port_take;
+      head_disown_reg  <= (port_take && port_to_head) ? port_disown :
+          req_fire ? (spare_valid && spare_disown) : head_disown;
+      spare_disown_reg <= (port_take && !port_to_head) ? port_disown :
+          (spare_valid && !req_fire && spare_disown);
     end
   end
 
@@ -544,24 +563,34 @@ module bbl_mesi_tu_mshr #(
   assign lookup_busy = |(lookup_match & busy_flags);
   assign lookup_deferred = |(lookup_match & def_valid_flat);
 
-  // Look up a PutM of the line in the request stage. One that is allocated in
-  // this cycle is found in its entry by the next search. One that stays gives
-  // its words from the stage in the next cycle, when it may have moved from
-  // the spare entry to the head.
+  // Look up a PutM of the line at the port and in the request stage. One that
+  // is allocated in this cycle is found in its entry by the next search. One
+  // that stays gives its words in the next cycle from where it is then: the
+  // port, when the port does not take it now, because the L2 keeps presenting
+  // it; otherwise the head or the spare entry, where the port's PutM arrives
+  // and to which the spare entry moves when the head leaves.
+  assign port_putm_hit = s_l2req_valid && (s_l2req_type == L2_PUTM) && !port_disown_reg &&
+      (s_l2req_addr == search_addr);
   assign head_putm_hit = req_valid && req_is_putm && !head_disown_reg && (req_addr == search_addr);
   assign spare_putm_hit = spare_valid && (spare_type == L2_PUTM) && !spare_disown_reg &&
       (spare_addr == search_addr);
 
   always @(posedge clk) begin
     lookup_putm_reg  <= head_putm_hit && alloc_fire;
-    lookup_stage_reg <= (head_putm_hit && !alloc_fire) || spare_putm_hit;
-    stage_head_reg   <= (head_putm_hit && !alloc_fire) || (spare_putm_hit && req_fire);
+    lookup_stage_reg <= (head_putm_hit && !alloc_fire) || spare_putm_hit || port_putm_hit;
+    stage_port_reg   <= port_putm_hit && !s_l2req_ready;
+    stage_head_reg   <= (head_putm_hit && !alloc_fire) || (spare_putm_hit && req_fire) ||
+        (port_putm_hit && port_to_head);
   end
 
+  // Select the port's words last, with a registered select, so that the port
+  // passes through one mux to the output
+  assign held_data    = stage_head_reg ? req_data : spare_data;
+  assign held_poison  = stage_head_reg ? req_poison : spare_poison;
   assign lookup_putm  = lookup_putm_reg;
   assign lookup_stage = lookup_stage_reg;
-  assign stage_data   = stage_head_reg ? req_data : spare_data;
-  assign stage_poison = stage_head_reg ? req_poison : spare_poison;
+  assign stage_data   = stage_port_reg ? s_l2req_data : held_data;
+  assign stage_poison = stage_port_reg ? s_l2req_poison : held_poison;
 
   // Offer deferred forwards
   assign replay_valid = |replay_ready;
