@@ -28,7 +28,10 @@ module bbl_mesi_tu_sva #(
     input logic [        `BBL_HALF_FLIT_W-1:0] m_rsp_flit,
     input logic                                m_rsp_tx_ready,
     input logic                                m_rsp_rx_ready,
+    input logic                                s_l2req_valid,
     input logic                                s_l2req_ready,
+    input logic [                         1:0] s_l2req_type,
+    input logic [        `BBL_LINE_ADDR_W-1:0] s_l2req_addr,
     input logic                                m_l2rsp_valid,
     input logic                                m_l2rsp_ready,
     input logic [                         1:0] m_l2rsp_type,
@@ -57,6 +60,7 @@ module bbl_mesi_tu_sva #(
     input logic                                act_wb_ack,
     input logic                                copy_rd_en,
     input logic [                   IDX_W-1:0] copy_rd_idx,
+    input logic [                 ENTRIES-1:0] lookup_match,
     input logic                                lookup_getm,
     input logic                                lookup_deferred,
     input logic                                fwd_freed,
@@ -73,6 +77,13 @@ module bbl_mesi_tu_sva #(
     input logic                                stage_spare_valid,
     input logic [                         1:0] stage_spare_type,
     input logic [        `BBL_LINE_ADDR_W-1:0] stage_spare_addr,
+    input logic                                stage_from_port,
+    input logic                                stage_from_head,
+    input logic                                alloc_fire,
+    input logic                                alloc_putm,
+    input logic [                   IDX_W-1:0] alloc_idx,
+    input logic [        `BBL_LINE_ADDR_W-1:0] alloc_addr,
+    input logic [                 ENTRIES-1:0] owned_flat,
     input logic [                 CLAIM_W-1:0] claim_issued,
     input logic [                 CLAIM_W-1:0] claim_settled
 );
@@ -232,6 +243,11 @@ module bbl_mesi_tu_sva #(
     end
   end
 
+  // At most one live entry holds a line, so the lookup results can be an
+  // AND-OR of the match with each entry's flags
+  lookup_match_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(lookup_match));
+
   // Deferred forwards wait only on an ownership request, one per entry
   defer_on_getm :
   assert property (@(posedge clk) disable iff (rst) act_defer |-> lookup_getm && !lookup_deferred);
@@ -256,11 +272,14 @@ module bbl_mesi_tu_sva #(
   ) == ST_WBACK));
 
   // An owner forward that the L2 answers without data while its line is in a
-  // write-back entry or a PutM of the request stage takes its words from that
-  // copy, never poisoned
+  // write-back entry, a PutM of the request stage or a PutM at the port takes
+  // its words from that copy, never poisoned
   logic ans_owner;
   logic ans_window;
   logic ans_staged;
+  logic ans_at_port;
+  logic ans_at_head;
+  logic ans_at_spare;
 
   assign ans_owner = (ans_type == `BBL_FWD_REQ_S) || (ans_type == `BBL_FWD_REQ_O) ||
       (ans_type == `BBL_FWD_REQ_ODATA) || (ans_type == `BBL_FWD_RVK_O);
@@ -275,9 +294,13 @@ module bbl_mesi_tu_sva #(
     end
   end
 
-  assign ans_staged = (stage_head_valid && (stage_head_type == 2'(`BBL_L2_PUTM)) &&
-      (stage_head_addr == ans_addr)) || (stage_spare_valid &&
-      (stage_spare_type == 2'(`BBL_L2_PUTM)) && (stage_spare_addr == ans_addr));
+  assign ans_at_port = s_l2req_valid && (s_l2req_type == 2'(`BBL_L2_PUTM)) &&
+      (s_l2req_addr == ans_addr);
+  assign ans_at_head = stage_head_valid && (stage_head_type == 2'(`BBL_L2_PUTM)) &&
+      (stage_head_addr == ans_addr);
+  assign ans_at_spare = stage_spare_valid && (stage_spare_type == 2'(`BBL_L2_PUTM)) &&
+      (stage_spare_addr == ans_addr);
+  assign ans_staged = ans_at_port || ans_at_head || ans_at_spare;
 
   window_answer_from_copy :
   assert property (@(posedge clk) disable iff (rst) ans_take && ans_owner && !ans_has_data &&
@@ -287,6 +310,45 @@ module bbl_mesi_tu_sva #(
   // load in that cycle
   stage_copy_taken :
   assert property (@(posedge clk) disable iff (rst) ans_stage |-> ans_take);
+
+  // The stage copy is taken from where the PutM of the line is in that cycle:
+  // the port, which the L2 keeps presenting until it is taken, or the head or
+  // spare entry of the request stage
+  stage_copy_source :
+  assert property (@(posedge clk) disable iff (rst) ans_stage |->
+      (stage_from_port ? ans_at_port : stage_from_head ? ans_at_head : ans_at_spare));
+
+  // An owner answer that takes a PutM's words from the port or the stage
+  // gives them away, so the PutM's entry is allocated without ownership, and
+  // no later answer takes them again. A PutM that gave nothing away is
+  // allocated owned.
+  logic                 gone_valid_reg;
+  logic [ADDR_W-1:0]    gone_addr_reg;
+  logic                 gone_now;
+  logic                 alloc_gone;
+
+  assign gone_now = ans_take && ans_stage && (ans_type != `BBL_FWD_REQ_V);
+  assign alloc_gone = alloc_fire && alloc_putm &&
+      ((gone_valid_reg && (alloc_addr == gone_addr_reg)) || (gone_now && (alloc_addr == ans_addr)));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gone_valid_reg <= 1'b0;
+    end else if (gone_now && !alloc_gone) begin
+      gone_valid_reg <= 1'b1;
+      gone_addr_reg  <= ans_addr;
+    end else if (alloc_gone) begin
+      gone_valid_reg <= 1'b0;
+    end
+  end
+
+  stage_copy_once :
+  assert property (@(posedge clk) disable iff (rst) ans_stage |->
+      !(gone_valid_reg && (gone_addr_reg == ans_addr)));
+
+  putm_owned_unless_given :
+  assert property (@(posedge clk) disable iff (rst) alloc_fire && alloc_putm |=>
+      owned_flat[$past(alloc_idx)] == !$past(alloc_gone));
 
   // The marks of the write-back entries assume at most seven marked forwards
   // between the decode and the answer
@@ -384,7 +446,10 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .m_rsp_flit     (rsp_flit),
     .m_rsp_tx_ready (m_rsp_tx_ready),
     .m_rsp_rx_ready (m_rsp_rx_ready),
+    .s_l2req_valid  (s_l2req_valid),
     .s_l2req_ready  (s_l2req_ready),
+    .s_l2req_type   (s_l2req_type),
+    .s_l2req_addr   (s_l2req_addr),
     .m_l2rsp_valid  (m_l2rsp_valid),
     .m_l2rsp_ready  (m_l2rsp_ready),
     .m_l2rsp_type   (m_l2rsp_type),
@@ -413,6 +478,7 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .act_wb_ack     (act_wb_ack),
     .copy_rd_en     (copy_rd_en),
     .copy_rd_idx    (copy_rd_idx),
+    .lookup_match   (u_mshr.lookup_match),
     .lookup_getm    (lookup_getm),
     .lookup_deferred(lookup_deferred),
     .fwd_freed      (fwd_freed),
@@ -429,6 +495,13 @@ bind bbl_mesi_tu bbl_mesi_tu_sva #(
     .stage_spare_valid(u_mshr.spare_valid),
     .stage_spare_type (u_mshr.spare_type),
     .stage_spare_addr (u_mshr.spare_addr),
+    .stage_from_port  (u_mshr.stage_port_reg),
+    .stage_from_head  (u_mshr.stage_head_reg),
+    .alloc_fire       (u_mshr.alloc_fire),
+    .alloc_putm       (u_mshr.req_is_putm),
+    .alloc_idx        (u_mshr.alloc_idx),
+    .alloc_addr       (u_mshr.req_addr),
+    .owned_flat       (u_mshr.owned_flat),
     .claim_issued   (claim_issued),
     .claim_settled  (claim_settled)
 );
