@@ -10,7 +10,7 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
-  localparam int CASES = 25 + RANDOM_RUNS;
+  localparam int CASES = 26 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -934,6 +934,7 @@ module tb_mesi_tu;
   `include "tb_mesi_tu_closure.svh"
   `include "tb_mesi_tu_replay.svh"
   `include "tb_mesi_tu_quiesce.svh"
+  `include "tb_mesi_tu_port.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -962,6 +963,7 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: return "quiesce_release_idle";
       23 + RANDOM_RUNS: return "quiesce_release_busy";
       24 + RANDOM_RUNS: return "writeback_in_stage";
+      25 + RANDOM_RUNS: return "writeback_at_port";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -999,6 +1001,7 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: case_quiesce_release_idle();
       23 + RANDOM_RUNS: case_quiesce_release_busy();
       24 + RANDOM_RUNS: case_writeback_in_stage();
+      25 + RANDOM_RUNS: case_writeback_at_port();
       default: case_random(index - 11);
     endcase
     drain();
