@@ -1278,16 +1278,18 @@ L2 with PutAck. Responses to the L2 leave one at a time through the L2 response
 register.
 
 Forwards pass through the forward queue and are decoded one per cycle against
-the MSHR. An owner forward that meets a pending GetS or GetM is deferred in
-its entry, one per entry, and replayed after the data has reached the L2. A
-forward that needs the L2 goes through the dispatch stage to the L2, and its
-answer message is built when the L2 answers. An owner forward that finds its
-line in the write-back window is answered from the line buffer, and a FwdInv
-is acknowledged once the L2 has taken it, without waiting for its answer.
-An answer taken from the L2 leaves the answer queue with its forward's fields
-and waits in a two-entry answer stage until the answer builder is free. When
-the stage is empty and the builder is free, the answer goes straight into the
-builder in the cycle it is taken, as a discarded answer always does.
+the MSHR. At most one live entry holds a line, so each lookup result is an OR
+of the entry matches gated by that entry's flag. An owner forward that meets a
+pending GetS or GetM is deferred in its entry, one per entry, and replayed
+after the data has reached the L2. A forward that needs the L2 goes through
+the dispatch stage to the L2, and its answer message is built when the L2
+answers. An owner forward that finds its line in the write-back window is
+answered from the line buffer, and a FwdInv is acknowledged once the L2 has
+taken it, without waiting for its answer. An answer taken from the L2 leaves
+the answer queue with its forward's fields and waits in a two-entry answer
+stage until the answer builder is free. When the stage is empty and the
+builder is free, the answer goes straight into the builder in the cycle it is
+taken, as a discarded answer always does.
 
 The L2 can give a line up with PutM while an owner forward for the line is on
 its way to the L2, either replayed or decoded while no entry held the line.
@@ -1297,15 +1299,18 @@ head of the answer stage while the MSHR is searched for its line through the
 decode's lookup port, which holds the decode for that cycle. An entry that
 still owns the words is read like the copy for a forward in the write-back
 window, and an owner forward answered from it gives up the entry's words. A
-PutM of the line that is still in either entry of the request stage gives its
-words from there in the next cycle, and it is allocated without ownership when
-an owner forward took them. The answer does not wait for the PutM to be
-allocated, because a free entry can depend on a FwdWBAck held behind the
-answer. A PutM that is allocated during the search is found by a second
-search. When no copy is found, an owner forward is answered with every word
-poisoned and a FwdReqV with RspNack. A replayed forward never meets a
-write-back entry at the decode, because the PutM of its line waits in the request
-stage until the replaying entry is free.
+PutM of the line that waits at the L2 port or in either entry of the request
+stage gives its words in the next cycle from where it is then: from the port
+when the port did not take it, because the L2 keeps presenting it, through a
+mux with a registered select, and otherwise from the head or the spare entry.
+It is allocated without ownership when an owner forward took its words, and
+the mark of a PutM at the port follows it into the stage. The answer does not
+wait for the PutM to be allocated, because a free entry can depend on a
+FwdWBAck held behind the answer. A PutM that is allocated during the search is
+found by a second search. When no copy is found, an owner forward is answered
+with every word poisoned and a FwdReqV with RspNack. A replayed forward never
+meets a write-back entry at the decode, because the PutM of its line waits in
+the request stage until the replaying entry is free.
 
 A PutM entry keeps its copy until such an answer has been built, even when
 FwdWBAck or RspErr closes the window first. The forward unit counts the
