@@ -13,6 +13,8 @@ localparam int AT_ENTRY = 8;
 localparam int AT_PLACES = 9;
 
 int port_places[AT_PLACES];
+int port_taken_at_answer;
+bit held_at_search;
 
 function automatic string place_name(int place);
   case (place)
@@ -52,8 +54,16 @@ function automatic int putm_place(logic [`BBL_LINE_ADDR_W-1:0] addr);
   return AT_NONE;
 endfunction
 
+// Count the PutMs held at the port in the search cycle that the port takes
+// in the next, the cycle in which the answer takes their words
 always @(posedge clk) begin
-  if (!dut_rst && dut.u_fwd.look_reg) port_places[putm_place(dut.u_fwd.ans_addr)]++;
+  if (dut_rst) begin
+    held_at_search <= 1'b0;
+  end else begin
+    if (dut.u_fwd.look_reg) port_places[putm_place(dut.u_fwd.ans_addr)]++;
+    if (held_at_search && putm_place(dut.u_fwd.ans_addr) != AT_PORT_HELD) port_taken_at_answer++;
+    held_at_search <= dut.u_fwd.look_reg && (putm_place(dut.u_fwd.ans_addr) == AT_PORT_HELD);
+  end
 end
 
 // Ways of holding the PutM at the port and of letting it go
@@ -213,6 +223,7 @@ endtask
 // and the places behind it
 task automatic case_writeback_at_port();
   for (int place = 0; place < AT_PLACES; place++) port_places[place] = 0;
+  port_taken_at_answer = 0;
   for (int delay = -6; delay <= 22; delay++) begin
     port_order(CMD_RECALL, FULL, 0, delay);
     port_order(CMD_CPU_READ, FULL, 0, delay);
@@ -233,6 +244,10 @@ task automatic case_writeback_at_port();
     $display("[%0d] writeback_at_port: %0d searches found the PutM at %s", cycle,
              port_places[place], place_name(place));
   end
+  $display("[%0d] writeback_at_port: %0d PutMs held at the port in the search were taken %s",
+           cycle, port_taken_at_answer, "in the answer cycle");
+  expect_true(port_taken_at_answer != 0, {"writeback_at_port: stimulus, no PutM held in the ",
+                                          "search was taken in the answer cycle"});
   for (int place = AT_PORT_HELD; place <= AT_ENTRY; place++) begin
     expect_true(port_places[place] != 0,
                 {"writeback_at_port: stimulus, no search found the PutM at ", place_name(place)});
