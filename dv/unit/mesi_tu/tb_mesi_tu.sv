@@ -10,8 +10,8 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
-  localparam int PORT_CASES = 25 + RANDOM_RUNS;
-  localparam int CASES = 31 + RANDOM_RUNS;
+  localparam int PORT_CASES = 26 + RANDOM_RUNS;
+  localparam int CASES = 32 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -940,6 +940,7 @@ module tb_mesi_tu;
   `include "tb_mesi_tu_closure.svh"
   `include "tb_mesi_tu_replay.svh"
   `include "tb_mesi_tu_quiesce.svh"
+  `include "tb_mesi_tu_port.svh"
   `include "tb_mesi_tu_putm_port.svh"
 
   function automatic string case_name(int index);
@@ -969,12 +970,13 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: return "quiesce_release_idle";
       23 + RANDOM_RUNS: return "quiesce_release_busy";
       24 + RANDOM_RUNS: return "writeback_in_stage";
-      25 + RANDOM_RUNS: return "putm_port_fwd_reqs";
-      26 + RANDOM_RUNS: return "putm_port_fwd_rvko";
-      27 + RANDOM_RUNS: return "putm_port_fwd_reqodata";
-      28 + RANDOM_RUNS: return "putm_port_fwd_reqo";
-      29 + RANDOM_RUNS: return "putm_port_fwd_reqv";
-      30 + RANDOM_RUNS: return "putm_port_sweep";
+      25 + RANDOM_RUNS: return "writeback_at_port";
+      26 + RANDOM_RUNS: return "putm_port_fwd_reqs";
+      27 + RANDOM_RUNS: return "putm_port_fwd_rvko";
+      28 + RANDOM_RUNS: return "putm_port_fwd_reqodata";
+      29 + RANDOM_RUNS: return "putm_port_fwd_reqo";
+      30 + RANDOM_RUNS: return "putm_port_fwd_reqv";
+      31 + RANDOM_RUNS: return "putm_port_sweep";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
@@ -1006,9 +1008,10 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: case_quiesce_release_idle();
       23 + RANDOM_RUNS: case_quiesce_release_busy();
       24 + RANDOM_RUNS: case_writeback_in_stage();
+      25 + RANDOM_RUNS: case_writeback_at_port();
       // Give the six PutM cases one call, because every call is inlined
-      25 + RANDOM_RUNS, 26 + RANDOM_RUNS, 27 + RANDOM_RUNS, 28 + RANDOM_RUNS, 29 + RANDOM_RUNS,
-          30 + RANDOM_RUNS:
+      26 + RANDOM_RUNS, 27 + RANDOM_RUNS, 28 + RANDOM_RUNS, 29 + RANDOM_RUNS, 30 + RANDOM_RUNS,
+          31 + RANDOM_RUNS:
       port_case_run(index - PORT_CASES, run);
       default: case_random(index - 11);
     endcase

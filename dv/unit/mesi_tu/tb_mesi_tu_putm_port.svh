@@ -81,7 +81,7 @@ function automatic string message_name(int kind);
   endcase
 endfunction
 
-function automatic string place_name(int place);
+function automatic string port_place_name(int place);
   case (place)
     PLACE_PORT: return "at the port";
     PLACE_SAME_CYCLE: return "taken in the cycle of the answer";
@@ -408,7 +408,7 @@ task automatic port_run(int command, logic [15:0] mask, bit with_data, logic [15
       "[%0d] %s: answer taken at %0d, grants at %0d, PutM shown at %0d and taken at %0d, ReqWB at %0d, PutM %s, %0d errors",
       cycle, label, port_answer_at, port_grant_at - port_answer_at,
       port_putm_shown - port_answer_at, taken_at - port_answer_at, writeback_at - port_answer_at,
-      place_name(place), errors - errors_before);
+      port_place_name(place), errors - errors_before);
 endtask
 
 typedef struct {
@@ -481,6 +481,7 @@ task automatic port_case_run(int which, int run);
       port_reached[PLACE_WRITEBACK_SENT], errors - port_errors_before);
   for (int index = 0; index < PLACES; index++) begin
     expect_true(port_reached[index] != 0, {
-                "putm_port_sweep ", name, ": stimulus, the PutM was never ", place_name(index)});
+                "putm_port_sweep ", name, ": stimulus, the PutM was never ", port_place_name(index)
+                });
   end
 endtask
