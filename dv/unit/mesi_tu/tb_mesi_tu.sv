@@ -10,7 +10,8 @@ module tb_mesi_tu;
   localparam int RANDOM_RUNS = 6;
   localparam longint TOTAL_LIMIT = 2000000;
   localparam int TU_ENTRIES = 8;
-  localparam int CASES = 25 + RANDOM_RUNS;
+  localparam int PORT_CASES = 26 + RANDOM_RUNS;
+  localparam int CASES = 32 + RANDOM_RUNS;
 
   logic                               clk = 1'b0;
   logic                               tb_rst;
@@ -334,6 +335,7 @@ module tb_mesi_tu;
     u_l2.hold_forwards    = 0;
     u_l2.hold_responses   = 0;
     u_l2.putm_keeps_data  = 1;
+    u_l2.store_word       = -1;
     u_home.auto_service   = 1;
     u_home.random_ops     = 0;
     u_home.op_percent     = 4;
@@ -370,6 +372,9 @@ module tb_mesi_tu;
 
   // Compare the L2 and the home with the value model
   task automatic check_coherence();
+    // Keep this loop rolled. Unrolled over every line, it doubles the C++ of
+    // the testbench and its build time.
+    /*verilator unroll_disable*/
     for (int line = 0; line < LINES; line++) begin
       logic [15:0] dut_words = u_home.owned_by(line, DUT_AGENT);
       if (u_l2.is_modified(line)) begin
@@ -582,7 +587,7 @@ module tb_mesi_tu;
     repeat (3000) tick();
     u_l2.random_ops = 0;
     while (!u_l2.quiet() && !abort) tick();
-    for (int line = 0; line < LINES; line++) u_l2.post(ACT_EVICT, line);
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.post(ACT_EVICT, line);
     tick();
     while (!u_l2.quiet() && !abort) tick();
     $display("[%0d] quiesce_reset: L2 flushed, asking for quiesce", cycle);
@@ -860,13 +865,14 @@ module tb_mesi_tu;
   task automatic request_burst(int kind, string name);
     longint span;
     u_l2.request_takes.delete();
-    for (int line = 0; line < LINES; line++) u_l2.post(kind, line);
-    while (u_l2.request_takes.size() < LINES && !abort) tick();
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.post(kind, line);
+    while (u_l2.request_takes.size() < TRAFFIC_LINES && !abort) tick();
     if (abort) return;
-    span = u_l2.request_takes[LINES-1] - u_l2.request_takes[0] + 1;
-    $display("[%0d] l2_port_rate: %0d %s requests taken in %0d cycles", cycle, LINES, name, span);
-    expect_true(span == LINES, {"the ", name, " requests were not taken one per cycle"});
-    for (int line = 0; line < LINES; line++) u_l2.wait_stable(line);
+    span = u_l2.request_takes[TRAFFIC_LINES-1] - u_l2.request_takes[0] + 1;
+    $display("[%0d] l2_port_rate: %0d %s requests taken in %0d cycles", cycle, TRAFFIC_LINES, name,
+             span);
+    expect_true(span == TRAFFIC_LINES, {"the ", name, " requests were not taken one per cycle"});
+    for (int line = 0; line < TRAFFIC_LINES; line++) u_l2.wait_stable(line);
   endtask
 
   // Hold answers at the L2, then offer them in consecutive cycles
@@ -891,16 +897,16 @@ module tb_mesi_tu;
   task automatic case_l2_port_rate();
     repeat (20) tick();
     request_burst(ACT_LOAD, "GetS");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_shared(line), "a load of the burst did not install its line");
     end
     request_burst(ACT_STORE, "GetM");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_modified(line), "an upgrade of the burst did not complete");
     end
     answer_burst(4);
     request_burst(ACT_EVICT, "PutM");
-    for (int line = 0; line < LINES; line++) begin
+    for (int line = 0; line < TRAFFIC_LINES; line++) begin
       expect_true(u_l2.is_invalid(line), "a write-back of the burst did not complete");
     end
   endtask
@@ -934,6 +940,8 @@ module tb_mesi_tu;
   `include "tb_mesi_tu_closure.svh"
   `include "tb_mesi_tu_replay.svh"
   `include "tb_mesi_tu_quiesce.svh"
+  `include "tb_mesi_tu_port.svh"
+  `include "tb_mesi_tu_putm_port.svh"
 
   function automatic string case_name(int index);
     case (index)
@@ -962,17 +970,18 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: return "quiesce_release_idle";
       23 + RANDOM_RUNS: return "quiesce_release_busy";
       24 + RANDOM_RUNS: return "writeback_in_stage";
+      25 + RANDOM_RUNS: return "writeback_at_port";
+      26 + RANDOM_RUNS: return "putm_port_fwd_reqs";
+      27 + RANDOM_RUNS: return "putm_port_fwd_rvko";
+      28 + RANDOM_RUNS: return "putm_port_fwd_reqodata";
+      29 + RANDOM_RUNS: return "putm_port_fwd_reqo";
+      30 + RANDOM_RUNS: return "putm_port_fwd_reqv";
+      31 + RANDOM_RUNS: return "putm_port_sweep";
       default: return $sformatf("random_%0d", index - 11);
     endcase
   endfunction
 
-  task automatic run_case(int index);
-    int errors_before = errors;
-    rng_seed(base_seed * 1000 + index);
-    reset_all();
-    case_start = cycle;
-    in_case = 1;
-    $display("[%0d] case %s: start", cycle, case_name(index));
+  task automatic run_body(int index, int run);
     case (index)
       0: case_inv_in_is();
       1: case_inv_upgrade();
@@ -999,9 +1008,30 @@ module tb_mesi_tu;
       22 + RANDOM_RUNS: case_quiesce_release_idle();
       23 + RANDOM_RUNS: case_quiesce_release_busy();
       24 + RANDOM_RUNS: case_writeback_in_stage();
+      25 + RANDOM_RUNS: case_writeback_at_port();
+      // Give the six PutM cases one call, because every call is inlined
+      26 + RANDOM_RUNS, 27 + RANDOM_RUNS, 28 + RANDOM_RUNS, 29 + RANDOM_RUNS, 30 + RANDOM_RUNS,
+          31 + RANDOM_RUNS:
+      port_case_run(index - PORT_CASES, run);
       default: case_random(index - 11);
     endcase
-    drain();
+  endtask
+
+  // Start every run of a case from reset and drain it
+  task automatic run_case(int index);
+    int errors_before = errors;
+    int runs = (index >= PORT_CASES) ? port_runs(index - PORT_CASES) : 1;
+    rng_seed(base_seed * 1000 + index);
+    for (int run = 0; run < runs; run++) begin
+      reset_all();
+      if (run == 0) begin
+        case_start = cycle;
+        in_case = 1;
+        $display("[%0d] case %s: start", cycle, case_name(index));
+      end
+      run_body(index, run);
+      drain();
+    end
     in_case = 0;
     if (abort) repeat (50) tick();
     if (errors == errors_before) begin
