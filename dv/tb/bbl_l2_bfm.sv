@@ -100,6 +100,9 @@ module bbl_l2_bfm
   int              use_once_fills;
   longint unsigned rng;
   int              evict_pct;
+  int              mshr_limit;
+  bit              bare_in_mi;
+  int              bare_answers;
   bit              quiesce;
   int              stale_inv_in_m;
   int              inv_in_is;
@@ -109,6 +112,9 @@ module bbl_l2_bfm
   initial begin
     rng = rng_seed(300 + AGENT);
     evict_pct = 2;
+    mshr_limit = MSHRS;
+    bare_in_mi = 0;
+    bare_answers = 0;
     quiesce = 0;
   end
 
@@ -260,7 +266,7 @@ module bbl_l2_bfm
       candidates.push_back(line);
     end
     if (candidates.size() == 0) return 0;
-    if (count_transient() >= MSHRS) return 0;
+    if (count_transient() >= mshr_limit) return 0;
     begin
       laddr_t line = candidates[rng_below(rng, candidates.size())];
       if (state[line] == ST_M) begin
@@ -295,7 +301,7 @@ module bbl_l2_bfm
           waiting[line].push_back(issue(op));
           return 1;
         end
-        if (count_transient() >= MSHRS) return 0;
+        if (count_transient() >= mshr_limit) return 0;
         if (current == ST_I && count_held() >= LINES) begin
           void'(evict_one());
           return 0;
@@ -364,9 +370,12 @@ module bbl_l2_bfm
     return 1;
   endfunction
 
+  // With bare_in_mi set, a line whose PutM is not yet answered is given up without data
   function automatic void take_forward(logic [1:0] kind, laddr_t line);
     state_e current = get_state(line);
+    bit mi_data = !bare_in_mi;
     forwards_seen[kind]++;
+    if (current == ST_MI && bare_in_mi) bare_answers++;
     case (kind)
       FWD_GET_S: begin
         if (current == ST_M) begin
@@ -374,7 +383,7 @@ module bbl_l2_bfm
           line_dirty[line] = 0;
           set_state(line, ST_S);
         end else if (current == ST_MI) begin
-          answer(1, line);
+          answer(mi_data, line);
           set_state(line, ST_II);
         end else begin
           answer(0, line);
@@ -385,7 +394,7 @@ module bbl_l2_bfm
           answer(1, line);
           set_state(line, ST_I);
         end else if (current == ST_MI) begin
-          answer(1, line);
+          answer(mi_data, line);
           set_state(line, ST_II);
         end else begin
           answer(0, line);
@@ -400,7 +409,7 @@ module bbl_l2_bfm
             set_state(line, ST_I);
           end
           ST_MI: begin
-            answer(1, line);
+            answer(mi_data, line);
             set_state(line, ST_II);
           end
           ST_S: begin
@@ -420,7 +429,7 @@ module bbl_l2_bfm
         endcase
       end
       default: begin
-        answer(current == ST_M || current == ST_MI, line);
+        answer(current == ST_M || (current == ST_MI && mi_data), line);
       end
     endcase
   endfunction

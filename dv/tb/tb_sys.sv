@@ -666,5 +666,6 @@ module tb_sys #(
   `include "tb_sys_probe.svh"
   `include "tb_sys_inject.svh"
   `include "tb_sys_bins.svh"
+  `include "tb_sys_agent_races.svh"
 
 endmodule

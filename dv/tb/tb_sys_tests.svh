@@ -1291,6 +1291,8 @@ initial begin
     "amo_miss_valid_victim": fork test_amo_miss_valid_victim(); join
     "set_wait_cpu": fork test_set_wait_cpu(); join
     "error_unowned_lines": fork test_error_unowned_lines(); join
+    "acc_held_ways": fork test_acc_held_ways(); join
+    "putm_at_port": fork test_putm_at_port(); join
     default: run_coverage_test();
   endcase
   drain_and_check();
