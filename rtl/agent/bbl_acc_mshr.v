@@ -17,98 +17,98 @@ module bbl_acc_mshr #(
     parameter ROW_W   = LANE_W * `BBL_WORDS,
     parameter BACKOFF = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire [                 7:0] retry_limit,
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire [                    7:0] retry_limit,
     // Line search in P0, result in P1
-    input  wire [`BBL_LINE_ADDR_W-1:0] search_line,
-    output reg                         lookup_hit,
-    output reg  [           IDX_W-1:0] lookup_idx,
-    output reg  [                 1:0] lookup_kind,
-    output reg  [     `BBL_MASK_W-1:0] lookup_req_mask,
-    output reg  [     `BBL_MASK_W-1:0] lookup_done_mask,
-    output reg  [     `BBL_MASK_W-1:0] lookup_own_mask,
-    output reg  [            WAYS-1:0] pinned_ways,
-    output reg                         free_any,
-    output reg  [           IDX_W-1:0] free_idx,
-    output reg  [         COUNT_W-1:0] reserved_count,
-    input  wire                        reserve_ok,
+    input  wire [   `BBL_LINE_ADDR_W-1:0] search_line,
+    output reg                            lookup_hit,
+    output reg  [              IDX_W-1:0] lookup_idx,
+    output reg  [                    1:0] lookup_kind,
+    output reg  [        `BBL_MASK_W-1:0] lookup_req_mask,
+    output reg  [        `BBL_MASK_W-1:0] lookup_done_mask,
+    output reg  [        `BBL_MASK_W-1:0] lookup_own_mask,
+    output reg  [               WAYS-1:0] pinned_ways,
+    output reg                            free_any,
+    output reg  [              IDX_W-1:0] free_idx,
+    output reg  [            COUNT_W-1:0] reserved_count,
+    input  wire                           reserve_ok,
     // Allocation in P1
-    input  wire                        alloc_en,
-    input  wire [                 1:0] alloc_kind,
-    input  wire [`BBL_LINE_ADDR_W-1:0] alloc_line,
-    input  wire [     `BBL_MASK_W-1:0] alloc_req_mask,
-    input  wire [     `BBL_MASK_W-1:0] alloc_own_mask,
-    input  wire [         EPOCH_W-1:0] alloc_epoch,
-    input  wire                        alloc_reserve,
-    input  wire [           WCB_W-1:0] alloc_wcb,
-    input  wire                        alloc_pin,
-    input  wire [           WAY_W-1:0] alloc_pin_way,
-    input  wire [           DPQ_W-1:0] alloc_dp_idx,
-    input  wire [      `BBL_AMO_W-1:0] alloc_amo,
-    input  wire [     `BBL_WORD_W-1:0] alloc_operand,
-    input  wire [ `BBL_WORD_IDX_W-1:0] alloc_word,
+    input  wire                           alloc_en,
+    input  wire [                    1:0] alloc_kind,
+    input  wire [   `BBL_LINE_ADDR_W-1:0] alloc_line,
+    input  wire [        `BBL_MASK_W-1:0] alloc_req_mask,
+    input  wire [        `BBL_MASK_W-1:0] alloc_own_mask,
+    input  wire [            EPOCH_W-1:0] alloc_epoch,
+    input  wire                           alloc_reserve,
+    input  wire [              WCB_W-1:0] alloc_wcb,
+    input  wire                           alloc_pin,
+    input  wire [              WAY_W-1:0] alloc_pin_way,
+    input  wire [              DPQ_W-1:0] alloc_dp_idx,
+    input  wire [         `BBL_AMO_W-1:0] alloc_amo,
+    input  wire [        `BBL_WORD_W-1:0] alloc_operand,
+    input  wire [    `BBL_WORD_IDX_W-1:0] alloc_word,
     // Response ejection, one flit per cycle: the header from the link, the
     // payload from the cache's flit register a cycle later
-    input  wire                        link_valid,
+    input  wire                           link_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The sink needs only type, txn, mask and half
-    input  wire [`BBL_HALF_FLIT_W-1:0] link_flit,
+    input  wire [   `BBL_HALF_FLIT_W-1:0] link_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `BBL_HALF_W-1:0] rsp_half_data,
-    input  wire [ `BBL_HALF_WORDS-1:0] rsp_half_poison,
-    output reg                         sink_valid,
-    output wire [           IDX_W-1:0] sink_idx,
-    output reg  [     `BBL_MASK_W-1:0] sink_words,
-    output wire                        sink_txn_valid,
-    output wire                        sink_data_type,
-    output wire                        sink_err_type,
-    output wire [     `BBL_MASK_W-1:0] sink_flit_words,
+    input  wire [        `BBL_HALF_W-1:0] rsp_half_data,
+    input  wire [    `BBL_HALF_WORDS-1:0] rsp_half_poison,
+    output reg                            sink_valid,
+    output wire [              IDX_W-1:0] sink_idx,
+    output reg  [        `BBL_MASK_W-1:0] sink_words,
+    output wire                           sink_txn_valid,
+    output wire                           sink_data_type,
+    output wire                           sink_err_type,
+    output wire [        `BBL_MASK_W-1:0] sink_flit_words,
     output reg  [ENTRIES*`BBL_MASK_W-1:0] pending_words,
     // Retry requests
-    output reg                         retry_valid,
-    output reg  [           IDX_W-1:0] retry_idx,
-    output wire [      `BBL_MSG_W-1:0] retry_type,
-    output wire [`BBL_LINE_ADDR_W-1:0] retry_line,
-    output wire [     `BBL_MASK_W-1:0] retry_mask,
-    input  wire                        retry_take,
+    output reg                            retry_valid,
+    output reg  [              IDX_W-1:0] retry_idx,
+    output wire [         `BBL_MSG_W-1:0] retry_type,
+    output wire [   `BBL_LINE_ADDR_W-1:0] retry_line,
+    output wire [        `BBL_MASK_W-1:0] retry_mask,
+    input  wire                           retry_take,
     // Write-through re-sends, which take their data from the buffer in P1
-    output reg                         resend_valid,
-    output reg  [           IDX_W-1:0] resend_idx,
-    output wire [`BBL_LINE_ADDR_W-1:0] resend_line,
-    input  wire                        resend_take,
-    input  wire                        resend_result,
-    input  wire                        resend_accept,
+    output reg                            resend_valid,
+    output reg  [              IDX_W-1:0] resend_idx,
+    output wire [   `BBL_LINE_ADDR_W-1:0] resend_line,
+    input  wire                           resend_take,
+    input  wire                           resend_result,
+    input  wire                           resend_accept,
     // Installs
-    output reg                         install_valid,
-    output reg  [           IDX_W-1:0] install_idx,
-    output wire [`BBL_LINE_ADDR_W-1:0] install_line,
-    input  wire                        install_take,
-    input  wire                        install_done,
-    input  wire                        install_reject,
+    output reg                            install_valid,
+    output reg  [              IDX_W-1:0] install_idx,
+    output wire [   `BBL_LINE_ADDR_W-1:0] install_line,
+    input  wire                           install_take,
+    input  wire                           install_done,
+    input  wire                           install_reject,
     // Entry fields for the install in P1, read from the entry chosen in P0
-    input  wire [           IDX_W-1:0] entry_read_idx,
-    output wire [                 1:0] entry_kind,
-    output wire [     `BBL_MASK_W-1:0] entry_req_mask,
-    output wire [     `BBL_MASK_W-1:0] entry_got_mask,
-    output wire [     `BBL_MASK_W-1:0] entry_err_mask,
-    output wire [     `BBL_MASK_W-1:0] entry_own_mask,
-    output wire                        entry_pin,
-    output wire [           WAY_W-1:0] entry_pin_way,
-    output wire [         EPOCH_W-1:0] entry_epoch,
-    output wire                        entry_reserve,
-    output wire [           WCB_W-1:0] entry_wcb,
-    output wire [           DPQ_W-1:0] entry_dp_idx,
-    output wire [      `BBL_AMO_W-1:0] entry_amo,
-    output wire [     `BBL_WORD_W-1:0] entry_operand,
-    output wire [ `BBL_WORD_IDX_W-1:0] entry_word,
-    output wire [      `BBL_MSG_W-1:0] entry_send_type,
-    output wire [     `BBL_MASK_W-1:0] entry_refused_mask,
+    input  wire [              IDX_W-1:0] entry_read_idx,
+    output wire [                    1:0] entry_kind,
+    output wire [        `BBL_MASK_W-1:0] entry_req_mask,
+    output wire [        `BBL_MASK_W-1:0] entry_got_mask,
+    output wire [        `BBL_MASK_W-1:0] entry_err_mask,
+    output wire [        `BBL_MASK_W-1:0] entry_own_mask,
+    output wire                           entry_pin,
+    output wire [              WAY_W-1:0] entry_pin_way,
+    output wire [            EPOCH_W-1:0] entry_epoch,
+    output wire                           entry_reserve,
+    output wire [              WCB_W-1:0] entry_wcb,
+    output wire [              DPQ_W-1:0] entry_dp_idx,
+    output wire [         `BBL_AMO_W-1:0] entry_amo,
+    output wire [        `BBL_WORD_W-1:0] entry_operand,
+    output wire [    `BBL_WORD_IDX_W-1:0] entry_word,
+    output wire [         `BBL_MSG_W-1:0] entry_send_type,
+    output wire [        `BBL_MASK_W-1:0] entry_refused_mask,
     // Line buffer read in P1, row in P2
-    input  wire                        buffer_read_en,
-    output wire [           ROW_W-1:0] buffer_row,
-    output reg                         write_error,
-    output wire                        empty
+    input  wire                           buffer_read_en,
+    output wire [              ROW_W-1:0] buffer_row,
+    output reg                            write_error,
+    output wire                           empty
 );
 
   localparam FIELDS_W = EPOCH_W + WCB_W + DPQ_W + `BBL_AMO_W + `BBL_WORD_W + `BBL_WORD_IDX_W;
@@ -117,6 +117,8 @@ module bbl_acc_mshr #(
   localparam BACKOFF_W = $clog2(BACKOFF + 1);
   localparam [BACKOFF_W-1:0] BACKOFF_COUNT = BACKOFF;
   localparam [`BBL_MASK_W-1:0] LOW_HALF = {{`BBL_HALF_WORDS{1'b0}}, {`BBL_HALF_WORDS{1'b1}}};
+  localparam [COUNT_W-1:0] HELD_LIMIT = WAYS - 1;
+  localparam [COUNT_W-1:0] HELD_BEFORE = WAYS - 2;
 
   reg     [         ENTRIES-1:0] valid_reg;
   reg     [                 1:0] kind_reg          [0:ENTRIES-1];
@@ -144,6 +146,10 @@ module bbl_acc_mshr #(
   // Line search
   reg     [         ENTRIES-1:0] line_match;
   reg     [         ENTRIES-1:0] pin_match;
+  reg     [         ENTRIES-1:0] pin_held;
+  reg     [         COUNT_W-1:0] held_count;
+  reg                            set_held;
+  reg                            set_held_reg;
   reg     [         ENTRIES-1:0] line_match_reg;
   reg     [         ENTRIES-1:0] pin_match_reg;
   wire                           alloc_same_line;
@@ -310,13 +316,23 @@ module bbl_acc_mshr #(
                            (alloc_line[SET_W-1:0] == search_line[SET_W-1:0]);
 
   always @* begin
+    held_count = {COUNT_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       line_match[entry] = (valid_reg[entry] && line_reg[entry] == search_line) ||
                           (alloc_same_line && free_idx == entry[IDX_W-1:0]);
-      pin_match[entry]  = (valid_reg[entry] && pin_reg[entry] &&
-                           line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0]) ||
-                          (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+      pin_held[entry]   = valid_reg[entry] && pin_reg[entry] &&
+                          line_reg[entry][SET_W-1:0] == search_line[SET_W-1:0];
+      pin_match[entry] = pin_held[entry] || (alloc_same_set && free_idx == entry[IDX_W-1:0]);
+      held_count = held_count + {{(COUNT_W - 1) {1'b0}}, pin_held[entry]};
     end
+  end
+
+  // Hold back a miss in a set whose pending misses hold all ways but one, so
+  // that an install without a pin always finds a way. The allocation of this
+  // cycle is added apart to keep alloc_en off the count, and an entry that
+  // retires before P1 still counts, which only delays a miss by a cycle.
+  always @* begin
+    set_held = (held_count >= HELD_LIMIT) || (alloc_same_set && held_count >= HELD_BEFORE);
   end
 
   // Hold the search and the P0 entry for P1
@@ -324,6 +340,15 @@ module bbl_acc_mshr #(
     line_match_reg <= line_match;
     pin_match_reg  <= pin_match;
     entry_idx_reg  <= entry_read_idx;
+  end
+
+  // Register the set limit for P1
+  always @(posedge clk) begin
+    if (rst) begin
+      set_held_reg <= 1'b0;
+    end else begin
+      set_held_reg <= set_held;
+    end
   end
 
   // Read the entry found, the set pins and the free entry
@@ -358,6 +383,7 @@ module bbl_acc_mshr #(
         reserved_count = reserved_count + 1'b1;
       end
     end
+    free_any = free_any && !set_held_reg;
   end
 
   // Write-through entries re-send buffer data through the pipeline

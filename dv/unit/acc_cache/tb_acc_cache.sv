@@ -578,6 +578,28 @@ module tb_acc_cache #(
     hold_grant_line.delete();
   endfunction
 
+  // Send the held responses of one line, and optionally keep holding later ones
+  function automatic void release_line(longint line, bit keep_holding = 1'b0);
+    int index = 0;
+    while (index < held_grants.size()) begin
+      if (longint'(held_grants[index].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == line) begin
+        int src = field(held_grants[index].flit, `BBL_HDR_SRC_LSB, `BBL_HDR_SRC_MSB);
+        rsp_q[src].push_back(held_grants[index]);
+        held_grants.delete(index);
+      end else begin
+        index++;
+      end
+    end
+    if (!keep_holding) hold_grant_line.delete(line);
+  endfunction
+
+  function automatic bit line_held(longint line);
+    foreach (held_grants[index]) begin
+      if (longint'(held_grants[index].flit[`BBL_HDR_ADDR_MSB:`BBL_HDR_ADDR_LSB]) == line) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit queues_empty();
     for (int src = 0; src < 32; src++) begin
       if (fwd_q[src].size() > 0 || rsp_q[src].size() > 0) return 0;
@@ -3053,6 +3075,7 @@ module tb_acc_cache #(
   endtask
 
   `include "tb_acc_cache_closure.svh"
+  `include "tb_acc_cache_held_ways.svh"
 
   // ---------------------------------------------------------------------
   // Main
@@ -3121,6 +3144,14 @@ module tb_acc_cache #(
     test_pinned_lines_swept(3, 3, 1'b0);
     test_pinned_lines_swept(3, 2, 1'b0);
     test_pinned_lines_swept(3, 2, 1'b1);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_AMO_FIRST, 1'b1);
+    test_held_ways(`BBL_FWD_REQ_ODATA, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_REQ_S, MISS_AMO_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_LOADS_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_WRITE_OUT_FIRST, 1'b0);
+    test_held_ways(`BBL_FWD_RVK_O, MISS_LOADS_BEFORE_WRITE_OUT, 1'b0);
+    test_held_way_limit();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
