@@ -14,6 +14,7 @@ longint held_revoke_out;
 logic [31:0] held_revoke_word;
 bit held_revoke_poison;
 
+// Record the first time each event is seen
 always @(posedge clk) begin
   if (held_watch) begin
     if (g_acc[12].dp_valid && g_acc[12].dp_op == 3'd0)
