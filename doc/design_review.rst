@@ -226,6 +226,42 @@ architecture and the specification.
        M.
      - ``make model`` (bbl_messages); system test
        ``model_inv_in_writeback_window``
+   * - M5
+     - CPU0's L2 takes the Data of its GetM for A and presents PutM A while
+       its translation unit holds eight misses and two requests, so the PutM
+       waits at the port. The home's FwdReqS for A finds no MSHR entry and
+       goes to the L2, which answers without data. The unit answered with
+       every word poisoned, and the home kept the poisoned line.
+     - high
+     - The copy search also reads the port, where the L2 keeps presenting the
+       PutM, and the mark of words given away follows the PutM into the
+       request stage.
+     - mesi_tu unit test ``writeback_at_port`` and ``putm_port_*`` (every
+       owner forward, and a sweep of the PutM from the port to its entry);
+       system test ``putm_at_port``
+   * - M6
+     - With ``WAYS_ACC`` 0x0001, ACC12 has stale lines in all four ways of a
+       set and an atomic on a fifth line of the set pending. Four loads of the
+       stale lines each hold their way. The home takes the fifth line as the
+       victim of the first load's ReqV and sends FwdRvkO, which waits for the
+       atomic's install, and the install waits for a way that only a load's
+       answer frees.
+     - high
+     - At most three ways of a set are held by pending misses. A fourth miss
+       waits until one of them installs, so an install always finds a way.
+     - acc_cache unit test ``tb_acc_cache_held_ways.svh`` (eight orders and
+       forward types); system test ``acc_held_ways``
+   * - M7
+     - ACC12's atomic fill must evict a way with owned words, and its request
+       queue is full of requests that the home cannot take, because a class
+       at its quota holds its waiting requests behind the entry whose
+       FwdRvkO waits for that install. The install waits for queue room for
+       its ReqWB.
+     - high
+     - The request queue keeps room for the ReqWB of every write-back slot
+       beyond its four requests, so an install never waits for the request
+       link.
+     - acc_cache unit test ``test_deferred_install_request_link_full``
 
 Build options
 -------------

@@ -200,10 +200,15 @@ reformatted (M39 and M69), and rows drawn on parallel branches were
 renumbered when those branches merged (the scrub rows to M41 to M49, the
 arbiter and link-queue rows to M50 to M56, and later rows to M75 to M78).
 M88 removes the data path's injection gate, so a write of the chosen word in
-the cycle after the flipped write is flipped as well. M91 and M92 cover the
-request queue places that the accelerator cache keeps for ReqWBs: M91 gives an
-install or a flush walk the bound of four again, and M92 lets a retry take the
-places kept for ReqWBs.
+the cycle after the flipped write is flipped as well. M89 and M90 cover the
+held-way limit of an accelerator cache set: M89 misses an allocation of the
+same cycle when two ways are held, and M90 lets a miss hold the last way. M91
+and M92 cover the request queue places that the accelerator cache keeps for
+ReqWBs: M91 gives an install or a flush walk the bound of four again, and M92
+lets a retry take the places kept for ReqWBs. M93 and M94 cover the PutM copy
+at the translation unit's L2 port: M93 looks for a PutM that the port takes
+while the head leaves in the spare entry, and M94 never marks a PutM at the
+port whose words an owner answer gave away.
 
 `dv/mutants/waived.tsv` may waive at most two survivors, each with its reason.
 A survivor passes only when it is waived or listed in `dv/known_failures.txt`,
