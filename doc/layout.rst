@@ -74,7 +74,10 @@ The core is square. ``syn/floorplan_size.tcl`` sizes it before the flow's
 floorplan: the macros stand in columns against the left and right core edges,
 and the core grows until the standard cells fill 45% of the space between the
 columns (``BBL_STDCELL_SHARE``). A unit without macros therefore starts at
-45% utilization.
+45% utilization, unless its pins need longer edges: the top and bottom edges
+must hold every pin at two M5 tracks, which makes the core of
+``bbl_acc_reqq``, with its three line-wide buses, nearly seven times larger
+than its cells need.
 
 ``syn/macro_columns.tcl`` places and fixes the macros in those columns, in
 name order, so the register files of one array sit together. Each macro is
@@ -306,13 +309,21 @@ final tree.
      - 43 min, 12.0 GB
      - 55d0d7d
    * - ``bbl_acc_mshr``
-     - +19 ps, +451 ps
-     - +53 ps, +27 ps
-     - 33,702, 6,471, 0
-     - 11,629 um^2, 44.2%
-     - 195,997 um
-     - 44 min, 11.8 GB
-     - ea8d30e
+     - +14 ps, +461 ps
+     - +47 ps, +24 ps
+     - 34,322, 6,472, 0
+     - 11,629 um^2, 44.5%
+     - 197,162 um
+     - 59 min, 11.6 GB
+     - 8b971a4
+   * - ``bbl_acc_reqq``
+     - +79 ps, +407 ps
+     - +31 ps, +17 ps
+     - 8,006, 1,199, 0
+     - 17,668 um^2, 6.4%
+     - 73,421 um
+     - 24 min, 7.7 GB
+     - b669bdc
 
 The run of ``bbl_ingress`` was synthesized, floorplanned and placed at
 41ad465 and taken on from clock tree synthesis at 55d0d7d, whose only change
@@ -356,7 +367,7 @@ at the slow corner under the same constraints.
      - -6 ps before placement, on ``lookup_addr`` to ``lookup_getm``. Not
        laid out
    * - ``bbl_mem_unit`` and the accelerator cache units other than
-       ``bbl_acc_mshr`` and ``bbl_acc_lookup``
+       ``bbl_acc_mshr``, ``bbl_acc_reqq`` and ``bbl_acc_lookup``
      - Not run under these constraints. The machine's 24 GB held two runs in
        detailed routing at a time
 

@@ -274,7 +274,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_fwd` +185 ps (15,302 cells; +152 ps before the write-back copy taken from the request stage); `bbl_mesi_tu_mshr` -6 ps on `lookup_addr` to `lookup_getm` (-6 ps before the changes of this tree); `bbl_acc_mshr` +14 ps (33,928 cells) on `refused_reg` to `install_line` (-58 ps at 55d0d7d, the same RTL less two outputs); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states` (-292 ps and 443 before the pinned-way install); `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg` (-54 ps before the set wakeup on a freed way); `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data (-304 ps before the fatal-completion flag). The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_mshr` +190 ps (41,134 cells) on `state_reg` to `replay_addr`, with the lookup from `lookup_addr` at +221 ps (-6 ps before its AND-OR of one-hot matches and the port copy); `bbl_acc_mshr` +24 ps (34,562 cells) on `refused_reg` to `install_line` (+14 ps before the held-way limit); `bbl_acc_reqq` +317 ps (6,546 cells) on `m_req_credit` to `wb_read_idx` (+269 ps at four places); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`; `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg`; `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data. The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,455 cells, 24 macros, worst +274 ps (`issue.p1_line[0]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 58,871 cells, worst +1,030 ps, between units +1,046 ps (`u_mshr` to `u_fwd.stage_l2_reg`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
@@ -319,12 +319,11 @@ issues and in `doc/layout.rst`.
 | `make coverage`, `make xinit` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs and the initial-value run an hour, and the machine was given to the layout runs |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
-| An accelerator cache whose four ways of a set are pinned by misses allocated on hits can deadlock through the home: if a pinned entry's ReqOdata misses in the LLC and the LLC picks, as its victim, the line of another of the cache's pending misses in the same cache set, the FwdRvkO for that line is deferred until that miss installs, and the install waits for a way that only the pinned entry's response frees. Found by reading the RTL, not run | breaking it needs an install that finds no free way to write its owned words straight back with ReqWB |
 | A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
 | A completion that meets a directory entry turned fatal while it waited answers from one flag per TSB entry (`done_rsp`), which holds because a CPU cluster owns whole lines, so a waiting completion owes either every word or none. The directory pipeline checker asserts both cases | a mask per entry would remove the assumption at the cost of 512 flops |
 | The 4-entry TSB proof ties the two TSB inputs of the fatal-completion flag and of the set wakeup on a way freed by a walk to zero, so both are checked by simulation and the TSB checker only | the proof harness predates them |
 | In `bbl_mesi_tu`, a write-back entry left open by an RspErr still holds a later owner forward for its line and then answers it poisoned, not from its copy | error path, left as it was |
-| The accelerator cache unit test's `test_full_response_queue` fails at seeds 2, 4, 6 and 12 (no FwdWTfwd meets a full response queue), and failed at seeds 8 and 10 before the pinned-way install change; CI runs seed 1, which passes | the case depends on the random state at its start: with that state fixed, the old and new RTL fail at the same seeds |
+| The accelerator cache unit test's `test_full_response_queue` fails at seeds 2, 7 and 12 of the seeds 2 to 12 (no FwdWTfwd meets a full response queue); CI runs seed 1, which passes | the check asks the random stimulus to reach a timing, and which seeds reach it moves whenever an earlier case changes the random state (before the held-way limit the failing seeds were 2, 4, 6 and 12) |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
