@@ -364,8 +364,15 @@ at the slow corner under the same constraints.
      - -261 ps before placement (-292 ps before the pinned-way install), on
        ``p1_line`` to ``tag_wr_states``. Not laid out
    * - ``bbl_mesi_tu_mshr``
-     - -6 ps before placement, on ``lookup_addr`` to ``lookup_getm``. Not
-       laid out
+     - +190 ps before placement, but -554 ps after clock tree synthesis and
+       -453 ps after global routing (TNS -4,380 ps), on the path from the
+       input ``lookup_addr`` through the entry compare to the output
+       ``lookup_gets``. Its flop-to-flop paths keep +833 ps. Detailed
+       routing was stopped in its second iteration at 22.5 GB, with 8,301
+       violations at 30%, to free the machine. 41,676 cells after synthesis,
+       commit 4b79f80. A run on the RTL before the port copy and the AND-OR
+       lookup gave -402 ps after global routing on the same path and was
+       stopped in detailed routing at 17.5 GB
    * - ``bbl_mem_unit`` and the accelerator cache units other than
        ``bbl_acc_mshr``, ``bbl_acc_reqq`` and ``bbl_acc_lookup``
      - Not run under these constraints. The machine's 24 GB held two runs in
@@ -373,7 +380,12 @@ at the slow corner under the same constraints.
 
 The units that miss before placement share one shape: a path from a unit
 input through logic to a unit output or into a macro, which the port
-budgets and the clock uncertainty leave little room for. The whole slice's
+budgets and the clock uncertainty leave little room for. After clock tree
+synthesis such a path through a unit loses the clock insertion delay as well
+(in ``bbl_mesi_tu_mshr`` 475 ps after clock tree synthesis and 384 ps after
+global routing): its input delay counts from the clock
+arrival at a flop of the unit, while the required time of its maximum delay
+is taken from the ideal clock edge. The whole slice's
 floorplan timing shows that the chains they belong to fit the cycle (+432 ps
 through the TSB search to ``tsb.fields_bypass_reg``), so the fix is in the
 RTL: a search started a cycle earlier with a registered result, or a payload

@@ -93,7 +93,7 @@ message.
 The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
 out of CI to keep a 2-core run within its hour, because it takes about four
 minutes of one core. Run `make formal` for both proofs. Its last result is in
-the table of measured results: it passed at depth 12 in 175 s of CPU.
+the table of measured results: it passed at depth 12 in 151 s of solver time.
 
 Outside CI:
 
@@ -268,19 +268,19 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Protocol model, two words, three agents, one home (not run again on the final tree; the models do not read the RTL) | 4,984,199 states, no error | passes | `make model` |
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
-| The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 175 s of CPU; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| CI run of a clean clone of this tree (commit 57d7618; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with two layout runs and a full-size synthesis on the machine beside it | passed in 2,000 s with 6,994 s of user and 384 s of system CPU: 150 checks passed, 0 failed, 1 listed known failure; mutants 87 rows, 78 killed, 8 proved equivalent, M62 waived. The CPU it used would fill 2 cores for 3,689 s (61 min). Not timed on 2 cores | 60 min on 2 cores | `make ci` |
+| The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 151 s of solver time (485 s wall beside other runs) on this tree; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+| CI run of a clean clone of this tree (commit af3b799; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with `make xinit`, `make formal` and then `make coverage` on the other four cores | passed in 1,921 s with 7,199 s of user and 369 s of system CPU: 152 checks passed, 0 failed, 1 listed known failure; mutants 93 rows, 84 killed, 8 proved equivalent, M62 waived. The CPU it used would fill 2 cores for 3,784 s (63 min). Not timed on 2 cores | 60 min on 2 cores | `make ci` |
 | CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
-| Mutants, 87 rows (M01 to M88; M12 unused since its row became M31; M88 new on the injection gate of the data path) | 87 rows, 78 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| Mutants, 93 rows (M01 to M94; M12 unused since its row became M31; M89 to M94 new on the held-way limit, the request queue places and the port copy) | 93 rows, 84 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_mshr` +190 ps (41,134 cells) on `state_reg` to `replay_addr`, with the lookup from `lookup_addr` at +221 ps (-6 ps before its AND-OR of one-hot matches and the port copy); `bbl_acc_mshr` +24 ps (34,562 cells) on `refused_reg` to `install_line` (+14 ps before the held-way limit); `bbl_acc_reqq` +317 ps (6,546 cells) on `m_req_credit` to `wb_read_idx` (+269 ps at four places); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`; `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg`; `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data. The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
-| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,455 cells, 24 macros, worst +274 ps (`issue.p1_line[0]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 58,871 cells, worst +1,030 ps, between units +1,046 ps (`u_mshr` to `u_fwd.stage_l2_reg`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), under the constraints of this tree | 5 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine` and `bbl_acc_mshr`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, a path from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup`, `bbl_tsb` and `bbl_mesi_tu_mshr` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice (its RTL is unchanged in this tree): 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
+| Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` misses by 453 ps after global routing on `lookup_addr` to `lookup_gets`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory, and neither did `bbl_mesi_tu_mshr`. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, RTL of this tree (commit e7736c5) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
+| Synthesized netlists in simulation, on an earlier tree (commit e7736c5, before the fixes of the translation unit and the accelerator cache in this tree) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
 | Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
-| Initial values, commit 0469382 (before the registered response flits and the MSHR search in P0), random-reset seeds 11 and 23 | 196 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the four injection tests included. 194 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 3,638 s with two make jobs on the shared machine, which includes the two system testbench builds (587 s and 470 s) but not the unit testbenches, built before it | every run passes | `make xinit` |
+| Initial values, commit af3b799, random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
@@ -298,24 +298,28 @@ pnr-report` over their runs, and total negative slack is zero in every row.
 | `bbl_maint_walk` | +651 ps, +765 ps | +50 ps, +29 ps | 1,704 | 152 | 0 | 568 um2 | 38.1% | 5,388 um | 0, 0, 0 | f0d5c6a |
 | `bbl_ingress` | +96 ps, +427 ps | +29 ps, +14 ps | 12,929 | 1,527 | 14 | 9,198 um2 | 20.5% | 115,367 um | 0, 0, 0 | 55d0d7d |
 | `bbl_fwd_engine` | +105 ps, +453 ps | +22 ps, +11 ps | 28,441 | 6,344 | 0 | 10,378 um2 | 44.9% | 162,124 um | 0, 0, 0 | 55d0d7d |
-| `bbl_acc_mshr` | +19 ps, +451 ps | +53 ps, +27 ps | 33,702 | 6,471 | 0 | 11,629 um2 | 44.2% | 195,997 um | 0, 0, 0 | ea8d30e |
+| `bbl_acc_mshr` | +14 ps, +461 ps | +47 ps, +24 ps | 34,322 | 6,472 | 0 | 11,629 um2 | 44.5% | 197,162 um | 0, 0, 0 | 8b971a4 |
+| `bbl_acc_reqq` | +79 ps, +407 ps | +31 ps, +17 ps | 8,006 | 1,199 | 0 | 17,668 um2 | 6.4% | 73,421 um | 0, 0, 0 | b669bdc |
 
-Detailed routing took 2 to 3 minutes for the two small units, 21 minutes for
-`bbl_ingress` and 43 to 44 minutes for `bbl_fwd_engine` and `bbl_acc_mshr`,
-at peaks of 1.3 to 12.0 GB. The state of every other unit is in the known
+Detailed routing took 2 to 3 minutes for the two small units, 21 to 24
+minutes for `bbl_ingress` and `bbl_acc_reqq`, 43 minutes for `bbl_fwd_engine`
+and 59 minutes for `bbl_acc_mshr`, at peaks of 1.3 to 12.0 GB. The core of
+`bbl_acc_reqq` is sized by the pins of its three line-wide buses, which is
+why its cells fill only 6.4% of it. The state of every other unit is in the known
 issues and in `doc/layout.rst`.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, five units are laid out clean (table above). `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps, `bbl_tsb` by 94 ps and `bbl_mesi_tu_mshr` by 6 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the other accelerator cache units were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro; the whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path needs it alone |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, six units are laid out clean (table above). `bbl_mesi_tu_mshr`, laid out twice, misses setup on the path from the input `lookup_addr` through the compare of its eight entries to the output `lookup_gets`: -453 ps after global routing (TNS -4,380 ps, flop to flop +833 ps) on this tree, and -402 ps on the RTL before the port copy. Both runs were stopped in detailed routing, at 22.5 GB in the second iteration and at 17.5 GB in the first, because the machine had nothing left for other work. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps and `bbl_tsb` by 94 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the accelerator cache units other than `bbl_acc_mshr` and `bbl_acc_reqq` were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro. The lookup of the translation unit's MSHR is such a path by design, because the forward decode in `bbl_mesi_tu_fwd` uses its result in the same cycle, and the whole translation unit's floorplan timing gives that chain +1,181 ps; registering the lookup moves the forward decode by a cycle and needs its own hazard analysis. The whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path and the translation unit's MSHR each need it alone |
+| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In `bbl_mesi_tu_mshr` this takes 475 ps after clock tree synthesis and 384 ps after global routing off the path from `lookup_addr` to `lookup_gets` | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, that path would still miss, by 79 ps after clock tree synthesis and by 69 ps after global routing |
 | The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+274 ps) |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
-| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,378 s of CPU, which would fill 2 cores for 61 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | `make coverage`, `make xinit` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs and the initial-value run an hour, and the machine was given to the layout runs |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
