@@ -58,8 +58,8 @@ Coverage runs have a time limit of their own, ``COVERAGE_TIMEOUT`` (3,600 s
 by default), because toggle coverage slows the longest system tests past the
 1,200 s of ``scripts/run_test.sh``. The cycle watchdog of the testbench is
 unchanged. In the measured run below, the longest runs were
-``reader_progress`` (412 s), ``quota_flood`` (231 s), ``mixed_soak`` (185 s
-and 182 s) and ``class_share`` (157 s). On a machine loaded by other jobs a
+``reader_progress`` (424 s), ``quota_flood`` (220 s), ``mixed_soak`` (213 s
+and 169 s) and ``class_share`` (191 s). On a machine loaded by other jobs a
 run can take several times as long, and an earlier run under a load average
 of 25 to 45 saw ``reader_progress`` exceed 3,420 s. The target is not part
 of ``make ci``.
@@ -80,36 +80,38 @@ only during elaboration.
 Measured run
 ------------
 
-The figures in this document come from one whole run of ``make coverage
-JOBS=2 COVERAGE_TIMEOUT=7200`` on the current RTL and tests, with the error
-monitor that counts only after the first reset. The run limit was raised from
-3,600 s to 7,200 s for this run, because the machine was shared with other
-jobs at a load average of 7 to 19 on eight cores. No run came near either
-limit. The target passed in 73 min (4,390 s), of which the system testbench
-build took 631 s and the test runs 3,172 s.
+The figures in this document come from one whole run of ``make -j4 coverage
+COVERAGE_TIMEOUT=7200`` on four cores, on the current RTL and tests, with the
+error monitor that samples a directory error in the cycle of its pulse. The
+run limit was raised from 3,600 s to 7,200 s because the machine was shared
+with other jobs. No run came near either limit. The run took 1,400 s from
+start to report, of which the system testbench build took 413 s. The report
+then failed on one bin not hit that had no reason in this document, which is
+now given below.
 
-88 of the 89 runs are counted. ``tag_error_one_lookup`` failed as listed in
+93 of the 94 runs are counted. ``tag_error_one_lookup`` failed as listed in
 ``dv/known_failures.txt`` and wrote no data. No other run failed.
 
 ==========  ======================  ==========================
 unit        line and branch         toggle
 ==========  ======================  ==========================
-acc_cache   99.4% (707 of 711)      98.6% (38,250 of 38,812)
+acc_cache   98.6% (721 of 731)      98.4% (38,481 of 39,118)
 common      100% (82 of 82)         98.0% (25,620 of 26,130)
-datapath    100% (144 of 144)       99.9% (10,607 of 10,620)
+datapath    100% (150 of 150)       99.9% (10,615 of 10,628)
 fwd_engine  100% (48 of 48)         99.3% (3,020 of 3,040)
 mem_unit    100% (160 of 160)       97.3% (11,478 of 11,798)
-mesi_tu     99.6% (223 of 224)      99.0% (6,911 of 6,982)
-regs        100% (161 of 161)       94.0% (12,021 of 12,782)
-slice       100% (510 of 510)       97.5% (27,265 of 27,954)
-tsb         100% (108 of 108)       99.1% (18,698 of 18,862)
-other       100% (19 of 19)         84.1% (3,436 of 4,084)
-all         99.8% (2,162 of 2,167)  97.7% (157,306 of 161,064)
+mesi_tu     99.6% (276 of 277)      99.1% (7,704 of 7,772)
+regs        100% (161 of 161)       94.0% (12,016 of 12,782)
+slice       100% (509 of 509)       97.5% (27,383 of 28,092)
+tsb         100% (110 of 110)       99.1% (18,902 of 19,078)
+other       100% (19 of 19)         84.3% (3,446 of 4,086)
+all         99.5% (2,236 of 2,247)  97.6% (158,665 of 162,524)
 ==========  ======================  ==========================
 
 The table leaves out 12 line and branch points through
-``dv/coverage_exclusions.tsv``. All 7 cover properties were hit (two in
-common, four in mem_unit, one in slice), and 459 of the 523 covergroup bins.
+``dv/coverage_exclusions.tsv``. All 8 cover properties were hit (two in
+common, four in mem_unit, one in slice and one in acc_cache), and 462 of the
+523 covergroup bins.
 
 Lines and branches not reached
 ------------------------------
@@ -126,26 +128,40 @@ file and line                  point           reachable   case
                                                            further miss. The unit test now reaches the
                                                            ``else`` arm (woken, then neither taken nor
                                                            deferred).
+``bbl_acc_line.v:348``         ``else``        no          An install that places owned words and finds no way
+                                                           or no room to write its victim back, so it is
+                                                           rejected. At most three ways of a set are held,
+                                                           every entry that can own words holds a write-back
+                                                           slot, and the request queue keeps a place for the
+                                                           ReqWB of each slot, so no install is rejected. The
+                                                           checkers ``unpinned_install_has_way``,
+                                                           ``pinned_install_done`` and
+                                                           ``writeback_finds_place`` assert the three parts.
+``bbl_acc_line.v:354``         ``if``          no          The rejection of such an install, as above.
+``bbl_acc_mshr.v:483``         ``if``          no          The back-off of a rejected install, which no
+                                                           install now takes.
+``bbl_acc_mshr.v:485``         ``if``          no          The end of that back-off, as above.
+``bbl_acc_mshr.v:485``         ``else``        no          The count of that back-off, as above.
 ``bbl_acc_mshr.v:502``         ``else``        no          The nack count of one miss entry saturating at 255.
                                                            The retry limit is eight bits and the entry
                                                            escalates at its limit-th nacked round, and an
                                                            escalated ReqOdata or ReqWT is never nacked, so no
                                                            entry takes a 256th nack. ``test_nack_count_limit``
                                                            runs the limit of 255 to its escalation.
+``bbl_acc_mshr.v:542``         ``if``          no          The entry of a rejected install, as for
+                                                           ``bbl_acc_line.v:348``.
 ``bbl_acc_snoop.v:109``        ``else``        no          A FwdWBAck whose transaction number names no
                                                            write-back slot. The home only echoes numbers that
                                                            the cache sent, so this is a defensive check.
 ``bbl_acc_snoop.v:199``        ``default``     no          A forward of an unknown type. The home sends none, so
                                                            this is a defensive default.
 ``bbl_mesi_tu_fwd.v:642``      ``if``          no          An owner forward that the L2 answers without data
-                                                           while neither a write-back entry nor the request
-                                                           stage holds a PutM of its line, whose words the
+                                                           while no write-back entry, request stage entry or
+                                                           L2 port holds a PutM of its line, whose words the
                                                            unit then returns poisoned. The home sends an
                                                            owner forward only for words that the unit owns,
                                                            and an L2 that gave them up with PutM left them
                                                            in one of these copies, which the unit searches.
-                                                           The earlier whole run counted the arm on the RTL
-                                                           before the translation unit's L2 stages.
 =============================  ==============  ==========  ====================================================
 
 ``way_mask_zero`` reaches the fill under a way mask of zero
@@ -156,9 +172,8 @@ written code of 3 as ACC, so ingress never sees 3 and the arm is a defensive
 check. ``class_code_three`` moves two agents to code 3 and checks that their
 requests count as ACC. ``odata_half_fatal`` reaches
 the ReqOdata to a fatal line, and the runs counted also reach the atomic and
-the ReqO to a fatal line in ``bbl_protocol.v``. The new unit cases of
-the accelerator cache reach the rejected install and its back-off, the full
-request link, the response queue under FwdInv and FwdWTfwd, the
+the ReqO to a fatal line in ``bbl_protocol.v``. The unit cases of
+the accelerator cache reach the full request link, the response queue under FwdInv and FwdWTfwd, the
 partial ``CONFIG`` writes, the read of an unused APB offset and the second
 write-back copy of a line. The new case of the translation unit reaches the
 write-back answered with RspErr (``bbl_mesi_tu_mshr.v:432``).
@@ -346,43 +361,37 @@ covergroup                  bins hit  total
 ``cg_acc_op``                     27     27
 ``cg_acc_predict``                11     11
 ``cg_acc_wcb``                    15     17
-``cg_errors``                     17     19
+``cg_errors``                     18     19
 ``cg_home_amo``                   49     49
 ``cg_home_fwd``                   33     35
-``cg_home_lookup``                69     78
+``cg_home_lookup``                70     78
 ``cg_home_mask``                  39     44
-``cg_home_owner``                 51     53
+``cg_home_owner``                 52     53
 ``cg_home_retry``                 22     23
 ``cg_home_walk``                  27     29
 ``cg_mesi_fwd``                   42     53
 ``cg_mesi_l2``                    11     39
 ``cg_tsb_quota``                  41     41
 ``cg_tsb_wake``                    3      3
-all                              459    523
+all                              462    523
 ==========================  ========  =====
 
-The new system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
+The system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
 ``req_wb_x_owned_x_miss`` and ``req_wtfwd_x_valid_x_miss`` of
 ``cg_home_lookup`` (``wb_miss_victims`` and ``miss_victim_states``),
 ``req_odata_x_one_half`` of ``cg_home_mask`` (``odata_half_fatal``),
 ``replay_x_acc`` of ``cg_home_retry`` (``acc_replay``), and
 ``flush_x_owned_x_held`` and ``invalidate_x_owned_x_held`` of
 ``cg_home_walk`` (``walk_owned_held``). ``tag_error_clean_set`` hits the two
-``tag_x_*_x_no_owned_words`` bins of ``cg_errors`` now that the monitor
-counts only after the first reset. ``walk_fatal_held`` hits
+``tag_x_*_x_no_owned_words`` bins of ``cg_errors``, and
+``error_unowned_lines`` the two ``directory_x_*_x_no_owned_words`` bins.
+``amo_miss_valid_victim`` hits ``req_wtdata_x_valid_x_miss`` of
+``cg_home_lookup``. ``walk_fatal_held`` hits
 ``invalidate_x_fatal_x_held`` of ``cg_home_walk``, ``tsb_reserved`` the three
 ``reserved_x_open`` bins of ``cg_tsb_quota``, and
 ``model_inv_during_upgrade`` hits ``set_wait_x_cpu`` of ``cg_home_retry``.
 
-64 bins are not hit, each listed below with its reason.
-
-Three tests were added after the measured run and ran in one coverage build
-of the same RTL with ``make cov-sys-<test>-1``: ``amo_miss_valid_victim``,
-``set_wait_cpu`` and ``error_unowned_lines``. ``amo_miss_valid_victim`` hits
-``req_wtdata_x_valid_x_miss``, the one reachable bin below that the entries
-name as hit. ``set_wait_cpu`` and ``error_unowned_lines`` hit bins that the
-measured run also hit. The figures of the table above were not measured
-again.
+61 bins are not hit, each listed below with its reason.
 
 cg_acc_wcb
 ^^^^^^^^^^
@@ -415,22 +424,13 @@ cg_errors
    * - bins
      - reachable
      - case
-   * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_no_owned_words``,
-       ``cg_errors.x_array_kind_owned.directory_x_uncorrectable_x_no_owned_words``
+   * - ``cg_errors.x_array_kind_owned.directory_x_correctable_x_owned_words``
      - yes
-     - A directory error on a line with no owned word.
-       ``error_unowned_lines`` flips check bits in the entry of a Shared line
-       that no agent owns, and its corrected and its uncorrectable entry are
-       found and logged, but the coverage build counted both under
-       ``owned_words``, as it did the four directory errors of
-       ``walk_fatal_held``. The monitor read S3 one cycle after the pulse. A
-       probe of a normal build showed every directory error pulse of
-       ``error_unowned_lines``, ``walk_fatal_held``, ``error_single``,
-       ``inject_back_to_back_dir`` and ``acc_replay`` in the cycle that its
-       operation is in S3 with the line's entry, and S3 empty a cycle later.
-       The monitor now samples a directory error in the cycle of its pulse.
-       No coverage build has used that change, so these bins are not yet
-       shown hit.
+     - A corrected directory error on a line with owned words. In the
+       counted runs every corrected directory error fell on a line with no
+       owned word, and the errors on owned lines were uncorrectable. A test
+       that arms a single flip in the directory entry of an owned line is
+       missing.
 
 cg_home_fwd
 ^^^^^^^^^^^
@@ -461,11 +461,6 @@ cg_home_lookup
      - no
      - A hit reads a directory entry in Valid, Shared or Owned, so ``none``
        goes only with a miss.
-   * - ``cg_home_lookup.x_type_state_hit.req_wtdata_x_valid_x_miss``
-     - yes
-     - A compute unit's atomic that misses while its victim way holds a
-       Valid line. ``amo_miss_valid_victim`` hits it four times, with the
-       victim clean and dirty and the atomic 32-bit and 64-bit.
 
 cg_home_mask
 ^^^^^^^^^^^^

@@ -279,9 +279,9 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` misses by 453 ps after global routing on `lookup_addr` to `lookup_gets`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory, and neither did `bbl_mesi_tu_mshr`. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, on an earlier tree (commit e7736c5, before the fixes of the translation unit and the accelerator cache in this tree) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
-| Coverage, commit 0469382 (before the registered response flits and the MSHR search in P0), 88 of 89 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.8% (2,162 of 2,167 points, 12 excluded with their reason; the 5 missed are listed in `doc/coverage.rst`); toggle 97.7%; cover properties 7 of 7; covergroup bins 459 of 523, every bin not hit listed with its reason | 90% of lines and branches | `make coverage JOBS=2 COVERAGE_TIMEOUT=7200`, one whole run in 73 min (`doc/coverage.rst`) |
+| Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`), which `doc/coverage.rst` now gives | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
 | Initial values, commit af3b799, random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
-| Release set of the four builds that CI does not test, release 1.0 before the output registers | 16 of 16 pass | every test passes | `make test-options` |
+| Release set of the four builds that CI does not test, this tree (commit af3b799) | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
 `syn/config.mk` and one `syn/constraint.sdc`, with every port driven by a
@@ -314,13 +314,14 @@ issues and in `doc/layout.rst`.
 | --- | --- |
 | `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, six units are laid out clean (table above). `bbl_mesi_tu_mshr`, laid out twice, misses setup on the path from the input `lookup_addr` through the compare of its eight entries to the output `lookup_gets`: -453 ps after global routing (TNS -4,380 ps, flop to flop +833 ps) on this tree, and -402 ps on the RTL before the port copy. Both runs were stopped in detailed routing, at 22.5 GB in the second iteration and at 17.5 GB in the first, because the machine had nothing left for other work. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps and `bbl_tsb` by 94 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the accelerator cache units other than `bbl_acc_mshr` and `bbl_acc_reqq` were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro. The lookup of the translation unit's MSHR is such a path by design, because the forward decode in `bbl_mesi_tu_fwd` uses its result in the same cycle, and the whole translation unit's floorplan timing gives that chain +1,181 ps; registering the lookup moves the forward decode by a cycle and needs its own hazard analysis. The whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path and the translation unit's MSHR each need it alone |
 | After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In `bbl_mesi_tu_mshr` this takes 475 ps after clock tree synthesis and 384 ps after global routing off the path from `lookup_addr` to `lookup_gets` | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, that path would still miss, by 79 ps after clock tree synthesis and by 69 ps after global routing |
+| The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
 | The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+274 ps) |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| `make coverage`, `make xinit` and `make test-options` were not run on this tree. Coverage and initial values last ran on 0469382 and the release set on release 1.0 before the output registers, all before the port changes and the fixes of this tree. The coverage rows of `doc/coverage.rst` on the poison arm of `bbl_mesi_tu_fwd.v` were changed by reading the RTL, not by a run | a whole coverage run takes 73 minutes with two jobs and the initial-value run an hour, and the machine was given to the layout runs |
+| `make gate` was not run on this tree. Its last run is on commit e7736c5, before the fixes of the translation unit and the accelerator cache | a run takes about 27 minutes and several GB beside the layout runs, and the machine was given to the layouts, the CI run, `make xinit`, `make coverage` and `make test-options` |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
@@ -332,10 +333,10 @@ issues and in `doc/layout.rst`.
 | A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
 | The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles. The TSB layout misses setup on its line search before reaching its paths into `tsb.fields_bypass_reg` | see the layout row above |
-| `make coverage` is not part of `make ci`. Its last whole run took 73 minutes with two jobs | the coverage build of the system testbench shares no objects with the build that `make test` uses |
+| `make coverage` is not part of `make ci`. Its last whole run took 23 minutes with four jobs, and 73 minutes with two jobs on an earlier tree | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
-| The two `directory_x_*_x_no_owned_words` bins of `cg_errors` are not shown hit. `error_unowned_lines` builds the case, but the monitor read the S3 directory entry one cycle after the error pulse, when the operation has left S3 | `dv/cov/bbl_cov_errors.sv` now samples a directory error in the cycle of its pulse, which no coverage build has used yet (see `doc/coverage.rst`) |
+| No test makes a corrected directory error on a line with owned words, so the bin `directory_x_correctable_x_owned_words` of `cg_errors` is not hit | in the runs counted, every corrected directory error fell on a line with no owned word; a test that arms a single flip in an owned line's directory entry is missing |
 | No test reaches the arm of `bbl_acc_fwd.v` in which a woken deferred forward is deferred again | two stimuli were tried; the case needs the words of a woken forward to be pending on a further miss, which no legal sequence of the unit testbench produced |
 | M62 is waived as equivalent, the one waiver in `dv/mutants/waived.tsv`. A reset value of the scrub re-read flag is read only by a scrub write pass, and every scrub write pass follows its own read pass. A miter of the data path proves it only with that pass order as an assumption at its ports, and the order (a write pass four cycles after its read pass, with no reset between) is checked in simulation by the directory pipeline's checker, not proved, so the miter is not used | a proof of the pass order needs the slice arbiter and the directory pipeline together |
 | The proofs of the equivalent mutants have limits of their own. The proofs from reset (M16, M20, M67) and of M59 start the flops without a reset at zero in both copies, not at any equal value. M59 is proved in the default build only, over the scrub, ingress and directory pipeline with their RAMs cut to shared read data, and the TSB's reads of the payload, operand and retire indexes only under their enables were checked by reading `bbl_tsb.v`. M84 is proved on a data path of two sets of two ways, and M27 on its own unit. `formal/mutants/scrub_tsb/scrub_tsb_core.sv` repeats the wiring of `bbl_slice`, so a change there needs it changed too | a proof at the slice ports over two copies of full-size arrays is out of reach of these tools |
