@@ -86,8 +86,9 @@ error monitor that samples a directory error in the cycle of its pulse. The
 run limit was raised from 3,600 s to 7,200 s because the machine was shared
 with other jobs. No run came near either limit. The run took 1,400 s from
 start to report, of which the system testbench build took 413 s. The report
-then failed on one bin not hit that had no reason in this document, which is
-now given below.
+then failed on one bin not hit that had no reason in this document. The
+reason is now given below, and the report step (``scripts/coverage.sh``) run
+again on the same data passes.
 
 93 of the 94 runs are counted. ``tag_error_one_lookup`` failed as listed in
 ``dv/known_failures.txt`` and wrote no data. No other run failed.
@@ -386,7 +387,11 @@ The system tests hit ``req_wb_x_none_x_miss``, ``req_wb_x_shared_x_miss``,
 ``tag_x_*_x_no_owned_words`` bins of ``cg_errors``, and
 ``error_unowned_lines`` the two ``directory_x_*_x_no_owned_words`` bins.
 ``amo_miss_valid_victim`` hits ``req_wtdata_x_valid_x_miss`` of
-``cg_home_lookup``. ``walk_fatal_held`` hits
+``cg_home_lookup``. ``drf_stress`` at seed 11 hits ``req_s_x_requester`` of
+``cg_home_owner`` once: a cluster that answers FwdRvkO gives up its whole line
+and can send GetS for it at once, and the home still lists it as owner until
+the revoking request retires, so its ReqS is looked up, waits behind that
+request and is served on its replay. ``walk_fatal_held`` hits
 ``invalidate_x_fatal_x_held`` of ``cg_home_walk``, ``tsb_reserved`` the three
 ``reserved_x_open`` bins of ``cg_tsb_quota``, and
 ``model_inv_during_upgrade`` hits ``set_wait_x_cpu`` of ``cg_home_retry``.
@@ -495,11 +500,6 @@ cg_home_owner
    * - bins
      - reachable
      - case
-   * - ``cg_home_owner.x_type_owner.req_s_x_requester``
-     - no
-     - Only the translation units and the compute units send ReqS. A cluster
-       that owns a line holds it in M and sends no GetS, and a compute unit
-       owns no words.
    * - ``cg_home_owner.x_type_owner.req_wtdata_x_requester``
      - no
      - Only the compute units send ReqWTdata (the accelerator cache runs its

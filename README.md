@@ -279,7 +279,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` misses by 453 ps after global routing on `lookup_addr` to `lookup_gets`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory, and neither did `bbl_mesi_tu_mshr`. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, on an earlier tree (commit e7736c5, before the fixes of the translation unit and the accelerator cache in this tree) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
-| Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`), which `doc/coverage.rst` now gives | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
+| Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
 | Initial values, commit af3b799, random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, this tree (commit af3b799) | 16 of 16 pass | every test passes | `make test-options` |
 
