@@ -364,10 +364,11 @@ which the L2 presents it, even while ``s_l2req_ready`` is low, and the L2 must
 keep presenting it until it is taken. The unit answers such a forward from
 the PutM's words wherever the PutM waits at that moment: at the port, in the
 request stage or in its MSHR entry. The PutM then leaves as ReqWB as usual,
-and the home drops the words that the answer gave away. The unit can take one L2 request and one answer in
-every cycle. Both readies come from flops, and each stays high while the unit
-has room for one more item in a two-entry stage behind it, so it falls only
-when two requests, or two answers, wait inside the unit. ``s_l2req_ready`` is
+and the home drops the words that the answer gave away. The unit can take one
+L2 request and one answer in every cycle. Both readies come from flops, and
+each stays high while the unit has room for one more item in a two-entry
+stage behind it, so it falls only when two requests, or two answers, wait
+inside the unit. ``s_l2req_ready`` is
 also low in the cycle after ``quiesce_req`` is high, and ``s_l2ans_ready`` is
 high only while the L2 holds a forward, taken in an earlier cycle, that it has
 not answered. The request injection link of an agent has one pool and no
@@ -418,8 +419,8 @@ The request queue holds four requests and, beyond them, the ReqWB of every
 write-back slot, so a fill that evicts owned words always finds room for its
 ReqWB. An install, and any forward deferred on it, therefore never waits for
 the request link, whose credits the home may hold until that forward is
-answered. ``STATUS.idle`` is set when no miss, write-back, forward, queued request,
-response or datapath request is outstanding. Open lines of the
+answered. ``STATUS.idle`` is set when no miss, write-back, forward, queued
+request, response or datapath request is outstanding. Open lines of the
 write-coalescing buffer do not count.
 
 Every datapath request gets exactly one completion, in order. An ``s_dp_op``
@@ -464,9 +465,9 @@ emptied it in the meantime.
 At most three ways of a set are held by pending misses. While three are held,
 a datapath request or a buffer write-out that would start a miss in that set
 waits, as it does when every MSHR entry is busy, and is tried again until one
-of those misses installs. A fill that must place owned words therefore always finds a
-way that no other miss holds, and an install, its atomic and any forward
-deferred on it never wait for another miss of the same set.
+of those misses installs. A fill that must place owned words therefore
+always finds a way that no other miss holds, and an install, its atomic and
+any forward deferred on it never wait for another miss of the same set.
 
 Registers of ``bbl_llc``
 ------------------------
