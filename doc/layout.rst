@@ -364,15 +364,17 @@ at the slow corner under the same constraints.
      - -261 ps before placement (-292 ps before the pinned-way install), on
        ``p1_line`` to ``tag_wr_states``. Not laid out
    * - ``bbl_mesi_tu_mshr``
-     - +190 ps before placement, but -554 ps after clock tree synthesis and
-       -453 ps after global routing (TNS -4,380 ps), on the path from the
-       input ``lookup_addr`` through the entry compare to the output
-       ``lookup_gets``. Its flop-to-flop paths keep +833 ps. Detailed
-       routing was stopped in its second iteration at 22.5 GB, with 8,301
-       violations at 30%, to free the machine. 41,676 cells after synthesis,
-       commit 4b79f80. A run on the RTL before the port copy and the AND-OR
-       lookup gave -402 ps after global routing on the same path and was
-       stopped in detailed routing at 17.5 GB
+     - Routed to the end with no unrouted net, DRC or antenna violation and
+       positive hold (+32 ps slow, +13 ps fast), but it misses setup at the
+       slow corner by 410 ps (TNS -3,843 ps, fast corner +61 ps) on the path
+       from the input ``lookup_addr`` through the entry compare to the output
+       ``lookup_hit``. It had +190 ps before placement, -554 ps after clock
+       tree synthesis and -453 ps after global routing. Its flop-to-flop
+       paths keep +892 ps. 44,026 cells, 7,608 flops, core 45,751 um^2 at
+       14.0%, 297,155 um of wire, detailed routing 60 min at 23.0 GB, which
+       needs the machine to itself. Commit 4b79f80. A first run on the RTL
+       before the port copy and the AND-OR lookup gave -402 ps after global
+       routing on the same path and was stopped in detailed routing
    * - ``bbl_mem_unit`` and the accelerator cache units other than
        ``bbl_acc_mshr``, ``bbl_acc_reqq`` and ``bbl_acc_lookup``
      - Not run under these constraints. The machine's 24 GB held two runs in
@@ -382,8 +384,8 @@ The units that miss before placement share one shape: a path from a unit
 input through logic to a unit output or into a macro, which the port
 budgets and the clock uncertainty leave little room for. After clock tree
 synthesis such a path through a unit loses the clock insertion delay as well
-(in ``bbl_mesi_tu_mshr`` 475 ps after clock tree synthesis and 384 ps after
-global routing): its input delay counts from the clock
+(in ``bbl_mesi_tu_mshr`` 475 ps after clock tree synthesis and 321 ps after
+routing): its input delay counts from the clock
 arrival at a flop of the unit, while the required time of its maximum delay
 is taken from the ideal clock edge. The whole slice's
 floorplan timing shows that the chains they belong to fit the cycle (+432 ps

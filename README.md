@@ -276,7 +276,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_mshr` +190 ps (41,134 cells) on `state_reg` to `replay_addr`, with the lookup from `lookup_addr` at +221 ps (-6 ps before its AND-OR of one-hot matches and the port copy); `bbl_acc_mshr` +24 ps (34,562 cells) on `refused_reg` to `install_line` (+14 ps before the held-way limit); `bbl_acc_reqq` +317 ps (6,546 cells) on `m_req_credit` to `wb_read_idx` (+269 ps at four places); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`; `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg`; `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data. The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice (its RTL is unchanged in this tree): 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` misses by 453 ps after global routing on `lookup_addr` to `lookup_gets`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory, and neither did `bbl_mesi_tu_mshr`. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
+| Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` is routed with no DRC violation but misses by 410 ps on `lookup_addr` to `lookup_hit`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, on an earlier tree (commit e7736c5, before the fixes of the translation unit and the accelerator cache in this tree) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
 | Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
@@ -312,8 +312,8 @@ issues and in `doc/layout.rst`.
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, six units are laid out clean (table above). `bbl_mesi_tu_mshr`, laid out twice, misses setup on the path from the input `lookup_addr` through the compare of its eight entries to the output `lookup_gets`: -453 ps after global routing (TNS -4,380 ps, flop to flop +833 ps) on this tree, and -402 ps on the RTL before the port copy. Both runs were stopped in detailed routing, at 22.5 GB in the second iteration and at 17.5 GB in the first, because the machine had nothing left for other work. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps and `bbl_tsb` by 94 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the accelerator cache units other than `bbl_acc_mshr` and `bbl_acc_reqq` were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro. The lookup of the translation unit's MSHR is such a path by design, because the forward decode in `bbl_mesi_tu_fwd` uses its result in the same cycle, and the whole translation unit's floorplan timing gives that chain +1,181 ps; registering the lookup moves the forward decode by a cycle and needs its own hazard analysis. The whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path and the translation unit's MSHR each need it alone |
-| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In `bbl_mesi_tu_mshr` this takes 475 ps after clock tree synthesis and 384 ps after global routing off the path from `lookup_addr` to `lookup_gets` | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, that path would still miss, by 79 ps after clock tree synthesis and by 69 ps after global routing |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, six units are laid out clean (table above). `bbl_mesi_tu_mshr`, laid out twice, misses setup on the path from the input `lookup_addr` through the compare of its eight entries to the output `lookup_hit`. On this tree it is routed with no unrouted net, DRC or antenna violation and positive hold, but has -410 ps at the slow corner (TNS -3,843 ps, flop to flop +892 ps). The first run, on the RTL before the port copy, gave -402 ps after global routing and was stopped in detailed routing. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps and `bbl_tsb` by 94 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the accelerator cache units other than `bbl_acc_mshr` and `bbl_acc_reqq` were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro. The lookup of the translation unit's MSHR is such a path by design, because the forward decode in `bbl_mesi_tu_fwd` uses its result in the same cycle, and the whole translation unit's floorplan timing gives that chain +1,181 ps; registering the lookup moves the forward decode by a cycle and needs its own hazard analysis. The whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path and the translation unit's MSHR (23.0 GB) each need it alone |
+| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In `bbl_mesi_tu_mshr` this takes 475 ps after clock tree synthesis and 321 ps after routing off the path from `lookup_addr` to `lookup_hit` | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, that path would still miss, by 79 ps after clock tree synthesis and by 89 ps after routing |
 | The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
 | The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
