@@ -278,7 +278,7 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice (its RTL is unchanged in this tree): 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` is routed with no DRC violation but misses by 410 ps on `lookup_addr` to `lookup_hit`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, on an earlier tree (commit e7736c5, before the fixes of the translation unit and the accelerator cache in this tree) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 57,731, `bbl_acc_cache` 162,570 (24 macros). About 27 minutes on an empty build folder beside a layout run; the system testbench build on the netlists took 203 s at 4.1 GB | passes | `make gate` |
+| Synthesized netlists in simulation, RTL of this tree (commit 4c6ccc5) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 58,017, `bbl_acc_cache` 164,274 (24 macros). About 32 minutes on an empty build folder with the machine to itself; the system testbench build on the netlists took 251 s at 4.0 GB | passes | `make gate` |
 | Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
 | Initial values, commit af3b799, random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
 | Release set of the four builds that CI does not test, this tree (commit af3b799) | 16 of 16 pass | every test passes | `make test-options` |
@@ -321,7 +321,6 @@ issues and in `doc/layout.rst`.
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
-| `make gate` was not run on this tree. Its last run is on commit e7736c5, before the fixes of the translation unit and the accelerator cache | a run takes about 27 minutes and several GB beside the layout runs, and the machine was given to the layouts, the CI run, `make xinit`, `make coverage` and `make test-options` |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
