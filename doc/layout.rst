@@ -244,19 +244,19 @@ constraints above and on the final RTL.
      - +265 ps, ``dir_pipe`` S4 to the write data of a tag register file
      - +432 ps, ``dir_pipe.s4_op_reg[1]`` to ``tsb.fields_bypass_reg[67]``
    * - ``bbl_acc_cache``
-     - 164,455, 24
-     - +274 ps, ``issue.p1_line[0]`` through the lookup to
+     - 164,996, 24
+     - +605 ps, ``issue.p1_line[1]`` through the lookup to
        ``array.merge_mask_reg[10]``
      - the same path
    * - ``bbl_mesi_tu``
-     - 58,871, 0
-     - +1,030 ps, ``s_l2ans_valid`` to the read register of the deferred
+     - 59,548, 0
+     - +1,181 ps, ``s_l2ans_valid`` to the read register of the deferred
        forward store
-     - +1,046 ps, ``u_mshr`` to ``u_fwd.stage_l2_reg``
+     - +1,335 ps, ``u_mshr`` to ``u_fwd_rx``
 
 Every slice output leaves a flop, and the slice and the translation unit
 have no path from an input straight to an output. The accelerator cache has
-one, from ``quiesce_req`` to ``s_dp_ready`` (+1,387 ps).
+one, from ``quiesce_req`` to ``s_dp_ready`` (+1,384 ps).
 
 The units below have been laid out to the end under the constraints above,
 each from an empty work folder, with every net routed, no DRC or antenna
@@ -385,10 +385,9 @@ input through logic to a unit output or into a macro, which the port
 budgets and the clock uncertainty leave little room for. After clock tree
 synthesis such a path through a unit loses the clock insertion delay as well
 (in ``bbl_mesi_tu_mshr`` 475 ps after clock tree synthesis and 321 ps after
-routing): its input delay counts from the clock
-arrival at a flop of the unit, while the required time of its maximum delay
-is taken from the ideal clock edge. The whole slice's
-floorplan timing shows that the chains they belong to fit the cycle (+432 ps
+routing): its input delay counts from the clock arrival at a flop of the
+unit, while the required time of its maximum delay is taken from the ideal
+clock edge. The whole slice's floorplan timing shows that the chains they belong to fit the cycle (+432 ps
 through the TSB search to ``tsb.fields_bypass_reg``), so the fix is in the
 RTL: a search started a cycle earlier with a registered result, or a payload
 wired around the unit, as in the data path and the MSHR.

@@ -317,9 +317,9 @@ issues and in `doc/layout.rst`.
 | The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
 | The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
-| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+274 ps) |
+| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+605 ps) |
 | Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
-| `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,387 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
+| `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,384 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
