@@ -514,7 +514,9 @@ module bbl_tsb #(
   );
 
   // The read misses an entry written in the same cycle, so its fields are
-  // kept in a bypass register for the offer
+  // kept in a bypass register for the offer. The register takes every
+  // written entry, because an enable from the offer pick would reach all of
+  // its bits late in the cycle.
   assign fields_bypass = s4_tsb_alloc && (s4_tsb_idx == op_idx_next);
 
   always @(posedge clk) begin
@@ -526,7 +528,7 @@ module bbl_tsb #(
   end
 
   always @(posedge clk) begin
-    if (fields_bypass) begin
+    if (s4_tsb_alloc) begin
       fields_bypass_reg <= fields_wr_data;
     end
   end
