@@ -26,7 +26,10 @@ WORK_HOME    = $(PNR_HOME)/$(UNIT)
 REPORTS_DIR  = $(WORK_HOME)/reports/asap7/$(UNIT)/base
 RESULTS_DIR  = $(WORK_HOME)/results/asap7/$(UNIT)/base
 BLOCK_PORTS  = $(WORK_HOME)/block_ports.tcl
-FLOW_ARGS    = -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK_HOME) \
+# The flow's own makefile runs its steps in order: some of its targets are
+# written as side effects of others, and make -j or -k at this level would
+# otherwise reach them first
+FLOW_ARGS    = -j1 --no-keep-going -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK_HOME) \
   UNIT=$(UNIT) BBL_BLOCK_PORTS=$(BLOCK_PORTS)
 
 # The block that holds a unit and its size there

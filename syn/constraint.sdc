@@ -3,7 +3,13 @@
 set clk_name core_clock
 set clk_period 2604
 
-create_clock -name $clk_name -period $clk_period [get_ports clk]
+# Give a unit without a clock port a virtual clock for its port budgets
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port]} {
+  create_clock -name $clk_name -period $clk_period $clk_port
+} else {
+  create_clock -name $clk_name -period $clk_period
+}
 
 # Clock uncertainty with an ideal clock
 #
@@ -84,21 +90,23 @@ if {[lsearch -exact {bbl_llc bbl_slice bbl_acc_cache bbl_mesi_tu} $design] >= 0}
 # flops, so port delays are taken from the clock arrival at one of its flops
 # rather than at the clock port. They then follow the design's own insertion
 # delay before and after clock tree synthesis.
+# A unit without flops has no clock tree, so its ports are timed from the
+# clock edge itself
 set flops [get_cells -filter "ref_name =~ DFF*" *]
-if {[llength $flops] == 0} {
-  error "constraint.sdc: no flop in $design to time the ports from"
+set leaf_args {}
+if {[llength $flops]} {
+  set leaf_args [list -reference_pin [get_pins -of_objects [lindex $flops 0] -filter "name == CLK"]]
 }
-set leaf [get_pins -of_objects [lindex $flops 0] -filter "name == CLK"]
 
 # Set the setup budgets
 foreach {ports share} [list $block_inputs $block_budget $unit_inputs $unit_input_budget] {
   if {[llength $ports]} {
-    set_input_delay -max [expr {$clk_period * $share}] -clock $clk_name -reference_pin $leaf $ports
+    set_input_delay -max [expr {$clk_period * $share}] -clock $clk_name {*}$leaf_args $ports
   }
 }
 foreach {ports share} [list $block_outputs $block_budget $unit_outputs $unit_output_budget] {
   if {[llength $ports]} {
-    set_output_delay -max [expr {$clk_period * $share}] -clock $clk_name -reference_pin $leaf $ports
+    set_output_delay -max [expr {$clk_period * $share}] -clock $clk_name {*}$leaf_args $ports
   }
 }
 
@@ -106,8 +114,8 @@ foreach {ports share} [list $block_outputs $block_budget $unit_outputs $unit_out
 # is less than the fastest clock-to-output of an ASAP7 flop and at least the
 # hold of one. An output must therefore keep its value for 20 ps, and an
 # input may change 20 ps after the edge.
-set_input_delay -min 20 -clock $clk_name -reference_pin $leaf $data_inputs
-set_output_delay -min -20 -clock $clk_name -reference_pin $leaf $data_outputs
+set_input_delay -min 20 -clock $clk_name {*}$leaf_args $data_inputs
+set_output_delay -min -20 -clock $clk_name {*}$leaf_args $data_outputs
 
 # Drive every input from a BUFx2 and load every output with 3.898 fF, the
 # driver and load that synthesis assumes (ABC_DRIVER_CELL, ABC_LOAD_IN_FF of
