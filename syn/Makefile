@@ -10,15 +10,27 @@ PNR_HOME     ?= $(BBL_ROOT)/build/pnr
 PROFILE_HOME ?= $(BBL_ROOT)/build/profile
 PROFILE_MIN  ?= 300
 
-# Units laid out alone, smallest first within each block. Units under 1,000
-# cells (the credit links) are left to the whole block's floorplan timing.
-SLICE_UNITS = bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit bbl_dir_pipe \
-  bbl_datapath bbl_tsb
-ACC_UNITS   = bbl_acc_array bbl_acc_reqq bbl_acc_fwdq bbl_acc_fwd bbl_acc_dpq bbl_acc_finish \
-  bbl_acc_rspq bbl_acc_wb bbl_acc_lookup bbl_acc_wcb bbl_acc_mshr
-MESI_UNITS  = bbl_mesi_tu_fwd bbl_mesi_tu_mshr
-PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) $(MESI_UNITS)
+# Units laid out alone, smallest first within each block. A run is named
+# after its module, or after its block and instance where a block holds the
+# module more than once (the credit links), and MODULE_<run> and PARAMS_<run>
+# in config.mk give its module and parameters.
+SLICE_UNITS = bbl_slice-rsp_rx bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit \
+  bbl_dir_pipe bbl_tsb bbl_datapath
+ACC_UNITS   = bbl_acc_cache-fwd_link bbl_acc_cache-rsp_link bbl_acc_regs bbl_acc_epoch \
+  bbl_acc_flush bbl_acc_finish bbl_acc_issue bbl_acc_array bbl_acc_reqq bbl_acc_fwdq bbl_acc_fwd \
+  bbl_acc_dpq bbl_acc_rspq bbl_acc_wb bbl_acc_lookup bbl_acc_wcb bbl_acc_mshr
+MESI_UNITS  = bbl_mesi_tu-u_fwd_rx bbl_mesi_tu-u_rsp_rx bbl_mesi_tu-u_req_tx bbl_mesi_tu-u_rsp_tx \
+  bbl_mesi_tu_fwd bbl_mesi_tu_mshr
+LLC_UNITS   = bbl_regs
+PNR_UNITS  ?= $(SLICE_UNITS) $(ACC_UNITS) $(MESI_UNITS) $(LLC_UNITS)
 FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache bbl_mesi_tu
+
+# Runs at a time, and the runs whose detailed routing needs most of the
+# machine's memory, which go one at a time with every core after the rest
+CORES       := $(shell nproc)
+PNR_JOBS    ?= 3
+PNR_CORES   ?= $(shell echo $$(( $(CORES) / $(PNR_JOBS) > 0 ? $(CORES) / $(PNR_JOBS) : 1 )))
+PNR_ALONE   ?= bbl_datapath bbl_mesi_tu_mshr
 
 # One unit's folders
 UNIT        ?= bbl_slice
@@ -30,22 +42,43 @@ BLOCK_PORTS  = $(WORK_HOME)/block_ports.tcl
 # written as side effects of others, and make -j or -k at this level would
 # otherwise reach them first
 FLOW_ARGS    = -j1 --no-keep-going -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK_HOME) \
-  UNIT=$(UNIT) BBL_BLOCK_PORTS=$(BLOCK_PORTS)
+  UNIT=$(UNIT) BBL_MODULE=$(MODULE) BBL_BLOCK_PORTS=$(BLOCK_PORTS)
 
-# The block that holds a unit and its size there
+# The block that holds a unit, the instance when the run names one, and the
+# block's size there
 WHOLE_BLOCKS = bbl_slice bbl_acc_cache bbl_mesi_tu
-block_of = $(if $(filter $(1),$(WHOLE_BLOCKS)),,$(if $(filter bbl_mesi_tu_%,$(1)),bbl_mesi_tu,$(if \
-  $(filter bbl_acc_%,$(1)),bbl_acc_cache,bbl_slice)))
+run_block = $(if $(findstring -,$(1)),$(firstword $(subst -, ,$(1))))
+block_of = $(if $(filter $(1),$(WHOLE_BLOCKS)),,$(or $(call run_block,$(1)),$(if \
+  $(filter bbl_regs,$(1)),bbl_llc,$(if $(filter bbl_mesi_tu_%,$(1)),bbl_mesi_tu,$(if \
+  $(filter bbl_acc_%,$(1)),bbl_acc_cache,bbl_slice)))))
 BLOCK       = $(call block_of,$(UNIT))
-BLOCK_ARGS  = $(if $(filter bbl_slice,$(BLOCK)),--file-list rtl/bbl_slice.f --param SETS=64,--file-list rtl/$(BLOCK).f)
+INSTANCE    = $(if $(call run_block,$(UNIT)),$(word 2,$(subst -, ,$(UNIT))))
+MODULE_bbl_slice-rsp_rx         = bbl_credit_rx
+MODULE_bbl_acc_cache-fwd_link   = bbl_credit_rx
+MODULE_bbl_acc_cache-rsp_link   = bbl_credit_rx
+MODULE_bbl_mesi_tu-u_fwd_rx     = bbl_credit_rx
+MODULE_bbl_mesi_tu-u_rsp_rx     = bbl_credit_rx
+MODULE_bbl_mesi_tu-u_req_tx     = bbl_credit_tx
+MODULE_bbl_mesi_tu-u_rsp_tx     = bbl_credit_tx
+MODULE      = $(or $(MODULE_$(UNIT)),$(UNIT))
+BLOCK_ARGS  = $(if $(filter bbl_slice bbl_llc,$(BLOCK)),--file-list rtl/$(BLOCK).f --param SETS=64,--file-list rtl/$(BLOCK).f) \
+  $(if $(INSTANCE),--instance $(INSTANCE))
 
 # ABC can hang on a long temporary path
 export TMPDIR := /tmp
 
 .PHONY: pnr pnr-unit synth-flow profile floorplan floorplan-unit pnr-report block-ports clean
 
-# Lay out every unit, one flow run each (make -j3 runs three at a time)
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Lay out every unit, PNR_JOBS flow runs at a time and then the large ones
+# alone, and fail on any unit that misses a check
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) NUM_CORES=$(PNR_CORES) \
+	  $(addprefix pnr-,$(filter-out $(PNR_ALONE),$(PNR_UNITS))) || status=1; \
+	$(MAKE) --no-print-directory -k -j1 NUM_CORES=$(CORES) \
+	  $(addprefix pnr-,$(filter $(PNR_ALONE),$(PNR_UNITS))) || status=1; \
+	$(SYN_DIR)/pnr_report.sh $(PNR_HOME) $(PNR_UNITS) || status=1; \
+	exit $$status
 
 pnr-%:
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
@@ -63,7 +96,7 @@ block-ports:
 ifeq ($(BLOCK),)
 	@echo "# $(UNIT) is laid out as a whole block" > $(BLOCK_PORTS)
 else
-	@python3 $(SYN_DIR)/block_ports.py --block $(BLOCK) $(BLOCK_ARGS) --unit $(UNIT) --out $(BLOCK_PORTS)
+	@python3 $(SYN_DIR)/block_ports.py --block $(BLOCK) $(BLOCK_ARGS) --unit $(MODULE) --out $(BLOCK_PORTS)
 endif
 
 # Run the flow's synthesis step and count cells and flops

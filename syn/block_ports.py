@@ -42,7 +42,7 @@ def read_block(block, file_list, params):
             return json.load(handle)
 
 
-def unit_ports(design, block, unit):
+def unit_ports(design, block, unit, instance=None):
     """Split the unit's ports by what the block connects them to."""
     modules = design["modules"]
     top = modules.get(block)
@@ -72,11 +72,12 @@ def unit_ports(design, block, unit):
                     readers.setdefault(bit, []).append((is_flop and port == "D", name))
             elif is_flop and port == "Q":
                 flop_q.update(bit for bit in bits if isinstance(bit, int))
-        if cell["type"].split("$")[0] == unit:
+        if cell["type"].split("$")[0] == unit and instance in (None, name):
             instances.append((name, cell, module))
 
     if len(instances) != 1:
-        fail(f"{block} holds {len(instances)} instances of {unit}, expected one")
+        which = f"instances named {instance}" if instance else "instances"
+        fail(f"{block} holds {len(instances)} {which} of {unit}, expected one")
     name, cell, module = instances[0]
 
     # Keep a port when every bit of it meets a block port or a glue flop
@@ -106,12 +107,13 @@ def main():
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the block")
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--instance", help="the instance, where the block holds the unit more than once")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     print(f"block_ports: {args.unit} in {args.block}")
     design = read_block(args.block, args.file_list, args.param)
-    instance, inputs, outputs = unit_ports(design, args.block, args.unit)
+    instance, inputs, outputs = unit_ports(design, args.block, args.unit, args.instance)
 
     # Write the lists
     with open(args.out, "w") as handle:

@@ -7,7 +7,7 @@ $(error UNIT must name the module to lay out, for example UNIT=bbl_tsb)
 endif
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = $(UNIT)
+export DESIGN_NAME      = $(or $(BBL_MODULE),$(UNIT))
 export DESIGN_NICKNAME  = $(UNIT)
 
 # Slice units at the 64 KiB size (64 sets of 16 ways)
@@ -18,8 +18,13 @@ PARAMS_bbl_tsb        = SET_W 6
 PARAMS_bbl_datapath   = SETS 64
 PARAMS_bbl_maint_walk = SETS 64
 
+# The request link of the translation unit holds the whole request pool
+PARAMS_bbl_mesi_tu-u_req_tx = CREDITS 8
+
 # Pick the file list of the block that holds the unit
-ifneq ($(filter bbl_mesi_tu%,$(UNIT)),)
+ifeq ($(UNIT),bbl_regs)
+BBL_FILE_LIST = rtl/bbl_llc.f
+else ifneq ($(filter bbl_mesi_tu%,$(UNIT)),)
 BBL_FILE_LIST = rtl/bbl_mesi_tu.f
 else ifneq ($(filter bbl_acc_%,$(UNIT)),)
 BBL_FILE_LIST = rtl/bbl_acc_cache.f
