@@ -161,12 +161,68 @@ module bbl_slice #(
     end
   endgenerate
 
-  // Register the reset once, so that no unit takes the port straight to its
-  // control flops and the placer can buffer the tree from this flop
+  // Register the reset for the glue and once more for each unit, so that no
+  // unit takes the port straight to its control flops and each reset tree
+  // starts at a flop of its own. The copies carry keep, because synthesis
+  // would otherwise merge the equal flops into one tree across the slice.
   reg rst_reg;
+  reg rst_ingress_reg;
+  reg rst_dir_pipe_reg;
+  reg rst_scrub_reg;
+  reg rst_rsp_rx_reg;
+  reg rst_tsb_reg;
+  reg rst_fwd_engine_reg;
+  reg rst_datapath_reg;
+  reg rst_mem_unit_reg;
+  reg rst_maint_walk_reg;
 
   always @(posedge clk) begin
     rst_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_ingress_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_dir_pipe_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_scrub_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_rsp_rx_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_tsb_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_fwd_engine_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_datapath_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_mem_unit_reg <= rst;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    rst_maint_walk_reg <= rst;
   end
 
   // Injection results
@@ -546,7 +602,7 @@ module bbl_slice #(
       .ACC_EN        (ACC_EN)
   ) ingress (
       .clk               (clk),
-      .rst               (rst_reg),
+      .rst               (rst_ingress_reg),
       .s_req_valid       (s_req_valid),
       .s_req_flit        (s_req_flit),
       .s_req_pool        (s_req_pool),
@@ -643,7 +699,7 @@ module bbl_slice #(
       .PRED_EN   (PRED_EN)
   ) dir_pipe (
       .clk                 (clk),
-      .rst                 (rst_reg),
+      .rst                 (rst_dir_pipe_reg),
       .inject_tag          (inject_enable && (inject_array == `BBL_ARRAY_TAG)),
       .inject_dir          (inject_enable && (inject_array == `BBL_ARRAY_DIR)),
       .inject_double       (inject_double),
@@ -842,7 +898,7 @@ module bbl_slice #(
       .WAY_W (WAY_W)
   ) scrub (
       .clk          (clk),
-      .rst          (rst_reg),
+      .rst          (rst_scrub_reg),
       .req_valid    (scrub_req_valid),
       .req_addr     (scrub_req_addr),
       .req_word     (scrub_req_word),
@@ -889,7 +945,7 @@ module bbl_slice #(
       .DEPTH(`BBL_RSP_CREDITS)
   ) rsp_rx (
       .clk        (clk),
-      .rst        (rst_reg),
+      .rst        (rst_rsp_rx_reg),
       .s_valid    (s_rsp_valid),
       .s_pool     (1'b0),
       .s_tx_ready (s_rsp_tx_ready),
@@ -926,7 +982,7 @@ module bbl_slice #(
       .AMO_EN   (AMO_EN)
   ) tsb (
       .clk                 (clk),
-      .rst                 (rst_reg),
+      .rst                 (rst_tsb_reg),
       .s1_lookup_addr      (s1_lookup_addr),
       .s1_lookup_set       (s1_lookup_set),
       .tsb_held_ways       (tsb_held_ways),
@@ -1029,7 +1085,7 @@ module bbl_slice #(
       .PRED_EN (PRED_EN)
   ) fwd_engine (
       .clk            (clk),
-      .rst            (rst_reg),
+      .rst            (rst_fwd_engine_reg),
       .slice_id       (slice_id),
       .fwd_job_valid  (fwd_job_valid),
       .fwd_job_kind   (fwd_job_kind),
@@ -1060,7 +1116,7 @@ module bbl_slice #(
       .AMO_EN        (AMO_EN)
   ) datapath (
       .clk              (clk),
-      .rst              (rst_reg),
+      .rst              (rst_datapath_reg),
       .port_rst         (rst),
       .inject_armed     (inject_enable && (inject_array == `BBL_ARRAY_DATA)),
       .inject_double    (inject_double),
@@ -1147,7 +1203,7 @@ module bbl_slice #(
       .WB_SLOT_W(WB_SLOT_W)
   ) mem_unit (
       .clk          (clk),
-      .rst          (rst_reg),
+      .rst          (rst_mem_unit_reg),
       .port_rst     (rst),
       .mem_rd_valid (mem_rd_valid),
       .mem_rd_addr  (mem_rd_addr),
@@ -1219,7 +1275,7 @@ module bbl_slice #(
       .WB_SLOTS(WB_SLOTS)
   ) maint_walk (
       .clk         (clk),
-      .rst         (rst_reg),
+      .rst         (rst_maint_walk_reg),
       .slice_id    (slice_id),
       .maint_start (maint_start),
       .maint_op    (maint_op),
