@@ -50,9 +50,9 @@ slack_keys="WC_setup_WNS WC_setup_TNS BC_setup_WNS BC_setup_TNS WC_hold_WNS WC_h
 BC_hold_WNS BC_hold_TNS"
 declare -A figure
 declare -A count_name=([unrouted]="unrouted nets" [drc]="DRC violations" [antenna]="antenna violations")
-check_row='%-16s %8s %8s %8s %8s %8s %8s %8s %8s %9s %5s %8s\n'
-size_row='%-16s %7s %6s %6s %10s %6s %6s %11s\n'
-checks=$(printf '%-16s %17s %17s %17s %17s' "" "setup WC" "setup BC" "hold WC" "hold BC")
+check_row='%-22s %8s %8s %8s %8s %8s %8s %8s %8s %9s %5s %8s\n'
+size_row='%-22s %7s %6s %6s %10s %6s %6s %11s\n'
+checks=$(printf '%-22s %17s %17s %17s %17s' "" "setup WC" "setup BC" "hold WC" "hold BC")
 checks+=$(printf "\n$check_row" unit WNS TNS WNS TNS WNS TNS WNS TNS unrouted DRC antenna)
 sizes=$(printf "$size_row" unit cells flops macros "core um2" "std %" "mac %" "wire um")
 for unit in "${units[@]}"; do
@@ -162,14 +162,14 @@ cts:4_1_cts
 grt:5_1_grt
 route:5_2_route
 finish:5_3_fillcell,6_1_fill,6_1_merge,6_report"
-printf '\n%-16s' "time, peak GB"
+printf '\n%-22s' "time, peak GB"
 for stage in $stages; do
   printf ' %14s' "${stage%%:*}"
 done
 printf '\n'
 for unit in "${units[@]}"; do
   logs=$pnr_home/$unit/logs/asap7/$unit/base
-  printf '%-16s' "$unit"
+  printf '%-22s' "$unit"
   for stage in $stages; do
     stage_seconds=0
     peak_kb=0
