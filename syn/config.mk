@@ -81,8 +81,11 @@ export PRE_FLOORPLAN_TCL   = $(BBL_ROOT)/syn/floorplan_size.tcl
 
 # Pins go on the top and bottom edges only. The macro columns stand against
 # the left and right edges and block M1 to M4, so a pin there on M4 could not
-# be reached (DRT-0255 in bbl_ingress).
+# be reached (DRT-0255 in bbl_ingress). A unit without macros whose pins
+# would set its core size has them on all four edges (floorplan_size.tcl
+# decides and pin_edges.tcl applies it before pin placement).
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+export PRE_IO_PLACEMENT_TCL = $(BBL_ROOT)/syn/pin_edges.tcl
 export POST_FLOORPLAN_TCL  = $(BBL_ROOT)/syn/floorplan_paths.tcl
 
 # Clock tree

@@ -65,12 +65,27 @@ while {1} {
   set side [expr {$side + 1}]
 }
 
-# Make the top and bottom edges long enough for every pin at two M5 tracks
-# apart, with a fifth to spare
-set pitch [expr {double([[[ord::get_db_tech] findLayer M5] getPitch]) / $dbu}]
+# Make the top and bottom edges long enough for every pin at two tracks
+# apart, with a fifth to spare. A unit without macros whose pins would set
+# its size that way spreads them over all four edges instead, because a core
+# stretched for its pins leaves long wires between pins and cells.
+set tech [ord::get_db_tech]
+set pitch [expr {double(max([[$tech findLayer M4] getPitch], [[$tech findLayer M5] getPitch])) / $dbu}]
 set pins [llength [$block getBTerms]]
-set side [expr {max($side, ceil(1.2 * $pins * 2 * $pitch / 2))}]
+set pin_side [expr {ceil(1.2 * $pins * 2 * $pitch / 2)}]
+if {[llength $macros] == 0 && $pin_side > $side} {
+  set pin_edges all
+  set side [expr {max($side, ceil(1.2 * $pins * 2 * $pitch / 4))}]
+} else {
+  set pin_edges {top bottom}
+  set side [expr {max($side, $pin_side)}]
+}
 set taken [columns_width $macros $side $halo_x $halo_y]
+
+# Hand the pin edges to pin_edges.tcl, which runs before pin placement
+set edges_file [open $::env(RESULTS_DIR)/2_pin_edges.txt w]
+puts $edges_file $pin_edges
+close $edges_file
 
 # Leave two microns for the rounding of the core to whole rows and sites
 set side [expr {$side + 2}]
@@ -80,5 +95,5 @@ set ::env(CORE_UTILIZATION) [format "%.2f" $utilization]
 
 puts [format "floorplan_size: %d macros of %.0f um^2, standard cells %.0f um^2" \
   [llength $macros] $macro_area $stdcell_area]
-puts [format "floorplan_size: core %.0f um square, macro columns %.0f um wide, CORE_UTILIZATION %s" \
-  $side $taken $::env(CORE_UTILIZATION)]
+puts [format "floorplan_size: core %.0f um square, macro columns %.0f um wide, CORE_UTILIZATION %s, pins on %s" \
+  $side $taken $::env(CORE_UTILIZATION) [expr {$pin_edges eq "all" ? "all edges" : "top and bottom"}]]
