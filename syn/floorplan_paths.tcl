@@ -31,6 +31,12 @@ foreach {class from to} [list \
   set out [open $report a]
   puts $out "\n==== $class"
   close $out
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    set out [open $report a]
+    puts $out "none: the unit has no such start or end"
+    close $out
+    continue
+  }
   report_checks -path_delay max -from $from -to $to -group_path_count 5 -endpoint_path_count 1 \
     -format summary -digits 0 >> $report
 }
