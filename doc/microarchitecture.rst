@@ -574,9 +574,13 @@ DONE offered, at the earliest              2 after the flit that
 ``sink_err_pulse``                         1 after the flit
 =========================================  ======================
 
-The lookup compares the S1 line with every entry. ``tsb_match_idx`` names
-the owner entry when ``tsb_match_owner`` is set and is zero otherwise,
-because the pipe reads it only together with ``tsb_match_owner``.
+The lookup compares the S1 line with every entry. ``tsb_held_ways`` answers
+in the same cycle, for the victim choice in S1. The match results
+(``tsb_match``, ``tsb_match_owner`` and ``tsb_match_idx``) leave ``bbl_tsb``
+from flops and answer for the previous cycle's ``s1_lookup_addr``, so the
+pipe reads them in S2. ``tsb_match_idx`` names the owner entry when
+``tsb_match_owner`` is set and is zero otherwise, because the pipe reads it
+only together with ``tsb_match_owner``.
 
 The entry read port shows the fields of the offered entry (``op_tsb``) in
 the cycle of the offer: ``ent_kind``, ``ent_set``, ``ent_way``,

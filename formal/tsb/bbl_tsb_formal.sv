@@ -241,6 +241,9 @@ module bbl_tsb_formal #(
   logic [ LINE_W-1:0]              look_addr;
   logic                            hit;
   logic                            set_held;
+  logic                            shadow_match;
+  logic                            shadow_owner;
+  logic [  IDX_W-1:0]              shadow_owner_idx;
 
   assign any_free = !(&sh_valid);
   assign take = !rst && !pend_valid && op_valid && any_take;
@@ -253,15 +256,16 @@ module bbl_tsb_formal #(
   assign hit = tag_valid[look_addr[0]] && (tag_high[look_addr[0]] == look_addr[1]);
   assign set_held = tsb_held_ways[0];
 
-  // Decide as the directory pipeline does. An atomic that hits with nothing
-  // to wait for takes its entry at once, an atomic's DONE keeps its entry, and
-  // both are retired later by the write pass.
+  // Decide as the directory pipeline does, from the shadow lookup, because the
+  // TSB answers a cycle later. An atomic that hits with nothing to wait for
+  // takes its entry at once, an atomic's DONE keeps its entry, and both are
+  // retired later by the write pass.
   always_comb begin
     act = ACT_NONE;
     if (take && op_kind == OP_DONE) act = any_amo ? ACT_KEEP : ACT_RETIRE;
     else if (amo_retire) act = ACT_RETIRE;
-    else if (issue_req && tsb_match) act = ACT_LINE;
-    else if (take && tsb_match_owner) act = ACT_LINE;
+    else if (issue_req && shadow_match) act = ACT_LINE;
+    else if (take && shadow_owner) act = ACT_LINE;
     else if (hit) act = any_own ? ACT_OWNER : any_amo ? ACT_TAKEN : (take ? ACT_RETIRE : ACT_NONE);
     else if (set_held) act = ACT_SET;
     else act = ACT_OWNER;
@@ -425,9 +429,6 @@ module bbl_tsb_formal #(
   endfunction
 
   logic two_owners;
-  logic shadow_match;
-  logic shadow_owner;
-  logic [IDX_W-1:0] shadow_owner_idx;
   logic shadow_set_held;
 
   always_comb begin
@@ -458,13 +459,29 @@ module bbl_tsb_formal #(
     shadow_match = shadow_match || shadow_owner;
   end
 
+  // Shadow lookup of last cycle, which the TSB answers now. The lookup in
+  // the reset cycle sees arbitrary entries, so it is not compared.
+  logic             look_rst_reg = 1'b1;
+  logic             look_match_reg;
+  logic             look_owner_reg;
+  logic [IDX_W-1:0] look_owner_idx_reg;
+
+  always_ff @(posedge clk) begin
+    look_rst_reg       <= rst;
+    look_match_reg     <= shadow_match;
+    look_owner_reg     <= shadow_owner;
+    look_owner_idx_reg <= shadow_owner_idx;
+  end
+
   // Serialization by address
   always_comb begin
+    if (!look_rst_reg) begin
+      assert (tsb_match == look_match_reg);
+      assert (tsb_match_owner == look_owner_reg);
+      assert (!look_owner_reg || tsb_match_idx == look_owner_idx_reg);
+    end
     if (!rst) begin
       assert (!two_owners);
-      assert (tsb_match == shadow_match);
-      assert (tsb_match_owner == shadow_owner);
-      assert (!shadow_owner || tsb_match_idx == shadow_owner_idx);
       assert (tsb_held_ways[0] == shadow_set_held);
       assert (!(s4_tsb_alloc && pend_fresh) || !sh_valid[tsb_free_idx]);
     end

@@ -78,7 +78,7 @@ module bbl_dir_pipe #(
     output wire s4_scrub_write,
     output wire scrub_end,
 
-    // TSB lookup in S1
+    // TSB lookup in S1, with its match in S2
     output wire [`BBL_LINE_ADDR_W-1:0] s1_lookup_addr,
     output wire [           SET_W-1:0] s1_lookup_set,
     input  wire [            WAYS-1:0] tsb_held_ways,
@@ -538,33 +538,27 @@ module bbl_dir_pipe #(
   assign tag_err_syndrome = tag_syndrome_reg;
 
   // S1 to S2
-  reg                      s2_hit_reg;
-  reg                      s2_victim_found_reg;
-  reg                      s2_victim_valid_reg;
-  reg [         TAG_W-1:0] s2_victim_tag_reg;
-  reg                      s2_tsb_match_reg;
-  reg                      s2_tsb_match_owner_reg;
-  reg [`BBL_TSB_IDX_W-1:0] s2_tsb_match_idx_reg;
-  reg                      s2_fix_reg;
-  reg [         WAY_W-1:0] s2_fix_way_reg;
-  reg                      s2_fix_valid_reg;
-  reg [         TAG_W-1:0] s2_fix_tag_reg;
-  reg [          WAYS-1:0] s2_used_reg;
+  reg             s2_hit_reg;
+  reg             s2_victim_found_reg;
+  reg             s2_victim_valid_reg;
+  reg [TAG_W-1:0] s2_victim_tag_reg;
+  reg             s2_fix_reg;
+  reg [WAY_W-1:0] s2_fix_way_reg;
+  reg             s2_fix_valid_reg;
+  reg [TAG_W-1:0] s2_fix_tag_reg;
+  reg [ WAYS-1:0] s2_used_reg;
 
   always @(posedge clk) begin
-    s2_hit_reg             <= s1_hit;
-    s2_way_reg             <= s1_way;
-    s2_victim_found_reg    <= victim_found;
-    s2_victim_valid_reg    <= victim_valid;
-    s2_victim_tag_reg      <= victim_tag;
-    s2_tsb_match_reg       <= tsb_match;
-    s2_tsb_match_owner_reg <= tsb_match_owner;
-    s2_tsb_match_idx_reg   <= tsb_match_idx;
-    s2_fix_reg             <= fix_valid || tag_retire;
-    s2_fix_way_reg         <= tag_log_way;
-    s2_fix_valid_reg       <= !tag_retire && fix_entry_valid;
-    s2_fix_tag_reg         <= tag_retire ? {TAG_W{1'b1}} : fix_entry_tag;
-    s2_used_reg            <= way_used;
+    s2_hit_reg          <= s1_hit;
+    s2_way_reg          <= s1_way;
+    s2_victim_found_reg <= victim_found;
+    s2_victim_valid_reg <= victim_valid;
+    s2_victim_tag_reg   <= victim_tag;
+    s2_fix_reg          <= fix_valid || tag_retire;
+    s2_fix_way_reg      <= tag_log_way;
+    s2_fix_valid_reg    <= !tag_retire && fix_entry_valid;
+    s2_fix_tag_reg      <= tag_retire ? {TAG_W{1'b1}} : fix_entry_tag;
+    s2_used_reg         <= way_used;
   end
 
   assign tag_err_way = s2_fix_way_reg;
@@ -625,7 +619,7 @@ module bbl_dir_pipe #(
   assign s2_kind = s2_op_reg[O_KIND+:KIND_W];
   assign s2_mask = s2_op_reg[O_MASK+:`BBL_MASK_W];
   assign s2_owned = dir_rd_entry[`BBL_DIR_OWNED_MSB:`BBL_DIR_OWNED_LSB];
-  assign s2_scrub_reads = (s2_kind == OP_SCRUB) && s2_hit_reg && !s2_tsb_match_reg &&
+  assign s2_scrub_reads = (s2_kind == OP_SCRUB) && s2_hit_reg && !tsb_match &&
       ((s2_mask & ~s2_owned) != {`BBL_MASK_W{1'b0}});
 
   always @(posedge clk) begin
@@ -659,9 +653,9 @@ module bbl_dir_pipe #(
     s3_victim_found_reg    <= s2_victim_found_reg;
     s3_victim_valid_reg    <= s2_victim_valid_reg;
     s3_victim_tag_reg      <= s2_victim_tag_reg;
-    s3_tsb_match_reg       <= s2_tsb_match_reg;
-    s3_tsb_match_owner_reg <= s2_tsb_match_owner_reg;
-    s3_tsb_match_idx_reg   <= s2_tsb_match_idx_reg;
+    s3_tsb_match_reg       <= tsb_match;
+    s3_tsb_match_owner_reg <= tsb_match_owner;
+    s3_tsb_match_idx_reg   <= tsb_match_idx;
     s3_fix_reg             <= s2_fix_reg;
     s3_fix_way_reg         <= s2_fix_way_reg;
     s3_fix_valid_reg       <= s2_fix_valid_reg;
@@ -1207,8 +1201,8 @@ module bbl_dir_pipe #(
         end
       end
 
-      assign s2_waits = (s2_kind == OP_REQ) ? s2_tsb_match_reg :
-          (s2_tsb_match_owner_reg && (s2_tsb_match_idx_reg != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
+      assign s2_waits = (s2_kind == OP_REQ) ? tsb_match :
+          (tsb_match_owner && (tsb_match_idx != s2_op_reg[O_TSB+:`BBL_TSB_IDX_W]));
       assign s2_amo_reads = s2_atomic && !(s2_dir_fatal && (s2_hit_reg || (s2_kind != OP_DONE))) &&
           ((s2_kind == OP_DONE) ||
           (((s2_kind == OP_REQ) || (s2_kind == OP_WAKE)) && s2_hit_reg && !s2_waits &&

@@ -19,7 +19,7 @@ module bbl_tsb #(
     input wire clk,
     input wire rst,
 
-    // S1 lookup. The set bits of the address are compared through s1_lookup_set.
+    // S1 lookup and its S2 match. The set bits are compared through s1_lookup_set.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [LINE_W-1:0] s1_lookup_addr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -392,11 +392,22 @@ module bbl_tsb #(
     end
   endfunction
 
-  // Lookup results. The pipe reads the index only with tsb_match_owner, so
-  // it names the owner and nothing else.
-  assign tsb_match = |(line_hit | victim_hit);
-  assign tsb_match_owner = |owner_hit;
-  assign tsb_match_idx = encode(owner_hit);
+  // Register the lookup results for the pipe's S2. The pipe reads the index
+  // only with tsb_match_owner, so it names the owner and nothing else. The
+  // registers load in every cycle and need no reset.
+  reg             match_reg;
+  reg             match_owner_reg;
+  reg [IDX_W-1:0] match_idx_reg;
+
+  always @(posedge clk) begin
+    match_reg       <= |(line_hit | victim_hit);
+    match_owner_reg <= |owner_hit;
+    match_idx_reg   <= encode(owner_hit);
+  end
+
+  assign tsb_match = match_reg;
+  assign tsb_match_owner = match_owner_reg;
+  assign tsb_match_idx = match_idx_reg;
   assign tsb_free_idx = encode(lowest(is_free));
 
   // Wake the oldest waiter on the retired line, on its victim and in its set.

@@ -346,6 +346,9 @@ module tb_tsb;
   bit opd_check_valid;
   int opd_check_idx;
   logic [65:0] opd_check_data;
+  bit look_check_valid;
+  bit look_check_match;
+  int look_check_owner;
 
   // Cache tags seen by the pipe
   longint tag_line[int][WAYS];
@@ -656,7 +659,8 @@ module tb_tsb;
     ms_dec = 1'b0;
     ms_write = 1'b0;
     for (int index = 0; index < 5; index++) stage[index] = null;
-    pay_check_valid = 1'b0;
+    pay_check_valid  = 1'b0;
+    look_check_valid = 1'b0;
     tag_line.delete();
     tag_valid.delete();
     for (int sender = 0; sender < SENDERS; sender++) sender_q[sender].delete();
@@ -998,17 +1002,19 @@ module tb_tsb;
 
     if (rst) return;
 
-    // Lookup
-    expect_match = model_match(longint'(s1_lookup_addr));
-    owner = model_owner(longint'(s1_lookup_addr));
-    if (tsb_match !== expect_match)
-      fail($sformatf("tsb_match %0b, model %0b", tsb_match, expect_match));
-    if (tsb_match_owner !== (owner >= 0))
-      fail($sformatf("tsb_match_owner %0b, model %0b", tsb_match_owner, owner >= 0));
-    if (owner >= 0) begin
-      expect_idx = owner;
-      if (tsb_match_idx !== expect_idx[IDX_W-1:0])
-        fail($sformatf("tsb_match_idx %0d, model %0d", tsb_match_idx, expect_idx));
+    // Lookup of last cycle, held ways of this one
+    if (look_check_valid) begin
+      expect_match = look_check_match;
+      owner = look_check_owner;
+      if (tsb_match !== expect_match)
+        fail($sformatf("tsb_match %0b, model %0b", tsb_match, expect_match));
+      if (tsb_match_owner !== (owner >= 0))
+        fail($sformatf("tsb_match_owner %0b, model %0b", tsb_match_owner, owner >= 0));
+      if (owner >= 0) begin
+        expect_idx = owner;
+        if (tsb_match_idx !== expect_idx[IDX_W-1:0])
+          fail($sformatf("tsb_match_idx %0d, model %0d", tsb_match_idx, expect_idx));
+      end
     end
     if (tsb_held_ways !== model_held(int'(s1_lookup_set)))
       fail($sformatf("tsb_held_ways %h, model %h", tsb_held_ways, model_held(int'(s1_lookup_set))));
@@ -1145,6 +1151,11 @@ module tb_tsb;
     pay_check_idx   = int'(tsb_pay_rd_idx);
     pay_check_mask  = (m_state[pay_check_idx] != M_FREE) ? m_data_mask[pay_check_idx] : '0;
     for (int lane = 0; lane < 16; lane++) pay_check_data[lane] = m_pay[pay_check_idx][lane];
+
+    // Lookup snapshot for next cycle's compare
+    look_check_valid = 1'b1;
+    look_check_match = model_match(longint'(s1_lookup_addr));
+    look_check_owner = model_owner(longint'(s1_lookup_addr));
 
     // Apply the sink write registered at the last edge
     fill_held = ms_write;
