@@ -411,6 +411,13 @@ and the victim choice, and when it addressed the register files it had to
 reach the address pins of every file in the array within that cycle. A write
 addresses the set in S4 and enables the lane of its way.
 
+The write lanes of S4 are decoded in S3 and registered one-hot, one register
+for the tag lane (the corrected way after a tag fix, else the operation's way)
+and one for the directory lane and the fatal mark. The NRU bits written in S4
+are also formed in S3. When the way was decoded in S4, its decoder drove
+every lane of the directory row as well as the tag register files, and that
+path missed the cycle.
+
 Toward the TSB:
 
 =======================  ===  ==================================================

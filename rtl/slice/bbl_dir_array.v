@@ -28,7 +28,7 @@ module bbl_dir_array #(
 
     input wire              wr_en,
     input wire [ SET_W-1:0] wr_set,
-    input wire [ WAY_W-1:0] wr_way,
+    input wire [  WAYS-1:0] wr_way_bit,
     input wire [DATA_W-1:0] wr_entry
 );
 
@@ -36,7 +36,6 @@ module bbl_dir_array #(
   localparam ENTRY_W = DATA_W + CHECK_W;
   localparam ROW_W = WAYS * ENTRY_W;
   localparam [ENTRY_W-1:0] ONE = {{(ENTRY_W - 1) {1'b0}}, 1'b1};
-  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
 
   wire [CHECK_W-1:0] wr_check;
   wire [CHECK_W-1:0] syndrome;
@@ -59,7 +58,7 @@ module bbl_dir_array #(
 
   // Keep every way of a set in one row, so that the read address is the set
   // alone and comes from a flop. The way is known only at the end of S1, and
-  // it picks the entry from the row in S2.
+  // it picks the entry from the row in S2. A write comes with its way one-hot.
   bbl_ram_1r1w #(
       .WIDTH  (ROW_W),
       .DEPTH  (SETS),
@@ -72,7 +71,7 @@ module bbl_dir_array #(
       .wr_en  (wr_en),
       .wr_addr(wr_set),
       .wr_data({WAYS{{wr_check, wr_entry} ^ (inject_armed ? flip : {ENTRY_W{1'b0}})}}),
-      .wr_mask(WAY_ONE << wr_way)
+      .wr_mask(wr_way_bit)
   );
 
   assign rd_word = row_rd_data[rd_way*ENTRY_W+:ENTRY_W];

@@ -316,23 +316,22 @@ module bbl_dir_pipe #(
   localparam [DIR_STORE_W-1:0] FATAL_ENTRY = {1'b1, {(DIR_STORE_W - 1) {1'b0}}};
   localparam [`BBL_CLASS_W-1:0] INTERNAL_CLASS = 2'd3;
 
-  wire             s1_maint;
-  wire             s1_walk;
-  wire             s2_pick_live;
-  wire             s3_pick_found;
-  wire             s3_pick_held;
-  wire             s3_pick_retired;
-  reg              s3_dir_fatal_reg;
-  reg              s4_dir_fatal_reg;
-  reg              s4_tag_drop_reg;
-  reg              s4_copy_victim_reg;
-  reg              s4_poison_all_reg;
-  reg              s4_sleep_reg;
-  wire             s4_redo;
-  wire             s4_maint;
-  wire             s4_walk;
-  wire             mark_wr_en;
-  wire [WAY_W-1:0] mark_wr_way;
+  wire s1_maint;
+  wire s1_walk;
+  wire s2_pick_live;
+  wire s3_pick_found;
+  wire s3_pick_held;
+  wire s3_pick_retired;
+  reg  s3_dir_fatal_reg;
+  reg  s4_dir_fatal_reg;
+  reg  s4_tag_drop_reg;
+  reg  s4_copy_victim_reg;
+  reg  s4_poison_all_reg;
+  reg  s4_sleep_reg;
+  wire s4_redo;
+  wire s4_maint;
+  wire s4_walk;
+  wire mark_wr_en;
 
   // Hold candidates whose set is in flight
   bbl_dir_set_hazard #(
@@ -366,11 +365,12 @@ module bbl_dir_pipe #(
   wire                        fix_entry_valid;
   wire [           TAG_W-1:0] fix_entry_tag;
   wire                        tag_wr_en;
-  wire [           WAY_W-1:0] tag_wr_way;
   wire                        tag_wr_entry_valid;
   wire [           TAG_W-1:0] tag_wr_entry_tag;
   wire                        used_wr_en;
-  wire [            WAYS-1:0] used_wr_data;
+  reg  [            WAYS-1:0] s4_way_bit_reg;
+  reg  [            WAYS-1:0] s4_tag_way_bit_reg;
+  reg  [            WAYS-1:0] s4_used_wr_data_reg;
   wire                        tag_inject_applied;
   wire                        dir_inject_applied;
   wire [           WAY_W-1:0] tag_log_way;
@@ -413,13 +413,13 @@ module bbl_dir_pipe #(
       .fix_entry_tag  (fix_entry_tag),
       .wr_en          (tag_wr_en),
       .wr_set         (s4_op_reg[O_ADDR+`BBL_SLICE_W+:SET_W]),
-      .wr_way         (tag_wr_way),
+      .wr_way_bit     (s4_tag_way_bit_reg),
       .wr_entry_valid (tag_wr_entry_valid),
       .wr_entry_tag   (tag_wr_entry_tag),
       .used_wr_en     (used_wr_en),
-      .used_wr_data   (used_wr_data),
+      .used_wr_data   (s4_used_wr_data_reg),
       .mark_wr_en     (mark_wr_en),
-      .mark_wr_way    (mark_wr_way),
+      .mark_wr_way_bit(s4_way_bit_reg),
       .mark_wr_fatal  (s4_dir_fatal_reg)
   );
 
@@ -491,16 +491,16 @@ module bbl_dir_pipe #(
       .inject_applied(dir_inject_applied),
       .rd_syndrome   (dir_log_syndrome),
 
-      .rd_en    (s1_valid_reg),
-      .rd_set   (s1_set),
-      .rd_way   (s2_way_reg),
-      .rd_entry (dir_rd_word),
-      .rd_single(dir_rd_single),
-      .rd_double(dir_rd_double),
-      .wr_en    (dir_wr_en),
-      .wr_set   (s4_data_addr[WAY_W+:SET_W]),
-      .wr_way   (s4_data_addr[WAY_W-1:0]),
-      .wr_entry (dir_wr_entry)
+      .rd_en     (s1_valid_reg),
+      .rd_set    (s1_set),
+      .rd_way    (s2_way_reg),
+      .rd_entry  (dir_rd_word),
+      .rd_single (dir_rd_single),
+      .rd_double (dir_rd_double),
+      .wr_en     (dir_wr_en),
+      .wr_set    (s4_data_addr[WAY_W+:SET_W]),
+      .wr_way_bit(s4_way_bit_reg),
+      .wr_entry  (dir_wr_entry)
   );
 
   // Retire a way whose tag is uncorrectable by writing the reserved entry
@@ -805,14 +805,29 @@ module bbl_dir_pipe #(
   assign amo_slot_addr  = s3_op_reg[O_ADDR+:`BBL_LINE_ADDR_W];
   assign amo_slot_mask  = s3_op_reg[O_MASK+:`BBL_MASK_W];
 
+  // Decode the write lanes and the next NRU bits in S3 and register them.
+  // Decoded in S4, the way fanned out to every directory lane on its way to
+  // the tag register files and left too little of the cycle.
+  wire [WAYS-1:0] s3_way_bit;
+  wire [WAYS-1:0] s3_tag_way_bit;
+  wire [WAYS-1:0] s3_used_set;
+
+  assign s3_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << s3_way_reg;
+  assign s3_tag_way_bit = s3_fix_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << s3_fix_way_reg) : s3_way_bit;
+  assign s3_used_set = s3_used_reg | s3_way_bit;
+
+  always @(posedge clk) begin
+    s4_way_bit_reg      <= s3_way_bit;
+    s4_tag_way_bit_reg  <= s3_tag_way_bit;
+    s4_used_wr_data_reg <= (s3_used_set == {WAYS{1'b1}}) ? s3_way_bit : s3_used_set;
+  end
+
   // S3 to S4
   reg  [       WAY_W-1:0] s4_way_reg;
   reg  [       TAG_W-1:0] s4_victim_tag_reg;
   reg                     s4_fix_reg;
-  reg  [       WAY_W-1:0] s4_fix_way_reg;
   reg                     s4_fix_valid_reg;
   reg  [       TAG_W-1:0] s4_fix_tag_reg;
-  reg  [        WAYS-1:0] s4_used_reg;
   wire [    OWNERS_W-1:0] s4_owners;
   reg                     s4_wait_line_reg;
   reg                     s4_wait_set_reg;
@@ -852,10 +867,8 @@ module bbl_dir_pipe #(
     s4_way_reg            <= s3_way_reg;
     s4_victim_tag_reg     <= s3_victim_tag_reg;
     s4_fix_reg            <= s3_fix_reg;
-    s4_fix_way_reg        <= s3_fix_way_reg;
     s4_fix_valid_reg      <= s3_fix_valid_reg;
     s4_fix_tag_reg        <= s3_fix_tag_reg;
-    s4_used_reg           <= s3_used_reg;
     s4_wait_line_reg      <= p_wait_line;
     s4_wait_set_reg       <= p_wait_set;
     s4_alloc_owner_reg    <= p_alloc_owner;
@@ -902,8 +915,6 @@ module bbl_dir_pipe #(
   wire                        s4_reserved_wb;
   wire                        s4_rsp_data;
   wire [                 1:0] s4_rsp_flits;
-  wire [            WAYS-1:0] s4_way_bit;
-  wire [            WAYS-1:0] s4_used_set;
   wire                        s4_internal;
   wire [  `BBL_TSB_IDX_W-1:0] s4_fwd_htxn;
   wire                        s4_amo_read_pass;
@@ -1065,14 +1076,10 @@ module bbl_dir_pipe #(
 
   // Tag, NRU and directory writes
   assign tag_wr_en = s4_valid_reg && (s4_fix_reg || s4_install_reg || (s4_act && s4_tag_drop_reg));
-  assign tag_wr_way = s4_fix_reg ? s4_fix_way_reg : s4_way_reg;
   assign tag_wr_entry_valid = s4_fix_reg ? s4_fix_valid_reg : !s4_tag_drop_reg;
   assign tag_wr_entry_tag = s4_fix_reg ? s4_fix_tag_reg :
       s4_tag_drop_reg ? {TAG_W{1'b0}} : s4_addr[TAG_LSB+:TAG_W];
-  assign s4_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << s4_way_reg;
-  assign s4_used_set = s4_used_reg | s4_way_bit;
   assign used_wr_en = s4_act && s4_touch_reg;
-  assign used_wr_data = (s4_used_set == {WAYS{1'b1}}) ? s4_way_bit : s4_used_set;
   assign dir_wr_en = (s4_act && (s4_dir_we_reg || s4_dir_fix_reg)) ||
       (s4_valid_reg && s4_dir_fatal_reg);
   assign dir_wr_entry = s4_dir_fatal_reg ? FATAL_ENTRY : s4_dir_we_reg ? s4_dir_new_reg :
@@ -1156,7 +1163,6 @@ module bbl_dir_pipe #(
 
   // Set the mark with the fatal entry, and clear it when a way is dropped
   assign mark_wr_en = (s4_valid_reg && s4_dir_fatal_reg) || (s4_act && s4_tag_drop_reg);
-  assign mark_wr_way = s4_way_reg;
 
   assign s4_tsb_copy_victim = s4_copy_victim_reg;
 

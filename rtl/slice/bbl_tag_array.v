@@ -38,19 +38,19 @@ module bbl_tag_array #(
     output reg  [          WAY_W-1:0] err_way,
     output wire [`BBL_SYNDROME_W-1:0] err_syndrome,
 
-    // Writes in S4, all three to the set in wr_set
+    // Writes in S4, all three to the set in wr_set, with one-hot ways
     input wire             wr_en,
     input wire [SET_W-1:0] wr_set,
-    input wire [WAY_W-1:0] wr_way,
+    input wire [ WAYS-1:0] wr_way_bit,
     input wire             wr_entry_valid,
     input wire [TAG_W-1:0] wr_entry_tag,
     input wire             used_wr_en,
     input wire [ WAYS-1:0] used_wr_data,
 
     // Fatal line marks, written in S4
-    input wire             mark_wr_en,
-    input wire [WAY_W-1:0] mark_wr_way,
-    input wire             mark_wr_fatal
+    input wire            mark_wr_en,
+    input wire [WAYS-1:0] mark_wr_way_bit,
+    input wire            mark_wr_fatal
 );
 
   localparam DATA_W = TAG_W + 1;
@@ -61,7 +61,6 @@ module bbl_tag_array #(
   localparam integer LAST_SET_INT = SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_SET_INT[SET_W-1:0];
   localparam [ENTRY_W-1:0] ONE = {{(ENTRY_W - 1) {1'b0}}, 1'b1};
-  localparam [WAYS-1:0] WAY_ONE = {{(WAYS - 1) {1'b0}}, 1'b1};
   localparam HAM_W = CHECK_W - 1;
   localparam POSITION_W = `BBL_SYNDROME_W - 2;
 
@@ -104,7 +103,7 @@ module bbl_tag_array #(
   // writes every way and is not a write in this sense.
   assign flip_single = ONE << inject_bit;
   assign flip = flip_single | (inject_double ? (flip_single << 1) : {ENTRY_W{1'b0}});
-  assign inject_hit = inject_armed && (inject_way == wr_way) && !init_busy_reg;
+  assign inject_hit = inject_armed && wr_way_bit[inject_way] && !init_busy_reg;
   assign inject_applied = inject_hit && wr_en;
 
   // One row holds the tags, then the NRU bits, then the fatal marks. The
@@ -118,9 +117,8 @@ module bbl_tag_array #(
   wire [TAGS_W-1:0] tag_rd_data;
   wire [  WAYS-1:0] mark_rd_data;
 
-  assign tag_ways = init_busy_reg ? {WAYS{1'b1}} : wr_en ? (WAY_ONE << wr_way) : {WAYS{1'b0}};
-  assign mark_ways = init_busy_reg ? {WAYS{1'b1}} :
-      mark_wr_en ? (WAY_ONE << mark_wr_way) : {WAYS{1'b0}};
+  assign tag_ways  = init_busy_reg ? {WAYS{1'b1}} : wr_en ? wr_way_bit : {WAYS{1'b0}};
+  assign mark_ways = init_busy_reg ? {WAYS{1'b1}} : mark_wr_en ? mark_wr_way_bit : {WAYS{1'b0}};
 
   genvar lane;
   generate
