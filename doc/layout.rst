@@ -2,19 +2,19 @@ Layout on ASAP7
 ===============
 
 The block is laid out one unit at a time with OpenROAD-flow-scripts on the
-ASAP7 platform, at 2,604 ps (384 MHz). A unit is a module that ``bbl_slice``,
-``bbl_acc_cache`` or ``bbl_mesi_tu`` instantiates. The paths between units
-are checked on the whole slice, the whole accelerator cache and the whole
-translation unit, which are floorplanned and timed before placement. The
-flow is used where ``FLOW_HOME`` points, and nothing of it is copied into the
-repository.
+ASAP7 platform, at 2,604 ps (384 MHz). A unit is a module that ``bbl_llc``,
+``bbl_slice``, ``bbl_acc_cache`` or ``bbl_mesi_tu`` instantiates, and every
+such module has a run of its own. The paths between units are checked on the
+whole slice, the whole accelerator cache and the whole translation unit,
+which are floorplanned and timed before placement. The flow is used where
+``FLOW_HOME`` points, and nothing of it is copied into the repository.
 
 Units
 -----
 
-Every unit is laid out at the size it has in the default build of one
-64 KiB slice (``SETS=64``). The flow takes the unit from ``UNIT`` and its
-parameters from ``syn/config.mk``.
+Every slice unit is laid out at the size it has in the default build of one
+64 KiB slice (``SETS=64``). The flow takes the run's name from ``UNIT``, and
+its module and parameters from ``syn/config.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -22,22 +22,34 @@ parameters from ``syn/config.mk``.
    * - Block
      - Units
      - Parameters
+   * - ``bbl_llc``
+     - ``bbl_regs``, and the slice by its units below
+     - defaults, which are the full size
    * - ``bbl_slice``
      - ``bbl_scrub``, ``bbl_maint_walk``, ``bbl_fwd_engine``, ``bbl_ingress``,
-       ``bbl_mem_unit``, ``bbl_dir_pipe``, ``bbl_datapath``, ``bbl_tsb``
+       ``bbl_mem_unit``, ``bbl_dir_pipe``, ``bbl_tsb``, ``bbl_datapath`` and
+       the response credit link (run ``bbl_slice-rsp_rx``)
      - ``SETS=64`` for the ingress, directory pipeline, data path and
        maintenance walk, ``SET_W=6`` for the TSB, defaults for the rest
    * - ``bbl_acc_cache``
-     - the units of more than 1,000 cells (``PNR_UNITS`` in ``syn/Makefile``)
+     - every unit (``ACC_UNITS`` in ``syn/Makefile``), and the forward and
+       response credit links (runs ``bbl_acc_cache-fwd_link`` and
+       ``bbl_acc_cache-rsp_link``)
      - defaults, which are the sizes the cache gives them
    * - ``bbl_mesi_tu``
-     - ``bbl_mesi_tu_fwd``, ``bbl_mesi_tu_mshr``
-     - defaults
+     - ``bbl_mesi_tu_fwd``, ``bbl_mesi_tu_mshr`` and the four credit links
+       (runs ``bbl_mesi_tu-u_fwd_rx``, ``-u_rsp_rx``, ``-u_req_tx`` and
+       ``-u_rsp_tx``)
+     - defaults, and ``CREDITS=8`` for the request link
 
-The credit links have fewer than 1,000 cells each and have no run of their
-own. The translation unit is laid out by units because the whole block
-(45,568 cells) had 9,704 routing violations at half of detailed routing and
-used 16.4 GB.
+A module that a block holds more than once is laid out once per instance,
+because its port budgets depend on how the block wires it. Such a run is
+named after the block and the instance. The logic written in the block tops
+themselves (``bbl_llc.v``, ``bbl_slice.v``, ``bbl_acc_cache.v`` and
+``bbl_mesi_tu.v``) has no run of its own. Its paths are timed by the whole
+block's floorplan timing, but it is not placed or routed. The translation unit
+is laid out by units because the whole block (45,568 cells) had 9,704 routing
+violations at half of detailed routing and used 16.4 GB.
 
 Running
 -------
@@ -50,10 +62,13 @@ has its own work folder, ``build/pnr/<unit>``.
 
    * - Command
      - Result
-   * - ``make pnr PNR_JOBS=3``
-     - every unit of ``PNR_UNITS``, three flow runs at a time
+   * - ``make pnr``
+     - every run of ``PNR_UNITS``, ``PNR_JOBS`` (3) at a time with the cores
+       shared among them, then the runs of ``PNR_ALONE`` (``bbl_datapath`` and
+       ``bbl_mesi_tu_mshr``) one at a time with every core, then the report of
+       every run. It fails if any run fails a check
    * - ``make -C syn pnr-unit UNIT=bbl_tsb``
-     - one unit
+     - one unit, with its report
    * - ``make -C syn floorplan``
      - the whole slice, the whole accelerator cache and the whole translation
        unit, synthesized, floorplanned and timed before placement, with their
@@ -64,8 +79,11 @@ has its own work folder, ``build/pnr/<unit>``.
    * - ``make -C syn synth-flow UNIT=...``
      - the flow's synthesis of one unit, with its cell count
 
-Set ``NUM_CORES`` to limit the threads of each run. A unit of 30,000 cells
-takes about an hour and a few GB, so plan the memory of parallel runs.
+The detailed routing of ``bbl_datapath`` and ``bbl_mesi_tu_mshr`` needs most
+of a 24 GB machine, which is why they run alone. The flow's own makefile is
+called with ``-j1``, because some of its files are written as side effects of
+other steps and a parallel make reaches them too early. A unit of 30,000
+cells takes about an hour.
 
 Floorplan
 ---------
@@ -85,6 +103,13 @@ turned so that its pins face the standard cells. Macros abut inside a column,
 because they have no pins at top and bottom, and the columns stand 8 um apart
 (two 4 um halos).
 
+A unit without macros whose pins would set its core size on two edges has
+its pins on all four edges instead, and its core is sized for that. A core
+stretched for its pins leaves long wires between the pins and the cells, and
+in ``bbl_mesi_tu_mshr`` it made the core 214 um square for 5,862 um^2 of
+cells. ``syn/floorplan_size.tcl`` makes the choice and ``syn/pin_edges.tcl``
+applies it before pin placement.
+
 The signal pins of the PDK's macros are one M4 track wide, on every second
 track, so a macro must stand at a height that puts them on the M4 tracks.
 ``syn/macro_columns.tcl`` rounds each macro's height to that grid rather than
@@ -101,7 +126,10 @@ Timing constraints
 ``syn/constraint.sdc`` serves every run. Port delays are given relative to the
 clock at one of the design's own flops (``-reference_pin``), because the far
 side of every port hangs off the same clock tree. The delays therefore follow
-the design's insertion delay before and after clock tree synthesis.
+the design's insertion delay before and after clock tree synthesis. A unit
+without flops (``bbl_acc_finish``) has no clock tree, so its port delays are
+given from a virtual clock of the same period, and a unit without a clock port
+gets that virtual clock.
 
 .. list-table::
    :header-rows: 1
