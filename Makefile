@@ -531,11 +531,10 @@ TIMING_UNITS := bbl_ingress:SETS=64 bbl_dir_pipe:SETS=64 bbl_tsb:SET_W=6 bbl_fwd
 timing-units:
 	@echo $(TIMING_UNITS) | tr ' ' '\n' | tr ':' ' ' | xargs -P 2 -L 1 syn/unit_timing.sh
 
-# Lay out every unit on ASAP7, PNR_JOBS flow runs at a time. Keep going past a
-# unit that fails its checks, because the other units take hours to reach.
-PNR_JOBS ?= 1
+# Lay out every unit on ASAP7 (syn/Makefile sets how many runs go at once).
+# Every unit is run even when one fails, and the target fails on any failure.
 pnr:
-	@$(MAKE) -C syn -k -j$(PNR_JOBS) pnr
+	@$(MAKE) --no-print-directory -C syn pnr
 
 # Compile the covergroups of dv/cov into the coverage builds only
 VFLAGS_COVERAGE += +define+BBL_FCOV

@@ -63,10 +63,11 @@ has its own work folder, ``build/pnr/<unit>``.
    * - Command
      - Result
    * - ``make pnr``
-     - every run of ``PNR_UNITS``, ``PNR_JOBS`` (3) at a time with the cores
-       shared among them, then the runs of ``PNR_ALONE`` (``bbl_datapath`` and
-       ``bbl_mesi_tu_mshr``) one at a time with every core, then the report of
-       every run. It fails if any run fails a check
+     - every run of ``PNR_UNITS``, ``PNR_JOBS`` (2) at a time with the cores
+       shared among them, then the runs of ``PNR_ALONE`` (``bbl_fwd_engine``,
+       ``bbl_acc_mshr``, ``bbl_datapath`` and ``bbl_mesi_tu_mshr``) one at a
+       time with every core, then the report of every run. It fails if any run
+       fails a check
    * - ``make -C syn pnr-unit UNIT=bbl_tsb``
      - one unit, with its report
    * - ``make -C syn floorplan``
@@ -79,8 +80,9 @@ has its own work folder, ``build/pnr/<unit>``.
    * - ``make -C syn synth-flow UNIT=...``
      - the flow's synthesis of one unit, with its cell count
 
-The detailed routing of ``bbl_datapath`` and ``bbl_mesi_tu_mshr`` needs most
-of a 24 GB machine, which is why they run alone. The flow's own makefile is
+The detailed routing of the runs in ``PNR_ALONE`` took 11 GB or more, and
+that of ``bbl_datapath`` more than 13 GB, so they run alone on a 24 GB
+machine. The flow's own makefile is
 called with ``-j1``, because some of its files are written as side effects of
 other steps and a parallel make reaches them too early. A unit of 30,000
 cells takes about an hour.

@@ -28,9 +28,9 @@ FLOORPLAN_BLOCKS ?= bbl_slice bbl_acc_cache bbl_mesi_tu
 # Runs at a time, and the runs whose detailed routing needs most of the
 # machine's memory, which go one at a time with every core after the rest
 CORES       := $(shell nproc)
-PNR_JOBS    ?= 3
+PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $(CORES) / $(PNR_JOBS) > 0 ? $(CORES) / $(PNR_JOBS) : 1 )))
-PNR_ALONE   ?= bbl_datapath bbl_mesi_tu_mshr
+PNR_ALONE   ?= bbl_fwd_engine bbl_acc_mshr bbl_datapath bbl_mesi_tu_mshr
 
 # One unit's folders
 UNIT        ?= bbl_slice
