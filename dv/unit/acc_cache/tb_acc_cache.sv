@@ -3077,6 +3077,7 @@ module tb_acc_cache #(
 
   `include "tb_acc_cache_closure.svh"
   `include "tb_acc_cache_held_ways.svh"
+  `include "tb_acc_cache_pipeline.svh"
 
   // ---------------------------------------------------------------------
   // Main
@@ -3155,6 +3156,7 @@ module tb_acc_cache #(
     test_held_ways(`BBL_FWD_RVK_O, MISS_WRITE_OUT_FIRST, 1'b0);
     test_held_ways(`BBL_FWD_RVK_O, MISS_LOADS_BEFORE_WRITE_OUT, 1'b0);
     test_held_way_limit();
+    test_pipeline();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_acc_cache failed");
