@@ -354,8 +354,11 @@ at the slow corner under the same constraints.
        translation unit +1,030 ps in its floorplan timing. 17,412 cells, 2,537
        flops, core 17,942 um^2, commit 57d7618
    * - ``bbl_tsb``
-     - -94 ps before placement (-54 ps before the set wakeup on a way freed
-       by a walk), on ``s4_tsb_idx`` to ``fields_bypass_reg``. Not laid out
+     - +60 ps before placement (TNS zero), on the through path from the input
+       ``s1_lookup_set`` over the set compare to the output
+       ``tsb_held_ways``. Every other path keeps +120 ps or more
+       (``fill_ready`` +120 ps, the offer's bypass select +159 ps, the read
+       address of the offered fields +219 ps). Not laid out
    * - ``bbl_dir_pipe``
      - -309 ps before placement (-304 ps before the fatal-completion flag),
        on ``s4_way_reg`` to the write data of a tag register file. Not laid

@@ -606,7 +606,8 @@ storage                 entries x bits  kept in        reason
 ======================  ==============  =============  ==========================
 line and victim tag     32 x 60         flops          compared with the S1
                         at ``SET_W`` 6                 lookup and the retired
-                                                       entry in every cycle
+                                                       entry in every cycle, and
+                                                       with a response flit
 way and victim way      32 x 8          flops          give the held ways of the
                                                        S1 set in every cycle
 state, ``count`` and    32 x 15         flops          updated or compared in
@@ -622,9 +623,8 @@ retired fields          32 x 62         register file  line, victim tag and clas
                         at ``SET_W`` 6                 read at retirement for the
                                                        wake stage and
                                                        ``retire_class``
-sink fields             32 x 81         register file  line, victim tag, victim
-                        at ``SET_W`` 6                 and copy flags, write mask
-                                                       and write-back slot, read
+sink fields             32 x 20         register file  copy flag, write mask and
+                                                       write-back slot, read
                                                        with a response flit
 atomic operand          32 x 66         register file  read by entry in S3
 payload                 32 x 528        register file  read by entry in S3
@@ -644,6 +644,16 @@ choice becomes the youngest, so it is picked only when no other entry is a
 candidate. Its fields are not yet readable, so they are kept for one cycle in
 a bypass register. The register file is read in every cycle, because it does
 not hold its output.
+
+The candidates are taken from the next state of every entry before the S4
+retirement and write are applied, because the S4 entry index arrives late in
+the cycle. The pipe retires only an offered entry and writes only a free or an
+offered one, so neither entry was a candidate. The written entry is then added
+as a DONE candidate of its own when it owns the line with nothing left to
+wait for and is not taken. A rewritten entry keeps its age in the query, and a
+fresh one is the sole candidate when no other entry is a DONE candidate. The
+bound TSB checker asserts both rules of the pipe (``alloc_free_or_taken``,
+``retire_taken``).
 
 The write mask stays in flops because the fill port applies it in the cycle
 a beat arrives, and no earlier index of that beat is known to the TSB.
@@ -673,10 +683,14 @@ retired nor rewritten while its pick is held. The rules that order wakeups
 and offers are unchanged, and only the wakeup row of the event table moves.
 
 The response sink takes every flit from the response-plane ejection link in
-the cycle it arrives. ``htxn`` selects the entry, whose sink fields are read
-from the register file in that cycle. The flit is registered and checked
-against them, and against the entry's state and count, in the next cycle,
-which is the cycle its payload write and count decrement are applied. A flit
+the cycle it arrives. ``htxn`` selects the entry. In that cycle the flit's
+line address is compared with the entry's line and victim tag in flops, and
+the entry's sink fields are read from the register file. The flit and the
+result of the compare are registered, and the flit is checked against the
+entry's state and count in the next cycle, which is the cycle its payload
+write and count decrement are applied. The compare is made in the cycle of the
+flit, because behind the register file read it left too little of the next
+cycle for ``fill_ready`` and ``wbd_valid``. A flit
 whose line address is the entry's victim goes to the write-back slot of the
 entry, merged under its mask; any other goes to the entry's payload, merged
 under its mask less the entry's ``write_mask``. The count is decremented once per message, on the flit

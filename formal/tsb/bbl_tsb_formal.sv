@@ -580,27 +580,13 @@ module bbl_tsb_formal #(
         return dut.u_fields.flop_gen.mem[entry][ADDR_LSB+:LINE_W];
       endfunction
 
-      // Line and victim tag in the retire and sink register files
-      localparam int SINK_TAG_LSB = 3 + 16 + 2;
-
+      // Line and victim tag in the retire register file
       function automatic logic [LINE_W-1:0] retire_line(input int entry);
         return dut.u_retire.flop_gen.mem[entry][3+:LINE_W];
       endfunction
 
       function automatic logic retire_tag(input int entry);
         return dut.u_retire.flop_gen.mem[entry][2];
-      endfunction
-
-      function automatic logic [LINE_W-1:0] sink_line(input int entry);
-        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB+1+:LINE_W];
-      endfunction
-
-      function automatic logic sink_tag(input int entry);
-        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB];
-      endfunction
-
-      function automatic logic sink_has_victim(input int entry);
-        return dut.u_sink.u_fields.flop_gen.mem[entry][SINK_TAG_LSB-1];
       endfunction
 
       logic helper_fault;
@@ -620,14 +606,11 @@ module bbl_tsb_formal #(
               helper_fault = 1'b1;
             if (dut.line_reg[entry*LINE_W+:LINE_W] != sh_line[entry]) helper_fault = 1'b1;
             if (ram_line(entry) != sh_line[entry]) helper_fault = 1'b1;
-            if (retire_line(entry) != sh_line[entry] || sink_line(entry) != sh_line[entry])
-              helper_fault = 1'b1;
+            if (retire_line(entry) != sh_line[entry]) helper_fault = 1'b1;
             if (sh_victim[entry][0] != sh_line[entry][0]) helper_fault = 1'b1;
-            if (retire_tag(entry) != sh_victim[entry][1] || sink_tag(entry) != sh_victim[entry][1])
-              helper_fault = 1'b1;
+            if (retire_tag(entry) != sh_victim[entry][1]) helper_fault = 1'b1;
             if (sh_kind[entry] == SH_OWNER) begin
               if (dut.has_victim_reg[entry] != sh_has_victim[entry]) helper_fault = 1'b1;
-              if (sink_has_victim(entry) != sh_has_victim[entry]) helper_fault = 1'b1;
               if (sh_has_victim[entry] && dut.victim_tag_reg[entry] != sh_victim[entry][1])
                 helper_fault = 1'b1;
               if (dut.count_reg[entry*COUNT_W+:COUNT_W] - COUNT_W'(dut.sink_dec[entry]) !=

@@ -348,7 +348,7 @@ module bbl_tsb #(
   assign age_query[Q_LINE*ENTRIES+:ENTRIES] = wake_line_member;
   assign age_query[Q_VICTIM*ENTRIES+:ENTRIES] = wake_victim_member;
   assign age_query[Q_SET*ENTRIES+:ENTRIES] = wake_set_member;
-  assign age_query[Q_OFFER*ENTRIES+:ENTRIES] = offer_cand_next & ~fresh_sel;
+  assign age_query[Q_OFFER*ENTRIES+:ENTRIES] = offer_cand_next;
 
   bbl_tsb_age #(
       .ENTRIES(ENTRIES),
@@ -436,7 +436,10 @@ module bbl_tsb #(
   // Choose next cycle's offer from the next state, DONE before WAKE and
   // oldest first, so that the fields RAM is read a cycle ahead. One age query
   // serves both kinds, on DONE candidates when there are any. An entry
-  // allocated now is the youngest, so it is picked only as the sole candidate.
+  // allocated now is the youngest, so it is picked only as the sole candidate,
+  // while a rewritten entry keeps its age.
+  wire               alloc_done;
+  wire               any_done_base;
   wire               any_done_next;
   wire               any_ready_next;
   wire [ENTRIES-1:0] op_sel_next;
@@ -447,11 +450,13 @@ module bbl_tsb #(
   reg  [ENTRIES-1:0] op_sel_reg;
   reg  [  IDX_W-1:0] op_idx_reg;
 
-  assign any_done_next = |done_cand_next;
+  assign any_done_base = |done_cand_next;
+  assign any_done_next = any_done_base || alloc_done;
   assign any_ready_next = |ready_cand_next;
-  assign offer_cand_next = any_done_next ? done_cand_next : ready_cand_next;
-  assign op_sel_next = (|(offer_cand_next & ~fresh_sel)) ?
-      age_oldest[Q_OFFER*ENTRIES+:ENTRIES] : (offer_cand_next & fresh_sel);
+  assign offer_cand_next = any_done_base ?
+      (done_cand_next | ({ENTRIES{alloc_done}} & alloc_sel & ~fresh_sel)) :
+      (alloc_done ? alloc_sel : ready_cand_next);
+  assign op_sel_next = age_oldest[Q_OFFER*ENTRIES+:ENTRIES];
   assign op_idx_next = encode(op_sel_next);
 
   always @(posedge clk) begin
@@ -586,11 +591,11 @@ module bbl_tsb #(
       .rsp_flit         (rsp_flit),
       .ent_owner        (is_owner),
       .ent_count_zero   (count_zero),
+      .ent_line         (line_reg),
+      .ent_victim_tag   (victim_tag_reg),
+      .ent_has_victim   (has_victim_reg),
       .ent_wr_en        (s4_tsb_alloc),
       .ent_wr_idx       (s4_tsb_idx),
-      .ent_wr_line      (s4_tsb_addr),
-      .ent_wr_victim_tag(s4_tsb_victim_addr[LINE_W-1:LOW_W]),
-      .ent_wr_has_victim(s4_tsb_has_victim),
       .ent_wr_copy      (s4_tsb_copy_victim),
       .ent_wr_write_mask(s4_tsb_write_mask),
       .ent_wr_wb_slot   (s4_tsb_wb_slot),
@@ -727,37 +732,53 @@ module bbl_tsb #(
   // Hand one finished victim per cycle to the memory unit
   assign wb_sel = lowest(wb_cand);
 
-  // Next state of every entry
-  integer index;
+  // Next state of every entry, first without the S4 retirement and write
+  reg     [   ENTRIES*ST_W-1:0] state_base;
+  reg     [        ENTRIES-1:0] offered_base;
+  reg     [ENTRIES*COUNT_W-1:0] count_base;
+  reg     [        ENTRIES-1:0] wait_mem_base;
+  reg     [      ENTRIES*2-1:0] fill_seen_base;
+  reg     [        ENTRIES-1:0] wb_pend_base;
+  integer                       index;
 
   always @* begin
-    state_next = state_reg;
-    offered_next = offered_reg;
-    count_next = count_reg;
-    wait_mem_next = wait_mem_reg;
-    fill_seen_next = fill_seen_reg;
-    wb_pend_next = wb_pend_reg;
+    state_base = state_reg;
+    offered_base = offered_reg;
+    count_base = count_reg;
+    wait_mem_base = wait_mem_reg;
+    fill_seen_base = fill_seen_reg;
+    wb_pend_base = wb_pend_reg;
     for (index = 0; index < ENTRIES; index = index + 1) begin
       // Responses, fills and hand-offs
       if (sink_dec[index]) begin
-        count_next[index*COUNT_W+:COUNT_W] = count_reg[index*COUNT_W+:COUNT_W] - 1'b1;
+        count_base[index*COUNT_W+:COUNT_W] = count_reg[index*COUNT_W+:COUNT_W] - 1'b1;
       end
       if (fill_sel[index]) begin
-        fill_seen_next[index*2+fill_half] = 1'b1;
+        fill_seen_base[index*2+fill_half] = 1'b1;
         if (fill_seen_reg[index*2+!fill_half]) begin
-          wait_mem_next[index] = 1'b0;
+          wait_mem_base[index] = 1'b0;
         end
       end
       if (wb_sel[index]) begin
-        wb_pend_next[index] = 1'b0;
+        wb_pend_base[index] = 1'b0;
       end
       if (op_take && op_sel[index]) begin
-        offered_next[index] = 1'b1;
+        offered_base[index] = 1'b1;
       end
       if (wake_pend_reg[index]) begin
-        state_next[index*ST_W+:ST_W] = ST_READY;
+        state_base[index*ST_W+:ST_W] = ST_READY;
       end
+    end
+  end
 
+  always @* begin
+    state_next = state_base;
+    offered_next = offered_base;
+    count_next = count_base;
+    wait_mem_next = wait_mem_base;
+    fill_seen_next = fill_seen_base;
+    wb_pend_next = wb_pend_base;
+    for (index = 0; index < ENTRIES; index = index + 1) begin
       // Retire
       if (retire_sel[index]) begin
         state_next[index*ST_W+:ST_W] = ST_FREE;
@@ -783,18 +804,25 @@ module bbl_tsb #(
     end
   end
 
-  // Offer candidates of the next cycle. DONE also waits for the victim
-  // hand-off, so a retirement never drops a wb_ready.
+  // Offer candidates of the next cycle, taken before the S4 retirement and
+  // write. Both name only an offered entry or, for a write, a free one, and
+  // neither is a candidate, so the written entry joins late as a DONE
+  // candidate of its own. DONE also waits for the victim hand-off, so a
+  // retirement never drops a wb_ready.
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_cand
-      wire [ST_W-1:0] state = state_next[entry*ST_W+:ST_W];
+      wire [ST_W-1:0] state = state_base[entry*ST_W+:ST_W];
 
       assign done_cand_next[entry] = (state == ST_OWNER) &&
-          (count_next[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) && !wait_mem_next[entry] &&
-          !wb_pend_next[entry] && !offered_next[entry];
-      assign ready_cand_next[entry] = (state == ST_READY) && !offered_next[entry];
+          (count_base[entry*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) && !wait_mem_base[entry] &&
+          !wb_pend_base[entry] && !offered_base[entry];
+      assign ready_cand_next[entry] = (state == ST_READY) && !offered_base[entry];
     end
   endgenerate
+
+  assign alloc_done = s4_tsb_alloc && !s4_tsb_waiter && !s4_tsb_set_waiter &&
+      (s4_tsb_count == {COUNT_W{1'b0}}) && !s4_tsb_wait_mem && !s4_tsb_has_victim &&
+      !s4_tsb_taken;
 
   // Entries in use
   always @* begin

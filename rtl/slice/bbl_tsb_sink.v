@@ -9,37 +9,37 @@ module bbl_tsb_sink #(
     parameter LOW_W     = `BBL_SLICE_W + 9,
     parameter WB_SLOT_W = 3
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        rsp_valid,
+    input  wire                              clk,
+    input  wire                              rst,
+    input  wire                              rsp_valid,
     // Routing and requester fields of the header play no part in sinking
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`BBL_HALF_FLIT_W-1:0] rsp_flit,
+    input  wire [      `BBL_HALF_FLIT_W-1:0] rsp_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [         ENTRIES-1:0] ent_owner,
-    input  wire [         ENTRIES-1:0] ent_count_zero,
-    input  wire                        ent_wr_en,
-    input  wire [           IDX_W-1:0] ent_wr_idx,
-    input  wire [          LINE_W-1:0] ent_wr_line,
-    input  wire [    LINE_W-LOW_W-1:0] ent_wr_victim_tag,
-    input  wire                        ent_wr_has_victim,
-    input  wire                        ent_wr_copy,
-    input  wire [     `BBL_MASK_W-1:0] ent_wr_write_mask,
-    input  wire [       WB_SLOT_W-1:0] ent_wr_wb_slot,
-    output wire [         ENTRIES-1:0] dec,
-    output wire                        pay_wr_en,
-    output wire [           IDX_W-1:0] pay_wr_idx,
-    output wire                        pay_wr_half,
-    output wire [ `BBL_HALF_WORDS-1:0] pay_wr_lanes,
-    output wire [     `BBL_HALF_W-1:0] pay_wr_data,
-    output wire [ `BBL_HALF_WORDS-1:0] pay_wr_poison,
-    output wire                        wbd_valid,
-    output wire [       WB_SLOT_W-1:0] wbd_slot,
-    output wire                        wbd_half,
-    output wire [ `BBL_HALF_WORDS-1:0] wbd_mask,
-    output wire [     `BBL_HALF_W-1:0] wbd_data,
-    output wire [ `BBL_HALF_WORDS-1:0] wbd_poison,
-    output wire                        err_pulse
+    input  wire [               ENTRIES-1:0] ent_owner,
+    input  wire [               ENTRIES-1:0] ent_count_zero,
+    input  wire [        ENTRIES*LINE_W-1:0] ent_line,
+    input  wire [ENTRIES*(LINE_W-LOW_W)-1:0] ent_victim_tag,
+    input  wire [               ENTRIES-1:0] ent_has_victim,
+    input  wire                              ent_wr_en,
+    input  wire [                 IDX_W-1:0] ent_wr_idx,
+    input  wire                              ent_wr_copy,
+    input  wire [           `BBL_MASK_W-1:0] ent_wr_write_mask,
+    input  wire [             WB_SLOT_W-1:0] ent_wr_wb_slot,
+    output wire [               ENTRIES-1:0] dec,
+    output wire                              pay_wr_en,
+    output wire [                 IDX_W-1:0] pay_wr_idx,
+    output wire                              pay_wr_half,
+    output wire [       `BBL_HALF_WORDS-1:0] pay_wr_lanes,
+    output wire [           `BBL_HALF_W-1:0] pay_wr_data,
+    output wire [       `BBL_HALF_WORDS-1:0] pay_wr_poison,
+    output wire                              wbd_valid,
+    output wire [             WB_SLOT_W-1:0] wbd_slot,
+    output wire                              wbd_half,
+    output wire [       `BBL_HALF_WORDS-1:0] wbd_mask,
+    output wire [           `BBL_HALF_W-1:0] wbd_data,
+    output wire [       `BBL_HALF_WORDS-1:0] wbd_poison,
+    output wire                              err_pulse
 );
 
   localparam HTXN_W = `BBL_HDR_HTXN_MSB - `BBL_HDR_HTXN_LSB + 1;
@@ -76,17 +76,49 @@ module bbl_tsb_sink #(
   assign high_touched = |flit_mask[`BBL_MASK_W-1:HALF_WORDS];
   assign half_mask = flit_half ? flit_mask[`BBL_MASK_W-1:HALF_WORDS] : flit_mask[HALF_WORDS-1:0];
 
-  // Register the flit and read its entry's fields, then check and apply it a
-  // cycle later. The checks start at flops and at the register file, and end
-  // at the payload RAM pins and the count.
+  // Line and victim tag of the flit's entry, from the TSB's flops
+  reg     [LINE_W-1:0] ent_sel_line;
+  reg     [ TAG_W-1:0] ent_sel_victim_tag;
+  reg                  ent_sel_has_victim;
+  integer              ent_index;
+
+  always @* begin
+    ent_sel_line       = {LINE_W{1'b0}};
+    ent_sel_victim_tag = {TAG_W{1'b0}};
+    ent_sel_has_victim = 1'b0;
+    for (ent_index = 0; ent_index < ENTRIES; ent_index = ent_index + 1) begin
+      if (idx == ent_index[IDX_W-1:0]) begin
+        ent_sel_line       = ent_sel_line | ent_line[ent_index*LINE_W+:LINE_W];
+        ent_sel_victim_tag = ent_sel_victim_tag | ent_victim_tag[ent_index*TAG_W+:TAG_W];
+        ent_sel_has_victim = ent_sel_has_victim | ent_has_victim[ent_index];
+      end
+    end
+  end
+
+  // Match the line or its victim
+  wire flit_low_match;
+  wire flit_to_victim;
+  wire flit_to_line;
+
+  assign flit_low_match = (ent_sel_line[LOW_W-1:0] == flit_addr[LOW_W-1:0]);
+  assign flit_to_victim = ent_sel_has_victim && flit_low_match &&
+      (ent_sel_victim_tag == flit_addr[LINE_W-1:LOW_W]);
+  assign flit_to_line = flit_low_match &&
+      (ent_sel_line[LINE_W-1:LOW_W] == flit_addr[LINE_W-1:LOW_W]);
+
+  // Register the flit, its address match and its entry's other fields, then
+  // check and apply it a cycle later. The address is matched in the cycle of
+  // the flit, because the compare behind the register file read would leave
+  // too little of the next cycle for fill_ready and wbd_valid.
   reg                   valid_reg;
   reg                   ack_reg;
   reg                   rvk_reg;
   reg                   in_range_reg;
   reg                   half_ok_reg;
   reg                   last_half_reg;
+  reg                   to_victim_reg;
+  reg                   to_line_reg;
   reg [      IDX_W-1:0] idx_reg;
-  reg [     LINE_W-1:0] addr_reg;
   reg                   half_reg;
   reg [ HALF_WORDS-1:0] mask_reg;
   reg [`BBL_HALF_W-1:0] data_reg;
@@ -107,8 +139,9 @@ module bbl_tsb_sink #(
       in_range_reg  <= ({1'b0, flit_htxn} < HTXN_LIMIT);
       half_ok_reg   <= is_ack ? !flit_half : (flit_half ? high_touched : low_touched);
       last_half_reg <= is_ack || flit_half || !high_touched;
+      to_victim_reg <= flit_to_victim;
+      to_line_reg   <= flit_to_line;
       idx_reg       <= idx;
-      addr_reg      <= flit_addr;
       half_reg      <= flit_half;
       mask_reg      <= half_mask;
       data_reg      <= rsp_flit[`BBL_FLIT_DATA_MSB:`BBL_FLIT_DATA_LSB];
@@ -117,12 +150,9 @@ module bbl_tsb_sink #(
   end
 
   // Entry fields the sink reads by htxn, written with the entry
-  localparam FIELDS_W = LINE_W + TAG_W + 2 + `BBL_MASK_W + WB_SLOT_W;
+  localparam FIELDS_W = 1 + `BBL_MASK_W + WB_SLOT_W;
 
   wire [   FIELDS_W-1:0] fields_rd_data;
-  wire [     LINE_W-1:0] sel_line;
-  wire [      TAG_W-1:0] sel_victim_tag;
-  wire                   sel_has_victim;
   wire                   sel_copy;
   wire [`BBL_MASK_W-1:0] sel_write_mask;
   wire [  WB_SLOT_W-1:0] sel_wb_slot;
@@ -133,25 +163,17 @@ module bbl_tsb_sink #(
       .WMASK_W   (1),
       .FLOP_LIMIT(0)
   ) u_fields (
-      .clk(clk),
-      .rd_en(rsp_valid),
+      .clk    (clk),
+      .rd_en  (rsp_valid),
       .rd_addr(idx),
       .rd_data(fields_rd_data),
-      .wr_en(ent_wr_en),
+      .wr_en  (ent_wr_en),
       .wr_addr(ent_wr_idx),
-      .wr_data({
-        ent_wr_line,
-        ent_wr_victim_tag,
-        ent_wr_has_victim,
-        ent_wr_copy,
-        ent_wr_write_mask,
-        ent_wr_wb_slot
-      }),
+      .wr_data({ent_wr_copy, ent_wr_write_mask, ent_wr_wb_slot}),
       .wr_mask(1'b1)
   );
 
-  assign {sel_line, sel_victim_tag, sel_has_victim, sel_copy, sel_write_mask, sel_wb_slot} =
-      fields_rd_data;
+  assign {sel_copy, sel_write_mask, sel_wb_slot} = fields_rd_data;
 
   // State of the entry, as an OR of decoded entries
   wire    [ENTRIES-1:0] idx_dec;
@@ -168,16 +190,14 @@ module bbl_tsb_sink #(
     end
   end
 
-  // Match the line or its victim
-  wire                  low_match;
+  // Check the flit
   wire                  to_victim;
   wire                  to_line;
   wire                  accept;
   wire [HALF_WORDS-1:0] half_write_mask;
 
-  assign low_match = (sel_line[LOW_W-1:0] == addr_reg[LOW_W-1:0]);
-  assign to_victim = sel_has_victim && low_match && (sel_victim_tag == addr_reg[LINE_W-1:LOW_W]);
-  assign to_line = low_match && (sel_line[LINE_W-1:LOW_W] == addr_reg[LINE_W-1:LOW_W]);
+  assign to_victim = to_victim_reg;
+  assign to_line = to_line_reg;
   assign half_write_mask = half_reg ? sel_write_mask[`BBL_MASK_W-1:HALF_WORDS] :
       sel_write_mask[HALF_WORDS-1:0];
 
