@@ -1031,10 +1031,14 @@ A fatal DONE answers the whole mask, poisoned, only when ``done_rsp`` is set.
 Slice reset
 -----------
 
-``bbl_slice`` registers ``rst`` once (``rst_reg``) and gives that flop to every
-unit, so no unit takes the port to its control flops and the layout can buffer
-the reset tree from one flop. The units therefore enter and leave reset one
-cycle after the port. The transfer outputs of the slice (``valid``,
+``bbl_slice`` registers ``rst`` for its own logic (``rst_reg``) and once more
+for each unit (``rst_ingress_reg``, ``rst_tsb_reg`` and so on), so no unit
+takes the port to its control flops and each unit's reset tree starts at a
+flop of its own. The copies are equal flops, so they carry the ``keep``
+attribute to stop synthesis from merging them. With one flop for the whole
+512 KiB slice, the buffer tree of its fanout cost the full-size synthesis
+86 ps on the path into the TSB. The units enter and leave reset one cycle
+after the port. The transfer outputs of the slice (``valid``,
 ``tx_ready``, ``rx_ready`` and credits on the links, ``awvalid``, ``wvalid``,
 ``arvalid``, ``bready`` and ``rready``) are also gated with the port's
 ``rst``, so they are low from the first cycle of reset. The response links
