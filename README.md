@@ -274,14 +274,14 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Mutants, 93 rows (M01 to M94; M12 unused since its row became M31; M89 to M94 new on the held-way limit, the request queue places and the port copy) | 93 rows, 84 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_mesi_tu_mshr` +190 ps (41,134 cells) on `state_reg` to `replay_addr`, with the lookup from `lookup_addr` at +221 ps (-6 ps before its AND-OR of one-hot matches and the port copy); `bbl_acc_mshr` +24 ps (34,562 cells) on `refused_reg` to `install_line` (+14 ps before the held-way limit); `bbl_acc_reqq` +317 ps (6,546 cells) on `m_req_credit` to `wb_read_idx` (+269 ps at four places); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`; `bbl_tsb` -94 ps on `s4_tsb_idx` to `fields_bypass_reg`; `bbl_dir_pipe` -309 ps on `s4_way_reg` to a tag register file's write data. The other units were not timed alone under these constraints | 0 | `syn/unit_timing.sh` |
-| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement under the constraints of this tree | slice (its RTL is unchanged in this tree): 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_dir_pipe` (SETS 64) +209 ps on `pipe_set_busy_mask` (-309 ps before its S4 write lanes were decoded in S3), flop to flop +750 ps; `bbl_tsb` (SET_W 6) +60 ps on the path from the input `s1_lookup_set` to the output `tsb_held_ways`, every other path +120 ps or more (-94 ps before its match registers, its bypass capture on every allocation, its offer pick ahead of the S4 write and its sink compare); `bbl_mesi_tu_mshr` +190 ps (41,134 cells), with the lookup from `lookup_addr` at +221 ps; `bbl_acc_mshr` +24 ps (34,562 cells); `bbl_acc_reqq` +317 ps (6,546 cells); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`. The TSB figure is of this tree and the directory pipeline figure of its S3 decode alone, before the TSB's match registers left it. The other units have the RTL of the earlier trees on which they were timed | 0 | `syn/unit_timing.sh` |
+| The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement, on commit 0970319 (before the slice changes of this tree and the pin edges of a unit without macros; not run again) | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` is routed with no DRC violation but misses by 410 ps on `lookup_addr` to `lookup_hit`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
-| Synthesized netlists in simulation, RTL of this tree (commit 4c6ccc5) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 58,017, `bbl_acc_cache` 164,274 (24 macros). About 32 minutes on an empty build folder with the machine to itself; the system testbench build on the netlists took 251 s at 4.0 GB | passes | `make gate` |
-| Coverage, commit af3b799, 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
-| Initial values, commit af3b799, random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
-| Release set of the four builds that CI does not test, this tree (commit af3b799) | 16 of 16 pass | every test passes | `make test-options` |
+| Synthesized netlists in simulation, commit 4c6ccc5 (before the slice changes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 58,017, `bbl_acc_cache` 164,274 (24 macros). About 32 minutes on an empty build folder with the machine to itself; the system testbench build on the netlists took 251 s at 4.0 GB | passes | `make gate` |
+| Coverage, commit af3b799 (not run again on this tree), 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
+| Initial values, commit af3b799 (not run again on this tree), random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
+| Release set of the four builds that CI does not test, commit af3b799 (not run again on this tree) | 16 of 16 pass | every test passes | `make test-options` |
 
 The layout is done unit by unit, as `doc/layout.rst` describes, from one
 `syn/config.mk` and one `syn/constraint.sdc`, with every port driven by a
