@@ -258,169 +258,9 @@ check.
 Results
 -------
 
-The three blocks were floorplanned and timed before placement by ``make -C
-syn floorplan``, at the 64 KiB size with ideal clocks and no wire, under the
-constraints above and on the final RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Cells, macros
-     - Worst path
-     - Worst path between units
-   * - ``bbl_slice``
-     - 145,340, 120
-     - +265 ps, ``dir_pipe`` S4 to the write data of a tag register file
-     - +432 ps, ``dir_pipe.s4_op_reg[1]`` to ``tsb.fields_bypass_reg[67]``
-   * - ``bbl_acc_cache``
-     - 164,996, 24
-     - +605 ps, ``issue.p1_line[1]`` through the lookup to
-       ``array.merge_mask_reg[10]``
-     - the same path
-   * - ``bbl_mesi_tu``
-     - 59,548, 0
-     - +1,181 ps, ``s_l2ans_valid`` to the read register of the deferred
-       forward store
-     - +1,335 ps, ``u_mshr`` to ``u_fwd_rx``
-
-Every slice output leaves a flop, and the slice and the translation unit
-have no path from an input straight to an output. The accelerator cache has
-one, from ``quiesce_req`` to ``s_dp_ready`` (+1,384 ps).
-
-The units below have been laid out to the end under the constraints above,
-each from an empty work folder, with every net routed, no DRC or antenna
-violation and no negative slack at either corner. The rows are the output of
-``make -C syn pnr-report`` over their runs, at the commit in the last column.
-The RTL, file list and port list of each of these units are those of the
-final tree.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Setup WNS WC, BC
-     - Hold WNS WC, BC
-     - Cells, flops, macros
-     - Core, std-cell utilization
-     - Wirelength
-     - Route step
-     - Commit
-   * - ``bbl_scrub``
-     - +180 ps, +475 ps
-     - +36 ps, +23 ps
-     - 1,122, 162, 0
-     - 358 um^2, 41.8%
-     - 3,123 um
-     - 2 min, 1.3 GB
-     - 55d0d7d
-   * - ``bbl_maint_walk``
-     - +651 ps, +765 ps
-     - +50 ps, +29 ps
-     - 1,704, 152, 0
-     - 568 um^2, 38.1%
-     - 5,388 um
-     - 3 min, 1.4 GB
-     - f0d5c6a
-   * - ``bbl_ingress``
-     - +96 ps, +427 ps
-     - +29 ps, +14 ps
-     - 12,929, 1,527, 14
-     - 9,198 um^2, 20.5%
-     - 115,367 um
-     - 21 min, 5.5 GB
-     - 55d0d7d
-   * - ``bbl_fwd_engine``
-     - +105 ps, +453 ps
-     - +22 ps, +11 ps
-     - 28,441, 6,344, 0
-     - 10,378 um^2, 44.9%
-     - 162,124 um
-     - 43 min, 12.0 GB
-     - 55d0d7d
-   * - ``bbl_acc_mshr``
-     - +14 ps, +461 ps
-     - +47 ps, +24 ps
-     - 34,322, 6,472, 0
-     - 11,629 um^2, 44.5%
-     - 197,162 um
-     - 59 min, 11.6 GB
-     - 8b971a4
-   * - ``bbl_acc_reqq``
-     - +79 ps, +407 ps
-     - +31 ps, +17 ps
-     - 8,006, 1,199, 0
-     - 17,668 um^2, 6.4%
-     - 73,421 um
-     - 24 min, 7.7 GB
-     - b669bdc
-
-The run of ``bbl_ingress`` was synthesized, floorplanned and placed at
-41ad465 and taken on from clock tree synthesis at 55d0d7d, whose only change
-to the flow files is the hold margin. Total negative slack is zero in every
-row.
-
-The other units stand as follows. Before placement means ``syn/unit_timing.sh``
-at the slow corner under the same constraints.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - State
-   * - ``bbl_datapath``
-     - Setup +55 ps after clock tree synthesis and +69 ps after global
-       routing. Detailed routing was stopped twice by the machine's memory,
-       at 13.6 GB beside another run and at 17.3 GB in 80% of its first
-       iteration beside a smaller one, so it needs the machine to itself
-   * - ``bbl_mesi_tu_fwd``
-     - Routed to the end with no unrouted net, DRC or antenna violation and
-       positive hold (+48 ps slow, +19 ps fast), but it misses setup at the
-       slow corner by 103 ps (TNS -1,952 ps, fast corner +281 ps). The worst
-       path runs from the input ``replay_valid`` through the forward decode
-       to the output ``act_defer``, which the port budgets give 30% of the
-       cycle (-204 ps after clock tree synthesis, -162 ps after global
-       routing). Its flop-to-flop paths keep +1,045 ps, and the whole
-       translation unit +1,030 ps in its floorplan timing. 17,412 cells, 2,537
-       flops, core 17,942 um^2, commit 57d7618
-   * - ``bbl_tsb``
-     - +60 ps before placement (TNS zero), on the through path from the input
-       ``s1_lookup_set`` over the set compare to the output
-       ``tsb_held_ways``. Every other path keeps +120 ps or more
-       (``fill_ready`` +120 ps, the offer's bypass select +159 ps, the read
-       address of the offered fields +219 ps). Not laid out
-   * - ``bbl_dir_pipe``
-     - -309 ps before placement (-304 ps before the fatal-completion flag),
-       on ``s4_way_reg`` to the write data of a tag register file. Not laid
-       out
-   * - ``bbl_acc_lookup``
-     - -261 ps before placement (-292 ps before the pinned-way install), on
-       ``p1_line`` to ``tag_wr_states``. Not laid out
-   * - ``bbl_mesi_tu_mshr``
-     - Routed to the end with no unrouted net, DRC or antenna violation and
-       positive hold (+32 ps slow, +13 ps fast), but it misses setup at the
-       slow corner by 410 ps (TNS -3,843 ps, fast corner +61 ps) on the path
-       from the input ``lookup_addr`` through the entry compare to the output
-       ``lookup_hit``. It had +190 ps before placement, -554 ps after clock
-       tree synthesis and -453 ps after global routing. Its flop-to-flop
-       paths keep +892 ps. 44,026 cells, 7,608 flops, core 45,751 um^2 at
-       14.0%, 297,155 um of wire, detailed routing 60 min at 23.0 GB, which
-       needs the machine to itself. Commit 4b79f80. A first run on the RTL
-       before the port copy and the AND-OR lookup gave -402 ps after global
-       routing on the same path and was stopped in detailed routing
-   * - ``bbl_mem_unit`` and the accelerator cache units other than
-       ``bbl_acc_mshr``, ``bbl_acc_reqq`` and ``bbl_acc_lookup``
-     - Not run under these constraints. The machine's 24 GB held two runs in
-       detailed routing at a time
-
-The units that miss before placement share one shape: a path from a unit
-input through logic to a unit output or into a macro, which the port
-budgets and the clock uncertainty leave little room for. After clock tree
-synthesis such a path through a unit loses the clock insertion delay as well
-(in ``bbl_mesi_tu_mshr`` 475 ps after clock tree synthesis and 321 ps after
-routing): its input delay counts from the clock arrival at a flop of the
-unit, while the required time of its maximum delay is taken from the ideal
-clock edge. The whole slice's floorplan timing shows that the chains they belong to fit the cycle (+432 ps
-through the TSB search to ``tsb.fields_bypass_reg``), so the fix is in the
-RTL: a search started a cycle earlier with a registered result, or a payload
-wired around the unit, as in the data path and the MSHR.
+The figures of the last runs are in the README, under the measured results
+and the known issues, each with the commit it was measured on. The units that
+miss have one shape: a path from a unit input through logic to a unit output,
+which the port budgets leave 30% of the cycle. ``bbl_acc_lookup`` and
+``bbl_acc_finish`` have no flops at all, so every path through them has that
+shape.
