@@ -12,8 +12,8 @@ PROFILE_MIN  ?= 300
 
 # Units laid out alone, smallest first within each block. A run is named
 # after its module, or after its block and instance where a block holds the
-# module more than once (the credit links), and MODULE_<run> and PARAMS_<run>
-# in config.mk give its module and parameters.
+# module more than once (the credit links). MODULE_<run> below names the
+# module of such a run, and PARAMS_<run> in config.mk gives parameters.
 SLICE_UNITS = bbl_slice-rsp_rx bbl_scrub bbl_maint_walk bbl_fwd_engine bbl_ingress bbl_mem_unit \
   bbl_dir_pipe bbl_tsb bbl_datapath
 ACC_UNITS   = bbl_acc_cache-fwd_link bbl_acc_cache-rsp_link bbl_acc_regs bbl_acc_epoch \
