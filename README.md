@@ -8,7 +8,8 @@ protocol is the heterogeneous protocol of "Hardware Implementation and
 Evaluation of the Spandex Cache Coherence Protocol" with this project's own
 encodings. This is release 1.0, which the `BUILD` register of `bbl_regs` and
 of `bbl_acc_cache` reports. Release 1.0 has not yet passed the layout that a
-release needs (see Known issues). Its netlist checks pass.
+release needs (see Known issues). Its full-size synthesis passes, and its
+netlist checks passed on an earlier tree.
 
 ```
             request plane (3 class pools)      forward plane      response plane
@@ -109,7 +110,7 @@ Outside CI:
 | `make timing-units` | synthesis and timing of every unit alone |
 | `make -C syn synth-flow`, `make -C syn floorplan` | the layout flow up to synthesis or the floorplan |
 | `make -C syn profile` | cells and flops per module from a synthesis that keeps the hierarchy |
-| `make pnr`, `make -C syn pnr-report` | the layout, unit by unit, through the OpenROAD flow for ASAP7, and one row of figures per unit |
+| `make pnr`, `make -C syn pnr-report` | the layout of every unit of every block through the OpenROAD flow for ASAP7, two runs at a time and the four largest alone, then one row of figures per unit; it fails if any unit misses a check |
 | `make -C syn floorplan` | the whole 64 KiB slice and the whole accelerator cache, floorplanned and timed before placement |
 
 The builds that `OPTIONS` names are (`AMO_EN`, `ACC_EN`, `PRED_EN`):
@@ -276,8 +277,8 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_dir_pipe` (SETS 64) +209 ps on `pipe_set_busy_mask` (-309 ps before its S4 write lanes were decoded in S3), flop to flop +750 ps; `bbl_tsb` (SET_W 6) +60 ps on the path from the input `s1_lookup_set` to the output `tsb_held_ways`, every other path +120 ps or more (-94 ps before its match registers, its bypass capture on every allocation, its offer pick ahead of the S4 write and its sink compare); `bbl_mesi_tu_mshr` +190 ps (41,134 cells), with the lookup from `lookup_addr` at +221 ps; `bbl_acc_mshr` +24 ps (34,562 cells); `bbl_acc_reqq` +317 ps (6,546 cells); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`. The TSB figure is of this tree and the directory pipeline figure of its S3 decode alone, before the TSB's match registers left it. The other units have the RTL of the earlier trees on which they were timed | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement, on commit 0970319 (before the slice changes of this tree and the pin edges of a unit without macros; not run again) | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), under the constraints of this tree | 6 units laid out clean on the RTL of this tree: `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_mshr` and `bbl_acc_reqq`. `bbl_mesi_tu_fwd` is routed with no DRC violation but misses setup at the slow corner by 103 ps on `replay_valid` to `act_defer`, and `bbl_mesi_tu_mshr` is routed with no DRC violation but misses by 410 ps on `lookup_addr` to `lookup_hit`, both paths from a unit input to a unit output. `bbl_datapath` meets setup after global routing (+69 ps) but did not finish detailed routing within the machine's memory. `bbl_dir_pipe`, `bbl_acc_lookup` and `bbl_tsb` miss before placement and were not run, and the other units were not reached | every unit routed, no DRC violation, no negative slack | `make pnr`, `make -C syn pnr-report` |
-| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree | -86 ps, 600 failing endpoints, worst on the path from the slice's reset register to `tsb.fields_bypass_reg[138]`; -7,615 ps before buffering, which added 151,610 cells. Whole LLC 733,231 cells, 98,518 flops and 1,096 macros, of which each slice is 177,220 cells, 23,598 flops and 274 macros and the top 24,351 cells and 4,126 flops. The slice was synthesized once in 5 min 14 s at 479 MB, the LLC around it in 80 s, and the timing took 6 min 29 s at a peak of 5.4 GB. Before the port drivers, loads and clock uncertainty it gave +23 ps | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
+| Layout, unit by unit (table below), under the constraints of this tree | 20 of the 33 runs clean, each routed to the end with no negative slack at either corner and no unrouted net, DRC or antenna violation: every credit link, `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_regs`, `bbl_acc_epoch`, `bbl_acc_flush`, `bbl_acc_issue`, `bbl_acc_fwd`, `bbl_acc_fwdq`, `bbl_acc_reqq`, `bbl_acc_mshr` and `bbl_mesi_tu_fwd`. The other 13 miss or did not finish, as the known issues list | every unit routed, no DRC violation, no negative slack | `make -C syn pnr-unit`, `make -C syn pnr-report` |
+| Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree (commit e22cb0d, the RTL of this tree) | +278 ps, no failing endpoint, worst on the path from the slice's TSB reset register (`rst_tsb_reg`) to `tsb.fields_bypass_sel_reg`; -2,045 ps before buffering, which added 145,357 cells in 521 s. Whole LLC 720,407 cells, 98,550 flops and 1,092 macros, of which each slice is 174,014 cells, 23,606 flops and 273 macros and the top 24,351 cells and 4,126 flops. On a loaded machine the slice was synthesized in 9 min 27 s at 479 MB, the LLC around it in 2 min 3 s, and the timing took 14 min 57 s at a peak of 5.3 GB. With one reset register for the whole slice it gave -86 ps with 600 failing endpoints | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, commit 4c6ccc5 (before the slice changes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 58,017, `bbl_acc_cache` 164,274 (24 macros). About 32 minutes on an empty build folder with the machine to itself; the system testbench build on the netlists took 251 s at 4.0 GB | passes | `make gate` |
 | Coverage, commit af3b799 (not run again on this tree), 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
 | Initial values, commit af3b799 (not run again on this tree), random-reset seeds 11 and 23 | 218 runs of every unit test and the first seed of each system test of the `default` and `off` builds, the injection tests and the two tests of the port copy and the held-way limit included. 216 passed, 0 failed, and `tag_error_one_lookup` fails at both seeds as listed. The run took 1,305 s with four make jobs beside the CI run, with the default system testbench already built | every run passes | `make xinit` |
@@ -287,10 +288,14 @@ The layout is done unit by unit, as `doc/layout.rst` describes, from one
 `syn/config.mk` and one `syn/constraint.sdc`, with every port driven by a
 `BUFx2_ASAP7_75t_R`, loaded with 3.898 fF and timed with a clock uncertainty
 of 100 ps (setup) and 30 ps (hold) before clock tree synthesis and 50 ps and
-10 ps from then on. These units are laid out to the end from empty work
-folders under those constraints, and their RTL, file lists and port lists
-are those of this tree. The figures are the output of `make -C syn
-pnr-report` over their runs, and total negative slack is zero in every row.
+10 ps from then on. The units below are laid out to the end from empty work
+folders under those constraints, each by `make -C syn pnr-unit` on the commit
+in its last column. The RTL, file lists and port lists of each are those of
+this tree, and so are the flow settings that reach it: the pin edges of a
+unit without macros changed after some of these runs, but not for a unit
+whose core is sized by its cells or that holds macros. The figures are the
+output of `make -C syn pnr-report` over the runs, and total negative slack
+is zero in every row.
 
 | unit | setup WNS slow, fast | hold WNS slow, fast | cells | flops | macros | core | std-cell utilization | wire | unrouted, DRC, antenna | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -298,27 +303,37 @@ pnr-report` over their runs, and total negative slack is zero in every row.
 | `bbl_maint_walk` | +651 ps, +765 ps | +50 ps, +29 ps | 1,704 | 152 | 0 | 568 um2 | 38.1% | 5,388 um | 0, 0, 0 | f0d5c6a |
 | `bbl_ingress` | +96 ps, +427 ps | +29 ps, +14 ps | 12,929 | 1,527 | 14 | 9,198 um2 | 20.5% | 115,367 um | 0, 0, 0 | 55d0d7d |
 | `bbl_fwd_engine` | +105 ps, +453 ps | +22 ps, +11 ps | 28,441 | 6,344 | 0 | 10,378 um2 | 44.9% | 162,124 um | 0, 0, 0 | 55d0d7d |
+| `bbl_slice-rsp_rx`, `bbl_acc_cache-fwd_link`, `bbl_acc_cache-rsp_link`, `bbl_mesi_tu-u_fwd_rx`, `bbl_mesi_tu-u_rsp_rx` (each) | +534 ps, +639 ps | +28 ps, +20 ps | 65 | 10 | 0 | 47 um2 | 22.4% | 113 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_mesi_tu-u_req_tx` | +460 ps, +605 ps | +21 ps, +18 ps | 59 | 7 | 0 | 34 um2 | 25.2% | 110 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_mesi_tu-u_rsp_tx` | +478 ps, +613 ps | +24 ps, +18 ps | 49 | 6 | 0 | 34 um2 | 21.0% | 86 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_acc_regs` | +361 ps, +558 ps | +44 ps, +26 ps | 289 | 44 | 0 | 118 um2 | 32.5% | 670 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_acc_epoch` | +556 ps, +649 ps | +40 ps, +25 ps | 74 | 12 | 0 | 47 um2 | 24.9% | 141 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_acc_flush` | +636 ps, +760 ps | +25 ps, +19 ps | 77 | 9 | 0 | 47 um2 | 23.4% | 143 um | 0, 0, 0 | 9e0fef7 |
+| `bbl_acc_issue` | +183 ps, +480 ps | +9 ps, +10 ps | 782 | 85 | 0 | 192 um2 | 49.6% | 2,323 um | 0, 0, 0 | 4427084 |
+| `bbl_acc_fwd` | +192 ps, +500 ps | +13 ps, +10 ps | 11,679 | 2,705 | 0 | 4,210 um2 | 44.7% | 45,825 um | 0, 0, 0 | 6c63293 |
+| `bbl_acc_reqq` | +120 ps, +430 ps | +39 ps, +22 ps | 7,958 | 1,199 | 0 | 4,604 um2 | 23.8% | 66,025 um | 0, 0, 0 | 9e0fef7 |
 | `bbl_acc_mshr` | +14 ps, +461 ps | +47 ps, +24 ps | 34,322 | 6,472 | 0 | 11,629 um2 | 44.5% | 197,162 um | 0, 0, 0 | 8b971a4 |
-| `bbl_acc_reqq` | +79 ps, +407 ps | +31 ps, +17 ps | 8,006 | 1,199 | 0 | 17,668 um2 | 6.4% | 73,421 um | 0, 0, 0 | b669bdc |
+| `bbl_mesi_tu_fwd` | +34 ps, +386 ps | +37 ps, +12 ps | 17,257 | 2,537 | 0 | 4,871 um2 | 46.4% | 72,252 um | 0, 0, 0 | 4427084 |
+| `bbl_acc_fwdq` | +595 ps, +754 ps | +10 ps, +7 ps | 10,001 | 2,805 | 0 | 3,830 um2 | 45.7% | 42,652 um | 0, 0, 0 | 9e0fef7 |
 
-Detailed routing took 2 to 3 minutes for the two small units, 21 to 24
-minutes for `bbl_ingress` and `bbl_acc_reqq`, 43 minutes for `bbl_fwd_engine`
-and 59 minutes for `bbl_acc_mshr`, at peaks of 1.3 to 12.0 GB. The core of
-`bbl_acc_reqq` is sized by the pins of its three line-wide buses, which is
-why its cells fill only 6.4% of it. The state of every other unit is in the known
-issues and in `doc/layout.rst`.
+`bbl_mesi_tu_fwd` and `bbl_acc_reqq` have their pins on all four edges. On
+two edges their cores were 17,942 um2 and 17,668 um2, and `bbl_mesi_tu_fwd`
+missed setup by 103 ps on the path from `replay_valid` to `act_defer`.
+Detailed routing took under a minute for the credit links, 25 to 80 minutes
+for `bbl_acc_fwd`, `bbl_acc_reqq` and `bbl_mesi_tu_fwd` beside other runs,
+and 59 minutes for `bbl_acc_mshr`, at peaks of 0.9 to 12.0 GB. The state of
+every other unit is in the known issues.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Under the port drivers, loads and clock uncertainty of this tree, six units are laid out clean (table above). `bbl_mesi_tu_mshr`, laid out twice, misses setup on the path from the input `lookup_addr` through the compare of its eight entries to the output `lookup_hit`. On this tree it is routed with no unrouted net, DRC or antenna violation and positive hold, but has -410 ps at the slow corner (TNS -3,843 ps, flop to flop +892 ps). The first run, on the RTL before the port copy, gave -402 ps after global routing and was stopped in detailed routing. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped twice by the machine's memory, at 13.6 GB and at 17.3 GB in 80% of its first iteration, beside other runs. `bbl_mesi_tu_fwd` is routed with no unrouted net, DRC or antenna violation and positive hold, but misses setup at the slow corner by 103 ps (TNS -1,952 ps) on the path from the input `replay_valid` through the forward decode to the output `act_defer` (flop to flop +1,045 ps). This was its first attempt. Before placement `bbl_dir_pipe` misses by 309 ps, `bbl_acc_lookup` by 261 ps and `bbl_tsb` by 94 ps, so they were not laid out. `bbl_mem_unit`, laid out clean under the earlier constraints, and the accelerator cache units other than `bbl_acc_mshr` and `bbl_acc_reqq` were not run under these. This is the third attempt at `bbl_tsb` and the second at `bbl_dir_pipe` and `bbl_acc_lookup` | the units that miss have a path from a unit input through logic to a unit output or into a macro. The lookup of the translation unit's MSHR is such a path by design, because the forward decode in `bbl_mesi_tu_fwd` uses its result in the same cycle, and the whole translation unit's floorplan timing gives that chain +1,181 ps; registering the lookup moves the forward decode by a cycle and needs its own hazard analysis. The whole slice's floorplan timing gives the chain through the TSB search +432 ps, so the fix belongs in the RTL (a search started a cycle earlier with a registered result, or a payload wired around the unit, as in the data path and the MSHR). The machine's 24 GB held two runs in detailed routing at a time, and the data path and the translation unit's MSHR (23.0 GB) each need it alone |
-| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In `bbl_mesi_tu_mshr` this takes 475 ps after clock tree synthesis and 321 ps after routing off the path from `lookup_addr` to `lookup_hit` | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, that path would still miss, by 79 ps after clock tree synthesis and by 89 ps after routing |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Every unit that misses has a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle, and all but `bbl_acc_finish` miss only on such a path. After global routing: `bbl_tsb` -244 ps on `s1_lookup_set` to `tsb_held_ways` (its first layout; -94 ps before placement on its older RTL); `bbl_acc_wcb` -214 ps on `lookup_line` to `lookup_mask`; `bbl_mesi_tu_mshr` -68 ps on `lookup_addr` to `lookup_gets` (-410 ps after routing with its pins on two edges; this is its third attempt); `bbl_acc_array` -43 ps on `plru_set` to `plru_bits`; `bbl_acc_finish`, which has no flops, -791 ps on `p2_word` to `write_row`. After clock tree synthesis: `bbl_dir_pipe` -393 ps on `pay_rd_data` to `s4_amo_operand` (its first layout). These runs were stopped after the stage named, to give the machine's memory to other runs. `bbl_acc_lookup`, which has no flops, has -261 ps before placement on `p1_line` to `tag_wr_states` and was not laid out. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped by the machine's memory four times, the last two at 13.7 GB with three threads and 8.7 GB with two, beside other runs. `bbl_mem_unit` (+11 ps after global routing), `bbl_acc_wb` (+2 ps), `bbl_acc_dpq` (+202 ps), `bbl_acc_rspq` (+620 ps) and `bbl_regs` (+637 ps) did not finish detailed routing here: the runs were stopped by the machine's memory or for other runs, or were still routing when the figures were written, so they are not signed off. The logic in the block tops themselves has no layout run (`doc/layout.rst`) | the through paths are the unit cuts of chains that fit the cycle in the whole block's floorplan timing. They need the RTL to register the result on one side of the cut, as was done for the TSB's match and the directory pipeline's S4 write lanes in this tree. The translation unit's lookup feeds its forward decode in the same cycle, so registering it moves the decode by a cycle and needs its own hazard analysis; the accelerator cache's lookup and finish stages are whole pipeline stages without flops. The data path needs the machine to itself |
+| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In the runs of this tree that took 507 ps from `bbl_dir_pipe` and 339 ps from `bbl_mesi_tu_mshr` after clock tree synthesis, and 294 ps from `bbl_tsb`, 284 ps from `bbl_acc_array` and 260 ps from `bbl_acc_wcb` after global routing, on the failing paths of the row above | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, those paths would have +114, +212, +50, +241 and +46 ps at the same stages |
 | The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
-| The full-size `bbl_llc` misses setup before placement by 86 ps, with 600 failing endpoints, under the clock uncertainty of this tree. Its worst path runs from the slice's synchronous reset register through the buffer tree of its fanout into `tsb.fields_bypass_reg` | every flop of a 512 KiB slice with a synchronous reset hangs off that one register; a copy of the reset register per unit would cut the fanout, and has not been made |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
-| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. Its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Taking the write mask alone from a shorter path was tried and made the unit worse | the P1 decisions need their own registers with bypasses, or the compare and decode moved behind a flop in the array, which moves writes by a cycle and needs its own hazard analysis; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+605 ps) |
-| Some units still have paths from an input to an output inside the port budget: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit` and `rst` through the credit sender's `link_up`), `bbl_ingress` (for example `tsb_op_ready` and `illegal_pulse`), `bbl_mem_unit` (`axi_err_*` from `fill_ready`) and `bbl_acc_issue` (`p0_line`). They were found by a Yosys check and by reading the RTL, not by a failing run | the same shape in `bbl_datapath` failed its layout by 510 ps once the clock tree was built, so these are the first paths to look at if one of these units fails |
+| `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. It has no flops: its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Registering the tag, state and replacement writes, with the array handing a same-set operation in P1 the write of the cycle before, and shortening the decision, reached -68 ps before placement; it is not in this tree, because the system tests had not been run on it | the decisions that go to the MSHR, buffers and queues still pass through the unit in one cycle, so the full fix is a stage of their own with the hazard handling of the next operation; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+605 ps) |
+| Some units that pass still have paths from an input to an output: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit`, +476 ps before placement), `bbl_ingress` (`tsb_op_ready`, +343 ps), `bbl_mem_unit` (`axi_err_addr` from `fill_ready`, +667 ps), `bbl_dir_pipe` (`pipe_set_busy_mask` from `s0_set`, +282 ps) and `bbl_acc_issue` (`p0_line`) | the same shape fails the units in the `make pnr` row above once wire and the clock tree are added, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,384 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
 | `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
@@ -331,7 +346,7 @@ issues and in `doc/layout.rst`.
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
 | A steady stream of data answers to the translation unit is taken at the rate of the answer builder and the response link, not one per cycle | the builder is free again one cycle after an answer's last flit, so once the two-entry answer stage is full the L2 port waits on it |
 | `bbl_acc_cache` is 162,685 cells (28,797 flops, 24 macros) in `syn/unit_timing.sh`, up from 59,461 (7,120 flops, 118 macros), and `bbl_mesi_tu` is 45,568 cells (9,266 flops) in the flow's synthesis, up from 19,389, since arrays of eight entries or fewer are flops. A FIFO in flops keeps the wrapper's read register and bypass register (about 3,150 bits in the accelerator cache) | the flop version of each wrapper keeps the macro's read timing, so the two builds behave alike; reading the head directly would remove those bits and needs the slice and system tests run again |
-| The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles. The TSB layout misses setup on its line search before reaching its paths into `tsb.fields_bypass_reg` | see the layout row above |
+| The registered wake pick of the TSB is exercised by its unit test and checker only, because the slice never retires two entries of one set in consecutive cycles | see the `make pnr` row above for the TSB's layout |
 | `make coverage` is not part of `make ci`. Its last whole run took 23 minutes with four jobs, and 73 minutes with two jobs on an earlier tree | the coverage build of the system testbench shares no objects with the build that `make test` uses |
 | A credit sender spends a credit in the cycle it arrives, so `m_*_credit` reaches the sender's ready and its queue through logic | the credit round trip stays at two cycles; the path is an input-to-flop path inside the port budget of `syn/constraint.sdc` |
 | System tests run about twice as long with every checker bound and the macro models (`drf_random` seed 10: 38.1 s against 19.3 s of CPU) | the checkers and models are what the tests must run with |
