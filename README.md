@@ -270,14 +270,14 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
 | TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
 | The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 151 s of solver time (485 s wall beside other runs) on this tree; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
-| CI run of a clean clone of this tree (commit af3b799; later commits change only documents) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with `make xinit`, `make formal` and then `make coverage` on the other four cores | passed in 1,921 s with 7,199 s of user and 369 s of system CPU: 152 checks passed, 0 failed, 1 listed known failure; mutants 93 rows, 84 killed, 8 proved equivalent, M62 waived. The CPU it used would fill 2 cores for 3,784 s (63 min). Not timed on 2 cores | 60 min on 2 cores | `make ci` |
+| CI run of a clean clone of this tree (commit 4b21a10; later commits change only documents and a comment in `syn/Makefile`) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with layout runs and `make synth` loading the machine beside it | failed in 6,619 s with 11,723 s of user and 594 s of system CPU: 151 checks passed and 1 failed, the mutant table, because the proof of M59 reached its 1,800 s limit. Every unit and system test of both builds, lint, elab and the TSB proof passed. The same proof, `scripts/mutants.sh prove M59`, passes in 692 s when run alone on this tree | passes | `make ci` |
 | CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
-| Mutants, 93 rows (M01 to M94; M12 unused since its row became M31; M89 to M94 new on the held-way limit, the request queue places and the port copy) | 93 rows, 84 killed, 8 proved equivalent (M16, M20 and M67 from reset by abc dprove; M21 and M28 by eqy; M27, M59 and M84 by SymbiYosys), M62 surviving and waived, none timed out or not run, in the 4-core CI run of this tree above | every row killed or proved equivalent, at most two waived | `make mutants`, run by `make ci` |
+| Mutants, 93 rows (M01 to M94; M12 unused since its row became M31) | in the CI run above: 84 killed, 7 proved equivalent, M62 surviving and waived, and M59 not proved within the 1,800 s limit of a loaded machine; M59 is proved by `scripts/mutants.sh prove M59` in 692 s alone. The rows on moved lines of `bbl_dir_pipe.v` and `bbl_tsb_sink.v` keep their text, and M45 follows its renamed signal | every row killed or proved, at most two waived | `make mutants` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
 | Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_dir_pipe` (SETS 64) +209 ps on `pipe_set_busy_mask` (-309 ps before its S4 write lanes were decoded in S3), flop to flop +750 ps; `bbl_tsb` (SET_W 6) +60 ps on the path from the input `s1_lookup_set` to the output `tsb_held_ways`, every other path +120 ps or more (-94 ps before its match registers, its bypass capture on every allocation, its offer pick ahead of the S4 write and its sink compare); `bbl_mesi_tu_mshr` +190 ps (41,134 cells), with the lookup from `lookup_addr` at +221 ps; `bbl_acc_mshr` +24 ps (34,562 cells); `bbl_acc_reqq` +317 ps (6,546 cells); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`. The TSB figure is of this tree and the directory pipeline figure of its S3 decode alone, before the TSB's match registers left it. The other units have the RTL of the earlier trees on which they were timed | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement, on commit 0970319 (before the slice changes of this tree and the pin edges of a unit without macros; not run again) | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
-| Layout, unit by unit (table below), under the constraints of this tree | 20 of the 33 runs clean, each routed to the end with no negative slack at either corner and no unrouted net, DRC or antenna violation: every credit link, `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_regs`, `bbl_acc_epoch`, `bbl_acc_flush`, `bbl_acc_issue`, `bbl_acc_fwd`, `bbl_acc_fwdq`, `bbl_acc_reqq`, `bbl_acc_mshr` and `bbl_mesi_tu_fwd`. The other 13 miss or did not finish, as the known issues list | every unit routed, no DRC violation, no negative slack | `make -C syn pnr-unit`, `make -C syn pnr-report` |
+| Layout, unit by unit (table below), under the constraints of this tree | 21 of the 33 runs clean, each routed to the end with no negative slack at either corner and no unrouted net, DRC or antenna violation: every credit link, `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_regs`, `bbl_acc_epoch`, `bbl_acc_flush`, `bbl_acc_issue`, `bbl_acc_fwd`, `bbl_acc_fwdq`, `bbl_acc_dpq`, `bbl_acc_reqq`, `bbl_acc_mshr` and `bbl_mesi_tu_fwd`. The other 12 miss or did not finish, as the known issues list | every unit routed, no DRC violation, no negative slack | `make -C syn pnr-unit`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree (commit e22cb0d, the RTL of this tree) | +278 ps, no failing endpoint, worst on the path from the slice's TSB reset register (`rst_tsb_reg`) to `tsb.fields_bypass_sel_reg`; -2,045 ps before buffering, which added 145,357 cells in 521 s. Whole LLC 720,407 cells, 98,550 flops and 1,092 macros, of which each slice is 174,014 cells, 23,606 flops and 273 macros and the top 24,351 cells and 4,126 flops. On a loaded machine the slice was synthesized in 9 min 27 s at 479 MB, the LLC around it in 2 min 3 s, and the timing took 14 min 57 s at a peak of 5.3 GB. With one reset register for the whole slice it gave -86 ps with 600 failing endpoints | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
 | Synthesized netlists in simulation, commit 4c6ccc5 (before the slice changes of this tree; not run again) | `make gate` passes 4 of 4. `req_classes` seed 1, which drives CPU clusters through the translation units, compute units and accelerators through the accelerator caches, passes on the netlists with 871 checks, the netlists starting from random flop values (`--x-initial unique`, reset seed 7). The Icarus reset checks from unknown state pass on `bbl_llc`, `bbl_mesi_tu` and `bbl_acc_cache`; the outputs left out are payloads that mean something only while their valid or ready is high. Netlists: slice at 64 sets 153,819 cells (120 macros), LLC top 24,206, whole LLC 639,482 (480 macros), `bbl_mesi_tu` 58,017, `bbl_acc_cache` 164,274 (24 macros). About 32 minutes on an empty build folder with the machine to itself; the system testbench build on the netlists took 251 s at 4.0 GB | passes | `make gate` |
 | Coverage, commit af3b799 (not run again on this tree), 93 of 94 runs counted (`tag_error_one_lookup` fails as listed and writes no data) | line and branch 99.5% (2,236 of 2,247 points, 12 excluded with their reason; the 11 missed are listed in `doc/coverage.rst`, six of them the install rejection of the accelerator cache that can no longer fire); toggle 97.6%; cover properties 8 of 8; covergroup bins 462 of 523, every bin not hit listed with its reason. The report failed on one bin not hit that had no reason then (`directory_x_correctable_x_owned_words` of `cg_errors`). `doc/coverage.rst` now gives it, and the report step run again on the same data passes | 90% of lines and branches | `make -j4 coverage COVERAGE_TIMEOUT=7200`, one whole run in 1,400 s on four cores (`doc/coverage.rst`) |
@@ -314,6 +314,7 @@ is zero in every row.
 | `bbl_acc_reqq` | +120 ps, +430 ps | +39 ps, +22 ps | 7,958 | 1,199 | 0 | 4,604 um2 | 23.8% | 66,025 um | 0, 0, 0 | 9e0fef7 |
 | `bbl_acc_mshr` | +14 ps, +461 ps | +47 ps, +24 ps | 34,322 | 6,472 | 0 | 11,629 um2 | 44.5% | 197,162 um | 0, 0, 0 | 8b971a4 |
 | `bbl_mesi_tu_fwd` | +34 ps, +386 ps | +37 ps, +12 ps | 17,257 | 2,537 | 0 | 4,871 um2 | 46.4% | 72,252 um | 0, 0, 0 | 4427084 |
+| `bbl_acc_dpq` | +218 ps, +554 ps | +46 ps, +22 ps | 11,400 | 1,139 | 0 | 3,348 um2 | 42.5% | 55,054 um | 0, 0, 0 | 9e0fef7 |
 | `bbl_acc_fwdq` | +595 ps, +754 ps | +10 ps, +7 ps | 10,001 | 2,805 | 0 | 3,830 um2 | 45.7% | 42,652 um | 0, 0, 0 | 9e0fef7 |
 
 `bbl_mesi_tu_fwd` and `bbl_acc_reqq` have their pins on all four edges. On
@@ -328,14 +329,14 @@ every other unit is in the known issues.
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Every unit that misses has a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle, and all but `bbl_acc_finish` miss only on such a path. After global routing: `bbl_tsb` -244 ps on `s1_lookup_set` to `tsb_held_ways` (its first layout; -94 ps before placement on its older RTL); `bbl_acc_wcb` -214 ps on `lookup_line` to `lookup_mask`; `bbl_mesi_tu_mshr` -68 ps on `lookup_addr` to `lookup_gets` (-410 ps after routing with its pins on two edges; this is its third attempt); `bbl_acc_array` -43 ps on `plru_set` to `plru_bits`; `bbl_acc_finish`, which has no flops, -791 ps on `p2_word` to `write_row`. After clock tree synthesis: `bbl_dir_pipe` -393 ps on `pay_rd_data` to `s4_amo_operand` (its first layout). These runs were stopped after the stage named, to give the machine's memory to other runs. `bbl_acc_lookup`, which has no flops, has -261 ps before placement on `p1_line` to `tag_wr_states` and was not laid out. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped by the machine's memory four times, the last two at 13.7 GB with three threads and 8.7 GB with two, beside other runs. `bbl_mem_unit` (+11 ps after global routing), `bbl_acc_wb` (+2 ps), `bbl_acc_dpq` (+202 ps), `bbl_acc_rspq` (+620 ps) and `bbl_regs` (+637 ps) did not finish detailed routing here: the runs were stopped by the machine's memory or for other runs, or were still routing when the figures were written, so they are not signed off. The logic in the block tops themselves has no layout run (`doc/layout.rst`) | the through paths are the unit cuts of chains that fit the cycle in the whole block's floorplan timing. They need the RTL to register the result on one side of the cut, as was done for the TSB's match and the directory pipeline's S4 write lanes in this tree. The translation unit's lookup feeds its forward decode in the same cycle, so registering it moves the decode by a cycle and needs its own hazard analysis; the accelerator cache's lookup and finish stages are whole pipeline stages without flops. The data path needs the machine to itself |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Every unit that misses has a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle, and all but `bbl_acc_finish` miss only on such a path. After global routing: `bbl_tsb` -244 ps on `s1_lookup_set` to `tsb_held_ways` (its first layout; -94 ps before placement on its older RTL); `bbl_acc_wcb` -214 ps on `lookup_line` to `lookup_mask`; `bbl_mesi_tu_mshr` -68 ps on `lookup_addr` to `lookup_gets` (-410 ps after routing with its pins on two edges; this is its third attempt); `bbl_acc_array` -43 ps on `plru_set` to `plru_bits`; `bbl_acc_finish`, which has no flops, -791 ps on `p2_word` to `write_row`. After clock tree synthesis: `bbl_dir_pipe` -393 ps on `pay_rd_data` to `s4_amo_operand` (its first layout). These runs were stopped after the stage named, to give the machine's memory to other runs. `bbl_acc_lookup`, which has no flops, has -261 ps before placement on `p1_line` to `tag_wr_states` and was not laid out. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped by the machine's memory four times, the last two at 13.7 GB with three threads and 8.7 GB with two, beside other runs. `bbl_mem_unit` (+11 ps after global routing), `bbl_acc_wb` (+2 ps), `bbl_acc_rspq` (+620 ps) and `bbl_regs` (+637 ps) did not finish detailed routing here: the runs were stopped by the machine's memory or for other runs, or were still routing when the figures were written, so they are not signed off. The logic in the block tops themselves has no layout run (`doc/layout.rst`) | the through paths are the unit cuts of chains that fit the cycle in the whole block's floorplan timing. They need the RTL to register the result on one side of the cut, as was done for the TSB's match and the directory pipeline's S4 write lanes in this tree. The translation unit's lookup feeds its forward decode in the same cycle, so registering it moves the decode by a cycle and needs its own hazard analysis; the accelerator cache's lookup and finish stages are whole pipeline stages without flops. The data path needs the machine to itself |
 | After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In the runs of this tree that took 507 ps from `bbl_dir_pipe` and 339 ps from `bbl_mesi_tu_mshr` after clock tree synthesis, and 294 ps from `bbl_tsb`, 284 ps from `bbl_acc_array` and 260 ps from `bbl_acc_wcb` after global routing, on the failing paths of the row above | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, those paths would have +114, +212, +50, +241 and +46 ps at the same stages |
 | The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. It has no flops: its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Registering the tag, state and replacement writes, with the array handing a same-set operation in P1 the write of the cycle before, and shortening the decision, reached -68 ps before placement; it is not in this tree, because the system tests had not been run on it | the decisions that go to the MSHR, buffers and queues still pass through the unit in one cycle, so the full fix is a stage of their own with the hazard handling of the next operation; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+605 ps) |
 | Some units that pass still have paths from an input to an output: `bbl_fwd_engine` (`m_fwd_valid` from `m_fwd_credit`, +476 ps before placement), `bbl_ingress` (`tsb_op_ready`, +343 ps), `bbl_mem_unit` (`axi_err_addr` from `fill_ready`, +667 ps), `bbl_dir_pipe` (`pipe_set_busy_mask` from `s0_set`, +282 ps) and `bbl_acc_issue` (`p0_line`) | the same shape fails the units in the `make pnr` row above once wire and the clock tree are added, so these are the first paths to look at if one of these units fails |
 | `s_dp_ready` of `bbl_acc_cache` is not driven from a flop: it is the datapath queue's registered ready gated by `quiesce_req` and `rst` in the same cycle (+1,384 ps in the floorplan timing of the whole cache), so the feature row on outputs from flops does not hold for it | `doc/interface.rst` asks that no datapath request is taken in a cycle in which `quiesce_req` is high, and the cache checker asserts it; a registered ready would need the interface to allow one more cycle |
-| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On this tree the 4-core run used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait, and it was not timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
+| `make ci` does not meet its 60 minutes on 2 cores, after three rounds of work on its time. On commit af3b799 the 4-core run on a quiet machine used 7,568 s of CPU, which would fill 2 cores for 63 minutes before any wait. On this tree the 4-core run shared the machine with layout runs and used 12,317 s, a figure inflated by that load, and neither was timed on 2 cores. On commit 0469382 the 2-core run took 4,896 s (81.6 min) with 6,525 s of CPU, on cores shared with three layout runs and other work; the CPU it used would fill 2 cores for 3,263 s (54 min), so on a quiet 2-core machine it should come in near the hour, but that was not measured. The earlier best figure with every checker bound and the macro models is 5,049 s (84.2 min) | every check stays in CI; compiling the system testbench at `-O1` or `-Og` costs four to seven times the compile for less run time saved, and a smaller M59 harness gained nothing |
 | `tag_error_one_lookup` fails and is listed in `dv/known_failures.txt`: none of its six rounds gets a single and a double tag flip into one set before a lookup reads them, so the case of one lookup finding both errors is not judged at the top level (the slice unit test covers it) | a tag is written by the miss's own pass, which reads the set first, so with one injection armed at a time the stimulus may be unable to reach the case |
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
