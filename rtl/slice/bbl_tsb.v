@@ -411,11 +411,13 @@ module bbl_tsb #(
   assign tsb_free_idx = encode(lowest(is_free));
 
   // Wake the oldest waiter on the retired line, on its victim and in its set.
-  // The victim wakeup is dropped while the victim line has a ready entry,
-  // which can happen when the victim was chosen after a waiter on it had
-  // been woken, so that waiter replays first and keeps line order. Every
-  // retirement wakes a set waiter, because a woken set waiter that then hits
-  // must pass the wakeup on.
+  // The line and victim wakeups are each dropped while that line has a ready
+  // entry, so that entry replays first and keeps line order. A walk pass or a
+  // victim choice can take a line after a waiter on it has been woken, and
+  // the retirement of that holder must not wake a second waiter. The ready
+  // entry's own retirement or rewrite passes the wakeup on. Every retirement
+  // wakes a set waiter, because a woken set waiter that then hits must pass
+  // the wakeup on.
   //
   // A way that a walk clears frees no entry, so it wakes the oldest set
   // waiter of its set on its own. A miss whose permitted ways are all retired
@@ -426,10 +428,12 @@ module bbl_tsb #(
   // A picked entry is no longer a waiter and already counts as ready for the
   // next wake stage, so a second retirement never picks it again and never
   // wakes a younger entry on its line.
+  wire line_has_ready;
   wire victim_has_ready;
 
+  assign line_has_ready = |(is_ready_soon & on_wake_line);
   assign victim_has_ready = |(is_ready_soon & on_wake_victim);
-  assign wake_sel = age_oldest[Q_LINE*ENTRIES+:ENTRIES] |
+  assign wake_sel = (line_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_LINE*ENTRIES+:ENTRIES]) |
       (victim_has_ready ? {ENTRIES{1'b0}} : age_oldest[Q_VICTIM*ENTRIES+:ENTRIES]) |
       age_oldest[Q_SET*ENTRIES+:ENTRIES];
 
