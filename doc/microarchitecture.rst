@@ -550,9 +550,14 @@ because a woken set waiter that hits and retires would then wake nobody. A
 walk pass that clears a way (``s4_tsb_way_free``) retires no entry, so it
 marks the oldest set waiter of its set ready through the same set query. This
 wakes a miss whose permitted ways were all retired or fatal, which no
-retirement would ever wake. The
-victim-line wakeup is skipped while the victim line already has a ready
-entry, so a younger waiter never replays ahead of an older one. Ready entries
+retirement would ever wake. The line
+and victim-line wakeups are each skipped while that line already has a ready
+entry, so a younger waiter never replays ahead of an older one. A line can
+have a ready entry and a holder at once, because a victim choice or a walk
+pass can take the line after its oldest waiter was woken and before that
+waiter replays. The waiter then replays behind the holder and waits again, so
+the holder's retirement wakes it, or it replays after the holder has retired,
+and its own retirement or rewrite wakes the next waiter. Ready entries
 are offered to ingress as WAKE operations, oldest first. An owner entry whose
 ``count`` is zero, whose ``wait_mem`` is clear and whose victim has been
 handed to the memory unit (``wb_ready`` sent) is offered as a DONE operation,
@@ -679,7 +684,7 @@ entry, both queries in series and the fields read address formed one path,
 which missed the clock after detailed placement. A picked entry keeps its
 waiting state for that cycle, so the next wake stage must treat it as
 ready. It is not a member of any wake query, and it counts as a ready entry
-of its line when the victim wakeup is checked. A second retirement in the
+of its line when the line and victim wakeups are checked. A second retirement in the
 next cycle therefore never picks it again, which would lose a wakeup, and
 never wakes a younger entry on its line, which would reorder them. Every
 pick lies in the set of its retired entry, so only two retirements of one set
@@ -962,6 +967,11 @@ dirty, Shared or Owned                    handled as a victim: FwdInv to every s
                                           slot (written when dirty or owned), and an owner
                                           entry whose line and victim are both this line
 ========================================  ===================================================
+
+A pass waits only on a way held by an owner entry, not on waiters of the
+line, so it can take a line whose oldest waiter has been woken and has not yet
+replayed. That waiter stays ready, and the TSB wakes no other waiter of the
+line until it has replayed (see the TSB's wakeups above).
 
 The DONE of that entry finishes the line. An INVALIDATE clears the tag. A FLUSH
 writes the directory entry Valid, clean, with no sharers or owners, and stores
