@@ -47,6 +47,7 @@ module bbl_dir_way_choice #(
     output wire s3_pick_retired
 );
 
+  localparam [KIND_W-1:0] OP_WAKE = `BBL_OP_WAKE;
   localparam [KIND_W-1:0] OP_DONE = `BBL_OP_DONE;
   localparam [KIND_W-1:0] OP_AMO = `BBL_OP_AMO;
 
@@ -103,11 +104,13 @@ module bbl_dir_way_choice #(
   ) maint_pick (
       .clk           (clk),
       .maint         (walk),
+      .replay        (op_kind == OP_WAKE),
       .invalidate    (walk_invalidate),
       .way           (op_way),
       .tag_first     (walk_tag_first),
       .tag_last      (walk_tag_last),
       .way_valid     (way_valid),
+      .way_hit       (way_hit),
       .way_tag       (way_tag),
       .way_double    (way_double),
       .way_retired   (way_retired),

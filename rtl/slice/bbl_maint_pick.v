@@ -11,11 +11,13 @@ module bbl_maint_pick #(
 
     // S1 tag read, the pass's own way and the range of the walked set
     input wire                  maint,
+    input wire                  replay,
     input wire                  invalidate,
     input wire [     WAY_W-1:0] way,
     input wire [     TAG_W-1:0] tag_first,
     input wire [     TAG_W-1:0] tag_last,
     input wire [      WAYS-1:0] way_valid,
+    input wire [      WAYS-1:0] way_hit,
     input wire [WAYS*TAG_W-1:0] way_tag,
     input wire [      WAYS-1:0] way_double,
     input wire [      WAYS-1:0] way_retired,
@@ -38,12 +40,15 @@ module bbl_maint_pick #(
   assign valid = way_valid[way];
   assign retired = way_retired[way];
 
-  // Check whether this walk handles it
+  // Check whether this walk handles it. A replayed pass takes only the line
+  // it slept on, because a line that a miss has put in the way since then
+  // would move the pass's entry off that line, and the wakeup that the entry
+  // holds back for the line would then never come.
   wire in_range;
   wire wanted;
   wire found;
 
-  assign in_range = (tag >= tag_first) && (tag <= tag_last);
+  assign in_range = (tag >= tag_first) && (tag <= tag_last) && (!replay || way_hit[way]);
   assign wanted = !way_double[way] &&
       ((valid && in_range && (invalidate || !way_fatal[way])) || (invalidate && retired));
   assign found = maint && wanted;
