@@ -25,6 +25,7 @@ module tb_tsb;
   localparam int K_REQ = 0;
   localparam int K_WAKE = 1;
   localparam int K_DONE = 2;
+  localparam int K_MAINT = 3;
   localparam int K_AMO = 5;
 
   // Decisions taken in S1
@@ -378,13 +379,21 @@ module tb_tsb;
   int knob_rsp_pct;
   int knob_fill_pct;
   int knob_amo_pct;
+  int knob_walk_pct;
   bit knob_done_burst;
   bit knob_random_reqs;
   bit hold_rsp;
   bit hold_fill;
+  bit hold_wakes;
   bit free_req;
   int free_req_set;
   longint lines[$];
+
+  // Line watched after every edge, with its two waiters
+  bit watch_on;
+  longint watch_line;
+  int watch_older;
+  int watch_younger;
 
   // Bookkeeping
   longint now = 0;
@@ -406,6 +415,10 @@ module tb_tsb;
   int done_count;
   int amo_reads;
   int amo_keeps;
+  int walk_takes;
+  int walk_sleeps;
+  int walk_ahead_of_ready;
+  int line_wakes_dropped;
   bit first_cycle_alloc;
 
   // Drive values for this cycle
@@ -517,7 +530,7 @@ module tb_tsb;
     return -1;
   endfunction
 
-  // A victim wakeup is dropped while the victim line has a ready entry
+  // A line or victim wakeup is dropped while that line has a ready or picked entry
   function automatic bit line_has_ready(longint addr);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if ((m_state[entry] == M_READY || mw_pick[entry]) && m_line[entry] == addr) return 1'b1;
@@ -620,6 +633,21 @@ module tb_tsb;
     return 1'b0;
   endfunction
 
+  // The walker has one pass in flight and at most two entries
+  function automatic bit walk_busy();
+    int entries = 0;
+    for (int index = 1; index <= 4; index++) begin
+      if (stage[index] != null && stage[index].req_kind == K_MAINT) return 1'b1;
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (m_state[entry] != M_FREE && m_kind[entry] == K_MAINT) begin
+        if (m_state[entry] != M_OWNER) return 1'b1;
+        entries++;
+      end
+    end
+    return entries >= 2;
+  endfunction
+
   function automatic int take_wb_slot();
     for (int slot = 0; slot < WB_SLOTS; slot++) begin
       if (wb_free[slot]) begin
@@ -699,6 +727,33 @@ module tb_tsb;
     return op;
   endfunction
 
+  // Flush pass of a walk over one way of the set of addr
+  function automatic Op new_pass(longint addr, int way);
+    Op op = new();
+    op.kind = K_MAINT;
+    op.tsb = -1;
+    op.addr = addr;
+    op.set = set_of(addr);
+    op.req_kind = K_MAINT;
+    op.req_type = `BBL_MSG_MAINT;
+    op.src = 0;
+    op.cls = 3;
+    op.txn = 0;
+    op.mask = '0;
+    op.amo = 1;
+    op.slot = 0;
+    op.has_slot = 1'b0;
+    op.way = way;
+    op.write_mask = '0;
+    op.rvk_cpu = 1'b0;
+    op.holds_wb = 1'b0;
+    op.atomic = 1'b0;
+    op.operand = '0;
+    op.operand_poison = '0;
+    op.partner = null;
+    return op;
+  endfunction
+
   // Write pass of an atomic whose read pass is in S3
   function automatic Op amo_write_op(Op read_op);
     Op op = new();
@@ -730,6 +785,7 @@ module tb_tsb;
     op.has_slot = m_has_slot[entry];
     op.write_mask = m_write_mask[entry];
     op.rvk_cpu = m_rvk_cpu[entry];
+    op.way = m_way[entry];
     op.holds_wb = 1'b0;
     op.atomic = m_atomic[entry];
     op.partner = null;
@@ -740,6 +796,46 @@ module tb_tsb;
     if (knob_count >= 0) return knob_count;
     if (rand_range(0, 99) == 0) return 17;
     return rand_range(0, knob_max_count);
+  endfunction
+
+  // A walk pass looks at its own way only. It waits only when an owner holds
+  // the way, and otherwise takes the line past any waiter of it, with the line
+  // as its own victim. A flush leaves the line in its way.
+  function automatic void decide_pass(Op op);
+    logic [15:0] held;
+    op.has_victim = 1'b0;
+    op.victim = '0;
+    op.victim_way = 0;
+    op.wb_slot = 0;
+    op.count = 0;
+    op.wait_mem = 1'b0;
+    if (!tag_valid.exists(op.set) || !tag_valid[op.set][op.way]) begin
+      op.act = (op.kind == K_WAKE) ? ACT_RETIRE : ACT_NONE;
+      return;
+    end
+
+    // A replayed pass acts only on the line it slept on and otherwise retires,
+    // so that the wakeup it holds for that line is passed on
+    if (op.kind == K_WAKE && tag_line[op.set][op.way] != op.addr) begin
+      op.act = ACT_RETIRE;
+      return;
+    end
+    op.addr = tag_line[op.set][op.way];
+    held = model_held(op.set);
+    if (held[op.way]) begin
+      op.act = ACT_WAIT_LINE;
+      walk_sleeps++;
+      return;
+    end
+    if (line_has_ready(op.addr)) walk_ahead_of_ready++;
+    walk_takes++;
+    op.act = ACT_OWNER;
+    op.count = draw_count();
+    op.has_victim = 1'b1;
+    op.victim = op.addr;
+    op.victim_way = op.way;
+    op.wb_slot = take_wb_slot();
+    op.holds_wb = 1'b1;
   endfunction
 
   // Decide the action of the op in S1 from the model, as the pipe would
@@ -754,6 +850,10 @@ module tb_tsb;
     end
     if (op.kind == K_DONE) begin
       op.act = m_atomic[op.tsb] ? ACT_AMO_KEEP : ACT_RETIRE;
+      return;
+    end
+    if (op.req_kind == K_MAINT) begin
+      decide_pass(op);
       return;
     end
     owner = model_owner(op.addr);
@@ -842,7 +942,7 @@ module tb_tsb;
       return;
     end
     if ((op.act == ACT_NONE) || (op.act == ACT_AMO_KEEP)) return;
-    if (op.kind == K_REQ) op.tsb = model_free();
+    if (op.kind == K_REQ || op.kind == K_MAINT) op.tsb = model_free();
     s4_tsb_taken = (op.act == ACT_AMO_READ);
     s4_tsb_operand_valid = op.atomic && (op.kind == K_REQ);
     s4_tsb_operand = op.operand;
@@ -932,7 +1032,7 @@ module tb_tsb;
     if (!rst && (stage[3] != null) &&
         ((stage[3].act == ACT_AMO_READ) || (stage[3].act == ACT_AMO_KEEP))) begin
       drv_s0 = amo_write_op(stage[3]);
-    end else if (!rst && offer_kind >= 0 && !offer_blocked(
+    end else if (!rst && offer_kind >= 0 && !(hold_wakes && offer_kind == K_WAKE) && !offer_blocked(
             m_set[offer_entry], offer_kind
         ) && rand_range(
             0, 99
@@ -943,6 +1043,11 @@ module tb_tsb;
       Op candidate = null;
       if (script_q.size() > 0) begin
         if (!set_busy(script_q[0].set)) candidate = script_q.pop_front();
+      end else if (knob_random_reqs && lines.size() > 0 && !walk_busy() && rand_range(
+              0, 99
+          ) < knob_walk_pct) begin
+        longint addr = lines[rand_range(0, lines.size()-1)];
+        if (!set_busy(set_of(addr))) candidate = new_pass(addr, rand_range(0, knob_ways - 1));
       end else if (knob_random_reqs && lines.size() > 0 && rand_range(0, 99) < knob_req_pct) begin
         longint addr = lines[rand_range(0, lines.size()-1)];
         if (!set_busy(set_of(addr))) candidate = new_request(addr);
@@ -1128,7 +1233,8 @@ module tb_tsb;
       if (wb_pick < 0 && m_wb_pend[index] && m_count[index] == 0) wb_pick = index;
     end
     if (mw_valid) begin
-      wake_line = oldest_waiter_on(mw_line);
+      if (!line_has_ready(mw_line)) wake_line = oldest_waiter_on(mw_line);
+      else if (oldest_waiter_on(mw_line) >= 0) line_wakes_dropped++;
       if (mw_has_victim && !line_has_ready(mw_victim)) wake_victim = oldest_waiter_on(mw_victim);
       wake_set = oldest_set_waiter(mw_set, mw_line, mw_has_victim, mw_victim);
     end
@@ -1283,7 +1389,7 @@ module tb_tsb;
     mf_valid = s4_tsb_way_free;
     mf_set = free_req_set;
     if (s4_tsb_way_free) free_req = 1'b0;
-    if (op4 != null && op4.kind == K_REQ) entries_reserved--;
+    if (op4 != null && (op4.kind == K_REQ || op4.kind == K_MAINT)) entries_reserved--;
     if (op4 != null && op4.act == ACT_RETIRE && m_set[op4.tsb] == last_retire_set) paired_retires++;
     last_retire_set = (op4 != null && op4.act == ACT_RETIRE) ? m_set[op4.tsb] : -1;
     if (op4 != null && op4.act == ACT_RETIRE) begin
@@ -1312,7 +1418,7 @@ module tb_tsb;
           (op4.act == ACT_WAIT_LINE) ? M_WAIT_LINE : M_OWNER;
       m_offered[alloc_entry] = (op4.act == ACT_AMO_READ);
       if (op4.act == ACT_AMO_READ) amo_reads++;
-      if (op4.kind == K_REQ) m_atomic[alloc_entry] = op4.atomic;
+      if (op4.kind == K_REQ || op4.kind == K_MAINT) m_atomic[alloc_entry] = op4.atomic;
       if (op4.atomic && (op4.kind == K_REQ)) begin
         m_operand_valid[alloc_entry] = 1'b1;
         m_operand[alloc_entry] = {op4.operand_poison, op4.operand};
@@ -1373,10 +1479,35 @@ module tb_tsb;
 
   always @(posedge clk) now <= now + 1;
 
+  function automatic bit dut_ready(int entry);
+    return dut.state_reg[entry*3+:3] == 3'(M_READY) || dut.wake_pend_reg[entry];
+  endfunction
+
+  // Check that the watched line has one ready or picked entry at most, in the
+  // DUT and in the model, and that the younger waiter is not woken beside the
+  // older one
+  function automatic void check_watch();
+    int dut_count = 0;
+    int model_count = 0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (m_line[entry] != watch_line) continue;
+      if (dut_ready(entry)) dut_count++;
+      if (m_state[entry] == M_READY || mw_pick[entry]) model_count++;
+    end
+    if (dut_count > 1) fail($sformatf("%0d ready entries on line %h", dut_count, watch_line));
+    if (model_count > 1)
+      fail($sformatf("model has %0d ready entries on line %h", model_count, watch_line));
+    if (dut_ready(watch_younger) && (m_state[watch_older] == M_READY || mw_pick[watch_older]))
+      fail($sformatf(
+           "entry %0d woken while the older entry %0d has not replayed", watch_younger, watch_older
+           ));
+  endfunction
+
   // Wait one clock cycle
   task automatic step();
     @(posedge clk);
     #2;
+    if (watch_on) check_watch();
   endtask
 
   // Reset and clear the model
@@ -1408,12 +1539,15 @@ module tb_tsb;
     knob_rsp_pct = 80;
     knob_fill_pct = 70;
     knob_amo_pct = 0;
+    knob_walk_pct = 0;
     knob_done_burst = 1'b0;
     amo_reads = 0;
     amo_keeps = 0;
     knob_random_reqs = 1'b0;
     hold_rsp = 1'b0;
     hold_fill = 1'b0;
+    hold_wakes = 1'b0;
+    watch_on = 1'b0;
     lines.delete();
     wake_order.delete();
     wake_addr.delete();
@@ -1425,6 +1559,10 @@ module tb_tsb;
     paired_retires = 0;
     last_retire_set = -1;
     done_count = 0;
+    walk_takes = 0;
+    walk_sleeps = 0;
+    walk_ahead_of_ready = 0;
+    line_wakes_dropped = 0;
   endfunction
 
   // Line address in a chosen set
@@ -1636,6 +1774,127 @@ module tb_tsb;
     finish_test("paired_retires_wake_two_set_waiters");
   endtask
 
+  function automatic int way_of(longint addr);
+    int set = set_of(addr);
+    if (!tag_valid.exists(set)) return -1;
+    for (int way = 0; way < WAYS; way++)
+    if (tag_valid[set][way] && tag_line[set][way] == addr) return way;
+    return -1;
+  endfunction
+
+  task automatic wait_for_state(int entry, int state, int limit, string what);
+    int cycles = 0;
+    while (!(m_state[entry] == state && !m_offered[entry] && !mw_pick[entry]) && cycles < limit &&
+           test_errors == 0) begin
+      step();
+      cycles++;
+    end
+    if (cycles >= limit) fail($sformatf("%s: entry %0d not in state %0d", what, entry, state));
+  endtask
+
+  // Wake the older of two waiters behind an owner of a cached line, hold its
+  // WAKE, and let a flush pass take the line while it is ready. Returns the
+  // waiters and the walk's entry.
+  task automatic walk_past_woken(longint addr, bit hold_walk, output int older, output int younger,
+                                 output int walk);
+    int holder;
+    int cycles;
+    lines.push_back(addr);
+    knob_own_pct = 0;
+    issue(addr);
+    drain(300);
+
+    // Owner with its answer held, two waiters behind it
+    knob_own_pct = 100;
+    knob_count = 1;
+    knob_type = 1;
+    hold_rsp = 1'b1;
+    issue(addr);
+    wait_until_busy(1, 50);
+    holder = oldest_match(addr);
+    issue(addr);
+    issue(addr);
+    wait_until_busy(3, 80);
+    older = (alloc_order.size() > 0) ? alloc_order[0] : 0;
+    younger = (alloc_order.size() > 1) ? alloc_order[1] : 0;
+    watch_line = addr;
+    watch_older = older;
+    watch_younger = younger;
+    watch_on = 1'b1;
+
+    // Retire the owner and keep the older waiter's WAKE untaken
+    knob_own_pct = 0;
+    hold_wakes = 1'b1;
+    hold_rsp = 1'b0;
+    wait_for_state(holder, M_FREE, 100, "owner");
+    wait_for_state(older, M_READY, 20, "older waiter");
+    if (m_state[younger] != M_WAIT_LINE) fail("younger waiter no longer waiting");
+
+    // Flush pass over the line's way, which no owner holds
+    hold_rsp = hold_walk;
+    script_q.push_back(new_pass(addr, way_of(addr)));
+    walk   = -1;
+    cycles = 0;
+    while (walk < 0 && cycles < 40 && test_errors == 0) begin
+      step();
+      cycles++;
+      walk = model_owner(addr);
+    end
+    if (walk < 0 || m_kind[walk] != K_MAINT) fail("walk pass did not take the line");
+    if (walk_ahead_of_ready != 1) fail("walk pass did not meet the ready waiter");
+  endtask
+
+  function automatic void check_wakes(longint addr, int expected[$]);
+    int seen[$];
+    for (int index = 0; index < wake_order.size(); index++)
+    if (wake_addr[index] == addr) seen.push_back(wake_order[index]);
+    if (seen != expected) fail($sformatf("line wakes %p, expected %p", seen, expected));
+  endfunction
+
+  // The walk's entry retires while the older waiter is ready. Its wakeup must
+  // leave the younger waiter asleep until the older one has replayed.
+  task automatic test_walk_retires_first();
+    longint addr;
+    int older;
+    int younger;
+    int walk;
+    start_test("walk_retires_beside_ready_waiter", seed + 10);
+    addr = line_in(90, 4);
+    walk_past_woken(addr, 1'b0, older, younger, walk);
+    if (walk >= 0) wait_for_state(walk, M_FREE, 200, "walk entry");
+    if (m_state[older] != M_READY || m_offered[older]) fail("older waiter replayed too early");
+
+    // Hold the older WAKE a while longer, on through any error, so that the
+    // bound checker sees a second ready entry too
+    repeat (20) step();
+    if (dut.state_reg[younger*3+:3] !== 3'(M_WAIT_LINE) || dut.wake_pend_reg[younger])
+      fail("younger waiter woken by the walk's retirement");
+    hold_wakes = 1'b0;
+    drain(400);
+    if (test_errors == 0) check_wakes(addr, '{older, younger});
+    finish_test("walk_retires_beside_ready_waiter");
+  endtask
+
+  // The older waiter replays while the walk's entry holds the line and waits
+  // again. The walk's retirement must then wake it, not the younger waiter.
+  task automatic test_walk_sends_waiter_back();
+    longint addr;
+    int older;
+    int younger;
+    int walk;
+    start_test("walk_sends_ready_waiter_back", seed + 11);
+    addr = line_in(91, 5);
+    walk_past_woken(addr, 1'b1, older, younger, walk);
+    hold_wakes = 1'b0;
+    wait_for_state(older, M_WAIT_LINE, 60, "older waiter");
+    if (walk >= 0 && m_state[walk] != M_OWNER) fail("walk entry retired before the replay");
+    run_cycles(10);
+    hold_rsp = 1'b0;
+    drain(400);
+    if (test_errors == 0) check_wakes(addr, '{older, older, younger});
+    finish_test("walk_sends_ready_waiter_back");
+  endtask
+
   task automatic test_rsp_and_fill();
     longint hit_line;
     longint miss_line;
@@ -1810,12 +2069,15 @@ module tb_tsb;
     knob_random_reqs = 1'b1;
     knob_take_pct = rand_range(50, 100);
     knob_req_pct = rand_range(30, 90);
+    knob_walk_pct = rand_range(5, 20);
     for (int chunk = 0; chunk < cycles / 1000; chunk++) begin
       run_cycles(1000);
       $display(
           "  %s: %0d cycles, %0d busy, %0d wakes, %0d set wakes, %0d completions, %0d atomic reads",
           name, (chunk + 1) * 1000, m_busy, wake_order.size(), set_wakes, done_count,
           amo_reads + amo_keeps);
+      $display("  %s: walk took %0d lines, %0d with a ready entry, slept %0d, dropped %0d wakeups",
+               name, walk_takes, walk_ahead_of_ready, walk_sleeps, line_wakes_dropped);
       if (test_errors != 0) break;
     end
     drain(6000);
@@ -1868,6 +2130,10 @@ module tb_tsb;
     test_atomic_entries();
     watchdog_mark = now;
     test_paired_retires();
+    watchdog_mark = now;
+    test_walk_retires_first();
+    watchdog_mark = now;
+    test_walk_sends_waiter_back();
     watchdog_mark = now;
     test_random("random_two_ways", seed * 7 + 11, 2, 3, 5, 8000);
     watchdog_mark = now;
