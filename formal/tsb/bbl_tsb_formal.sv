@@ -26,7 +26,10 @@ module bbl_tsb_formal #(
     input logic             any_fill_half,
     input logic             any_amo,
     input logic             any_amo_retire,
-    input logic [IDX_W-1:0] any_amo_idx
+    input logic [IDX_W-1:0] any_amo_idx,
+    input logic             any_walk,
+    input logic             any_walk_clean,
+    input logic             any_walk_inval
 );
 
   // Four lines in two sets of one way
@@ -51,6 +54,7 @@ module bbl_tsb_formal #(
   localparam logic [2:0] ACT_RETIRE = 3'd4;
   localparam logic [2:0] ACT_TAKEN = 3'd5;
   localparam logic [2:0] ACT_KEEP = 3'd6;
+  localparam logic [2:0] ACT_WALK = 3'd7;
 
   // Reset in the first cycle only
   logic init_reg = 1'b1;
@@ -77,6 +81,7 @@ module bbl_tsb_formal #(
   logic                        s4_tsb_has_victim;
   logic [          LINE_W-1:0] s4_tsb_victim_addr;
   logic                        s4_tsb_retire;
+  logic                        s4_tsb_way_free;
   logic                        s4_tsb_taken;
   logic [           IDX_W-1:0] s4_tsb_retire_idx;
   logic [          LINE_W-1:0] s4_tsb_addr;
@@ -142,7 +147,7 @@ module bbl_tsb_formal #(
       .s4_tsb_operand_poison(2'd0),
       .s4_tsb_retire        (s4_tsb_retire),
       .s4_tsb_retire_idx    (s4_tsb_retire_idx),
-      .s4_tsb_way_free      (1'b0),
+      .s4_tsb_way_free      (s4_tsb_way_free),
       .tsb_done_rsp         (),
       .tsb_pay_rd_en        (1'b0),
       .tsb_pay_rd_idx       ('0),
@@ -201,6 +206,7 @@ module bbl_tsb_formal #(
   logic [ENTRIES-1:0][        1:0] sh_kind;
   logic [ENTRIES-1:0]              sh_taken;
   logic [ENTRIES-1:0]              sh_amo;
+  logic [ENTRIES-1:0]              sh_walk;
   logic [ENTRIES-1:0][ LINE_W-1:0] sh_line;
   logic [ENTRIES-1:0]              sh_has_victim;
   logic [ENTRIES-1:0][ LINE_W-1:0] sh_victim;
@@ -216,6 +222,7 @@ module bbl_tsb_formal #(
   logic [ LINE_W-1:0]              sh_wake_line;
   logic                            sh_wake_has_victim;
   logic [ LINE_W-1:0]              sh_wake_victim;
+  logic                            sh_wake_walk;
 
   // Cache tags, one way per set
   logic [        1:0]              tag_valid;
@@ -231,10 +238,14 @@ module bbl_tsb_formal #(
   logic                            pend_wait_mem;
   logic                            pend_has_victim;
   logic [ LINE_W-1:0]              pend_victim;
+  logic                            pend_free;
 
-  // Issue a taken TSB operation, else a new request, else the write pass of
-  // an atomic, while nothing is pending
+  // Issue a taken TSB operation, else a new request or walk pass, else the
+  // write pass of an atomic, while nothing is pending
   logic                            issue_req;
+  logic                            issue_walk;
+  logic                            walk_clear;
+  logic [ LINE_W-1:0]              way_line;
   logic                            amo_retire;
   logic                            any_free;
   logic [        2:0]              act;
@@ -250,7 +261,9 @@ module bbl_tsb_formal #(
   assign issue_req = !rst && !pend_valid && !take && any_req && any_free;
   assign amo_retire = !rst && !pend_valid && !take && !issue_req && any_amo_retire &&
       sh_valid[any_amo_idx] && sh_amo[any_amo_idx];
-  assign look_addr = take ? op_addr : any_req_addr;
+  assign issue_walk = issue_req && any_walk;
+  assign way_line = {tag_high[any_req_addr[0]], any_req_addr[0]};
+  assign look_addr = take ? op_addr : any_walk ? way_line : any_req_addr;
   assign s1_lookup_addr = look_addr;
   assign s1_lookup_set = look_addr[0];
   assign hit = tag_valid[look_addr[0]] && (tag_high[look_addr[0]] == look_addr[1]);
@@ -260,23 +273,41 @@ module bbl_tsb_formal #(
   // TSB answers a cycle later. An atomic that hits with nothing to wait for
   // takes its entry at once, an atomic's DONE keeps its entry, and both are
   // retired later by the write pass.
+  //
+  // A walk pass takes the line in its set's way unless an owner holds the
+  // way, and it does not wait for other entries of that line. The pipe parks
+  // a pass on a held way as a line waiter behind the holder, which is the same
+  // TSB write as a request to the held line, so the harness drops that pass.
+  // Any replayed waiter may take its line as a pass, which covers the replay
+  // of a parked pass.
   always_comb begin
     act = ACT_NONE;
-    if (take && op_kind == OP_DONE) act = any_amo ? ACT_KEEP : ACT_RETIRE;
+    if (take && op_kind == OP_DONE) act = (any_amo && !sh_walk[op_tsb]) ? ACT_KEEP : ACT_RETIRE;
     else if (amo_retire) act = ACT_RETIRE;
+    else if (issue_walk) act = (hit && !set_held && !any_walk_clean) ? ACT_WALK : ACT_NONE;
     else if (issue_req && shadow_match) act = ACT_LINE;
     else if (take && shadow_owner) act = ACT_LINE;
+    else if (take && any_walk && hit && !set_held) act = ACT_WALK;
     else if (hit) act = any_own ? ACT_OWNER : any_amo ? ACT_TAKEN : (take ? ACT_RETIRE : ACT_NONE);
     else if (set_held) act = ACT_SET;
     else act = ACT_OWNER;
   end
 
+  // Clear the way for a clean line under INVALIDATE and for the DONE of an
+  // INVALIDATE entry
+  assign walk_clear = hit && any_walk_inval &&
+      ((issue_walk && !set_held && any_walk_clean) ||
+       (take && op_kind == OP_DONE && sh_walk[op_tsb]));
+
   always_ff @(posedge clk) begin
     if (rst) begin
       pend_valid <= 1'b0;
+      pend_free  <= 1'b0;
       tag_valid  <= 2'b00;
     end else begin
       pend_valid <= take || issue_req || amo_retire;
+      pend_free  <= walk_clear;
+      if (walk_clear) tag_valid[look_addr[0]] <= 1'b0;
       if (take || issue_req || amo_retire) begin
         pend_act <= act;
         pend_fresh <= issue_req;
@@ -299,17 +330,22 @@ module bbl_tsb_formal #(
 
   assign write_idx = pend_fresh ? tsb_free_idx : pend_tsb;
   assign s4_tsb_alloc = pend_valid && (pend_act == ACT_OWNER || pend_act == ACT_LINE ||
-                                       pend_act == ACT_SET || pend_act == ACT_TAKEN);
+                                       pend_act == ACT_SET || pend_act == ACT_TAKEN ||
+                                       pend_act == ACT_WALK);
   assign s4_tsb_retire = pend_valid && pend_act == ACT_RETIRE;
+  assign s4_tsb_way_free = pend_valid && pend_free;
   assign s4_tsb_idx = write_idx;
   assign s4_tsb_retire_idx = pend_tsb;
-  assign s4_tsb_waiter = (pend_act != ACT_OWNER) && (pend_act != ACT_TAKEN);
+  assign s4_tsb_waiter = (pend_act != ACT_OWNER) && (pend_act != ACT_TAKEN) &&
+      (pend_act != ACT_WALK);
   assign s4_tsb_taken = pend_act == ACT_TAKEN;
   assign s4_tsb_set_waiter = pend_act == ACT_SET;
   assign s4_tsb_addr = pend_addr;
-  assign s4_tsb_count = (pend_act == ACT_OWNER) ? pend_count : '0;
+  assign s4_tsb_count = (pend_act == ACT_OWNER || pend_act == ACT_WALK) ? pend_count : '0;
   assign s4_tsb_wait_mem = (pend_act == ACT_OWNER) && pend_wait_mem;
-  assign s4_tsb_has_victim = (pend_act == ACT_OWNER) && pend_has_victim;
+
+  // A walked line is its own victim
+  assign s4_tsb_has_victim = ((pend_act == ACT_OWNER) && pend_has_victim) || (pend_act == ACT_WALK);
   assign s4_tsb_victim_addr = pend_victim;
 
   // Build a legal response flit
@@ -357,6 +393,7 @@ module bbl_tsb_formal #(
       sh_valid <= '0;
       sh_taken <= '0;
       sh_amo <= '0;
+      sh_walk <= '0;
       sh_wake_valid <= 1'b0;
       sh_open <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -396,16 +433,20 @@ module bbl_tsb_formal #(
       if (s4_tsb_retire) begin
         sh_valid[pend_tsb] <= 1'b0;
         sh_amo[pend_tsb] <= 1'b0;
+        sh_walk[pend_tsb] <= 1'b0;
+        sh_wake_walk <= sh_walk[pend_tsb];
         sh_wake_line <= sh_line[pend_tsb];
         sh_wake_has_victim <= sh_kind[pend_tsb] == SH_OWNER && sh_has_victim[pend_tsb];
         sh_wake_victim <= sh_victim[pend_tsb];
       end
       if (s4_tsb_alloc) begin
         sh_valid[write_idx] <= 1'b1;
-        sh_kind[write_idx] <= (pend_act == ACT_OWNER || pend_act == ACT_TAKEN) ? SH_OWNER :
+        sh_kind[write_idx] <= (pend_act == ACT_OWNER || pend_act == ACT_TAKEN ||
+                               pend_act == ACT_WALK) ? SH_OWNER :
             (pend_act == ACT_SET) ? SH_SET : SH_LINE;
         sh_taken[write_idx] <= (pend_act == ACT_TAKEN);
         sh_amo[write_idx] <= (pend_act == ACT_TAKEN);
+        sh_walk[write_idx] <= (pend_act == ACT_WALK);
         sh_line[write_idx] <= pend_addr;
         sh_has_victim[write_idx] <= s4_tsb_has_victim;
         sh_victim[write_idx] <= pend_victim;
@@ -439,7 +480,8 @@ module bbl_tsb_formal #(
     shadow_set_held = 1'b0;
     for (int first = 0; first < ENTRIES; first++) begin
       if (sh_valid[first] && sh_kind[first] == SH_OWNER) begin
-        if (sh_has_victim[first] && sh_victim[first] == sh_line[first]) two_owners = 1'b1;
+        if (sh_has_victim[first] && sh_victim[first] == sh_line[first] && !sh_walk[first])
+          two_owners = 1'b1;
         for (int second = first + 1; second < ENTRIES; second++) begin
           if (sh_valid[second] && sh_kind[second] == SH_OWNER && (holds(
                   second, sh_line[first]
@@ -541,12 +583,29 @@ module bbl_tsb_formal #(
     end
   end
 
+  // A line has at most one ready or picked entry, so that its waiters replay
+  // in order even when a walk takes the line in between
+  logic ready_fault;
+
+  always_comb begin
+    ready_fault = 1'b0;
+    for (int first = 0; first < ENTRIES; first++) begin
+      for (int second = first + 1; second < ENTRIES; second++) begin
+        if ((dut.state_reg[first*3+:3] == 3'd4 || dut.wake_pend_reg[first]) &&
+            (dut.state_reg[second*3+:3] == 3'd4 || dut.wake_pend_reg[second]) &&
+            dut.line_reg[first*LINE_W+:LINE_W] == dut.line_reg[second*LINE_W+:LINE_W])
+          ready_fault = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (!rst) begin
       assert (!(op_valid && op_kind == OP_WAKE) || (sh_valid[op_tsb] &&
           sh_kind[op_tsb] != SH_OWNER && !sh_taken[op_tsb]));
       assert (!order_fault);
       assert (!pend_fault);
+      assert (!ready_fault);
     end
   end
 
@@ -555,9 +614,9 @@ module bbl_tsb_formal #(
   generate
     if (HELPERS) begin : g_helpers
       // Proof helpers: the entries match the shadow, ages form a total order,
-      // a line has at most one ready entry and it is the oldest waiter, and a set
-      // waiter is the oldest waiter on its line. An entry picked by the wake
-      // stage counts as ready.
+      // a ready entry is the oldest waiter on its line, and a set waiter is the
+      // oldest waiter on its line. An entry picked by the wake stage counts as
+      // ready.
       function automatic logic [2:0] dut_state(input int entry);
         return dut.wake_pend_reg[entry] ? 3'd4 : dut.state_reg[entry*3+:3];
       endfunction
@@ -649,12 +708,6 @@ module bbl_tsb_formal #(
                 helper_fault = 1'b1;
               if (sh_line[other] == sh_line[entry] && dut_state(
                       entry
-                  ) == 3'd4 && dut_state(
-                      other
-                  ) == 3'd4)
-                helper_fault = 1'b1;
-              if (sh_line[other] == sh_line[entry] && dut_state(
-                      entry
                   ) == 3'd3 && dut_state(
                       other
                   ) == 3'd4)
@@ -668,9 +721,10 @@ module bbl_tsb_formal #(
         if (sh_wake_valid) begin
           if (dut.wake_line != sh_wake_line) helper_fault = 1'b1;
           if (dut.wake_has_victim_reg != sh_wake_has_victim) helper_fault = 1'b1;
+          if (sh_wake_walk && !sh_wake_has_victim) helper_fault = 1'b1;
           if (sh_wake_has_victim && (dut.wake_victim_tag != sh_wake_victim[1] ||
                                    sh_wake_victim[0] != sh_wake_line[0] ||
-                                   sh_wake_victim == sh_wake_line))
+                                   (sh_wake_victim == sh_wake_line) != sh_wake_walk))
             helper_fault = 1'b1;
         end
 
@@ -698,6 +752,14 @@ module bbl_tsb_formal #(
           if (sh_amo[entry] && !(sh_valid[entry] && sh_kind[entry] == SH_OWNER && sh_taken[entry] &&
                                sh_count[entry] == '0 && !sh_open[entry] &&
                                sh_fill_need[entry] == 2'b00))
+            helper_fault = 1'b1;
+        end
+
+        // A walk entry owns its line as its own victim and is never an atomic
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (sh_walk[entry] && !(sh_valid[entry] && sh_kind[entry] == SH_OWNER &&
+                                sh_has_victim[entry] && sh_victim[entry] == sh_line[entry] &&
+                                !sh_amo[entry] && sh_fill_need[entry] == 2'b00))
             helper_fault = 1'b1;
         end
       end
