@@ -263,7 +263,7 @@ test-options:
 	  || status=1; scripts/summary.sh $(RELEASE_CHECKS) || status=1; exit $$status
 
 # CI proves the four-entry TSB only, because the bounded 32-entry check takes
-# about four minutes of one core and make formal runs it
+# up to about four minutes of one core and make formal runs it
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
 FORMAL_CI := $(filter-out formal/tsb/bbl_tsb_bmc.sby,$(FORMAL_PROOFS))
 

@@ -1,6 +1,7 @@
 # Bounded check (smtbmc, yices) of the proof's properties at 32 entries, four
 # lines and a 4-bit count, without the proof helpers. Depth 12 (steps 0 to 11)
-# passed in 5.4 minutes (4.2 minutes of process time) on a shared machine.
+# passed in 5.4 minutes (4.2 minutes of process time) on a shared machine, and
+# in 50 s (35 s of solver time) with walk passes on a quiet one.
 # Deeper runs were not timed, so 12 is below what 15 minutes on one core allow.
 
 [options]

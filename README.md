@@ -92,9 +92,9 @@ illegal build (`ACC_EN` 0 with `PRED_EN` 1) stops in each tool with its
 message.
 
 The bounded check of the 32-entry TSB (`formal/tsb/bbl_tsb_bmc.sby`) is left
-out of CI to keep a 2-core run within its hour, because it takes about four
-minutes of one core. Run `make formal` for both proofs. Its last result is in
-the table of measured results: it passed at depth 12 in 151 s of solver time.
+out of CI to keep a 2-core run within its hour, because it takes up to about
+four minutes of one core on a loaded machine. Run `make formal` for both proofs. Its last result is in
+the table of measured results: it passed at depth 12 in 35 s of solver time.
 
 Outside CI:
 
@@ -268,14 +268,14 @@ Rows that name an earlier tree or commit were not repeated on this release.
 | Atomics to different lines of one slice | 0.500 per cycle | 0.33 per cycle | `make test-sys` (`amo_rate`) |
 | Protocol model, two words, three agents, one home (not run again on the final tree; the models do not read the RTL) | 4,984,199 states, no error | passes | `make model` |
 | Pipeline model, one set, two ways, three lines (as above) | 963,484 states, no error | passes | `make model` |
-| TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick | unbounded proof (abc pdr) passes | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
-| The same properties on the 32-entry TSB, with the registered wake pick | bounded check passes at depth 12, in 151 s of solver time (485 s wall beside other runs) on this tree; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
+| TSB serialization, ack counting and wake order, 4 entries, with the registered wake pick and walk passes that take a line past its waiters | unbounded proof (abc pdr) passes in 47 to 54 s wall (42 s before the walk passes); on the TSB of the tree before the line wakeup guard it fails at step 31 with a second ready entry on a line | passes | `make formal-ci` (`formal/tsb/bbl_tsb.sby`) |
+| The same properties on the 32-entry TSB, with the registered wake pick and walk passes | bounded check passes at depth 12, in 35 s of solver time (50 s wall) on this tree; the bound of six cycles on a DONE offer is not reached within 12 steps, so that property is vacuous at this depth | passes | `make formal` (`formal/tsb/bbl_tsb_bmc.sby`) |
 | CI run of a clean clone of this tree (commit 4b21a10; later commits change only documents and a comment in `syn/Makefile`) on 4 cores (`taskset -c 0-3`, `.ci/run`, empty compiler cache and HOME), with layout runs and `make synth` loading the machine beside it | failed in 6,619 s with 11,723 s of user and 594 s of system CPU: 151 checks passed and 1 failed, the mutant table, because the proof of M59 reached its 1,800 s limit. Every unit and system test of both builds, lint, elab and the TSB proof passed. The same proof, `scripts/mutants.sh prove M59`, passes in 692 s when run alone on this tree | passes | `make ci` |
 | CI run of a clean clone of this release before its last two RTL changes (commit 0469382, before the registered response flits and the MSHR search in P0), on 2 cores (`taskset -c 0,1`, `.ci/run`, empty compiler cache and HOME), with three layout runs and other work on the machine beside it | passed in 4,896 s (81.6 min) with 6,192 s of user and 333 s of system CPU: 141 checks passed, 0 failed, 1 listed known failure. Stages: system testbench built at 800 s, `off` system testbench at 1,753 s, mutant proofs done at 1,817 s, TSB proof at 2,433 s, mutant table at 4,092 s, system tests at 4,641 s, lint and elab at 4,882 s, unit tests at 4,883 s, `off` build tests at 4,895 s. The CPU it used would fill 2 cores for 3,263 s | 60 min on 2 cores | `make ci` |
 | Mutants, 93 rows (M01 to M94; M12 unused since its row became M31) | in the CI run above: 84 killed, 7 proved equivalent, M62 surviving and waived, and M59 not proved within the 1,800 s limit of a loaded machine; M59 is proved by `scripts/mutants.sh prove M59` in 692 s alone. The rows on moved lines of `bbl_dir_pipe.v` and `bbl_tsb_sink.v` keep their text, and M45 follows its renamed signal | every row killed or proved, at most two waived | `make mutants` |
 | System testbench build with every checker bound and the macro models | built at 800 s of the 2-core CI run above, and the `off` build at 1,753 s, both started at once; `drf_random` seeds 1 and 10 took 26.9 s and 38.1 s of CPU on an earlier tree, against 16.0 s and 19.3 s without the checkers and models | fits in the CI time | `make sys-build` |
 | Outputs driven through logic rather than straight from a flop, found by flattening each top in Yosys (the slice at 16 sets and 4 ways) | `bbl_slice` 0 of 61 (19 before the output registers), `bbl_llc` 0 of 33 (22 before), `bbl_mesi_tu` 0 of 22 (15 before). Of the units, `bbl_datapath` has 0 of 22 since its response links register the port flits (3 before: `m_rsp_valid`, `rsp_flit_sent` and `m_rsp_flit`), and `bbl_acc_mshr` has no path from an input to an output since its search runs in P0 (27 outputs had one before) | 0 | a one-off Yosys check, not committed |
-| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_dir_pipe` (SETS 64) +209 ps on `pipe_set_busy_mask` (-309 ps before its S4 write lanes were decoded in S3), flop to flop +750 ps; `bbl_tsb` (SET_W 6) +60 ps on the path from the input `s1_lookup_set` to the output `tsb_held_ways`, every other path +120 ps or more (-94 ps before its match registers, its bypass capture on every allocation, its offer pick ahead of the S4 write and its sink compare); `bbl_mesi_tu_mshr` +190 ps (41,134 cells), with the lookup from `lookup_addr` at +221 ps; `bbl_acc_mshr` +24 ps (34,562 cells); `bbl_acc_reqq` +317 ps (6,546 cells); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`. The TSB figure is of this tree and the directory pipeline figure of its S3 decode alone, before the TSB's match registers left it. The other units have the RTL of the earlier trees on which they were timed | 0 | `syn/unit_timing.sh` |
+| Worst setup slack per unit, slow corner, 2,604 ps, before placement, under the port drivers, loads and clock uncertainty of `syn/constraint.sdc` | `bbl_dir_pipe` (SETS 64) +209 ps on `pipe_set_busy_mask` (-309 ps before its S4 write lanes were decoded in S3), flop to flop +750 ps; `bbl_tsb` (SET_W 6) +61 ps (31,472 cells) on the path from the input `s1_lookup_set` to the output `tsb_held_ways`, every other path +120 ps or more (-94 ps before its match registers, its bypass capture on every allocation, its offer pick ahead of the S4 write and its sink compare); `bbl_mesi_tu_mshr` +190 ps (41,134 cells), with the lookup from `lookup_addr` at +221 ps; `bbl_acc_mshr` +24 ps (34,562 cells); `bbl_acc_reqq` +317 ps (6,546 cells); `bbl_mesi_tu_fwd` +185 ps (15,302 cells); `bbl_acc_lookup` -261 ps (6,561 cells, 441 failing endpoints) on `p1_line` to `tag_wr_states`. The TSB figure is of this tree and the directory pipeline figure of its S3 decode alone, before the TSB's match registers left it. The other units have the RTL of the earlier trees on which they were timed | 0 | `syn/unit_timing.sh` |
 | The whole 64 KiB slice, the whole accelerator cache and the whole translation unit, floorplanned and timed before placement, on commit 0970319 (before the slice changes of this tree and the pin edges of a unit without macros; not run again) | slice: 145,340 cells, 120 macros, worst path +265 ps (`dir_pipe` S4 to a tag register file's write data), worst path between units +432 ps (`dir_pipe.s4_op_reg[1]` to `tsb.fields_bypass_reg[67]`); accelerator cache: 164,996 cells, 24 macros, worst +605 ps (`issue.p1_line[1]` through the lookup to `array.merge_mask_reg[10]`), which is also its worst path between units; translation unit: 59,548 cells, worst +1,181 ps (into `u_mshr.u_defer_ram`), between units +1,335 ps (`u_mshr` to `u_fwd_rx`) | positive slack | `make -C syn floorplan` |
 | Layout, unit by unit (table below), under the constraints of this tree | 21 of the 33 runs clean, each routed to the end with no negative slack at either corner and no unrouted net, DRC or antenna violation: every credit link, `bbl_scrub`, `bbl_maint_walk`, `bbl_ingress`, `bbl_fwd_engine`, `bbl_acc_regs`, `bbl_acc_epoch`, `bbl_acc_flush`, `bbl_acc_issue`, `bbl_acc_fwd`, `bbl_acc_fwdq`, `bbl_acc_dpq`, `bbl_acc_reqq`, `bbl_acc_mshr` and `bbl_mesi_tu_fwd`. The other 12 miss or did not finish, as the known issues list | every unit routed, no DRC violation, no negative slack | `make -C syn pnr-unit`, `make -C syn pnr-report` |
 | Full-size `bbl_llc`, four 512 KiB slices, worst setup slack before placement after fanout, slew and capacitance buffering (`repair_design -pre_placement`, no wires), under the constraints of this tree (commit e22cb0d, the RTL of this tree) | +278 ps, no failing endpoint, worst on the path from the slice's TSB reset register (`rst_tsb_reg`) to `tsb.fields_bypass_sel_reg`; -2,045 ps before buffering, which added 145,357 cells in 521 s. Whole LLC 720,407 cells, 98,550 flops and 1,092 macros, of which each slice is 174,014 cells, 23,606 flops and 273 macros and the top 24,351 cells and 4,126 flops. On a loaded machine the slice was synthesized in 9 min 27 s at 479 MB, the LLC around it in 2 min 3 s, and the timing took 14 min 57 s at a peak of 5.3 GB. With one reset register for the whole slice it gave -86 ps with 600 failing endpoints | positive slack | `make synth` (`syn/full_synth.sh`, `syn/full_timing.tcl`) |
@@ -329,8 +329,8 @@ every other unit is in the known issues.
 
 | issue | reason |
 | --- | --- |
-| `make pnr` does not pass, so release 1.0 has not passed its layout. Every unit that misses has a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle, and all but `bbl_acc_finish` miss only on such a path. After global routing: `bbl_tsb` -244 ps on `s1_lookup_set` to `tsb_held_ways` (its first layout; -94 ps before placement on its older RTL); `bbl_acc_wcb` -214 ps on `lookup_line` to `lookup_mask`; `bbl_mesi_tu_mshr` -68 ps on `lookup_addr` to `lookup_gets` (-410 ps after routing with its pins on two edges; this is its third attempt); `bbl_acc_array` -43 ps on `plru_set` to `plru_bits`; `bbl_acc_finish`, which has no flops, -791 ps on `p2_word` to `write_row`. After clock tree synthesis: `bbl_dir_pipe` -393 ps on `pay_rd_data` to `s4_amo_operand` (its first layout). These runs were stopped after the stage named, to give the machine's memory to other runs. `bbl_acc_lookup`, which has no flops, has -261 ps before placement on `p1_line` to `tag_wr_states` and was not laid out. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped by the machine's memory four times, the last two at 13.7 GB with three threads and 8.7 GB with two, beside other runs. `bbl_mem_unit` (+11 ps after global routing), `bbl_acc_wb` (+2 ps), `bbl_acc_rspq` (+620 ps) and `bbl_regs` (+637 ps) did not finish detailed routing here: the runs were stopped by the machine's memory or for other runs, or were still routing when the figures were written, so they are not signed off. The logic in the block tops themselves has no layout run (`doc/layout.rst`) | the through paths are the unit cuts of chains that fit the cycle in the whole block's floorplan timing. They need the RTL to register the result on one side of the cut, as was done for the TSB's match and the directory pipeline's S4 write lanes in this tree. The translation unit's lookup feeds its forward decode in the same cycle, so registering it moves the decode by a cycle and needs its own hazard analysis; the accelerator cache's lookup and finish stages are whole pipeline stages without flops. The data path needs the machine to itself |
-| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In the runs of this tree that took 507 ps from `bbl_dir_pipe` and 339 ps from `bbl_mesi_tu_mshr` after clock tree synthesis, and 294 ps from `bbl_tsb`, 284 ps from `bbl_acc_array` and 260 ps from `bbl_acc_wcb` after global routing, on the failing paths of the row above | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, those paths would have +114, +212, +50, +241 and +46 ps at the same stages |
+| `make pnr` does not pass, so release 1.0 has not passed its layout. Every unit that misses has a path from a unit input through logic to a unit output, which the port budgets give 30% of the cycle, and all but `bbl_acc_finish` miss only on such a path. Routed to the end with no unrouted net, DRC or antenna violation and with hold met: `bbl_tsb` -224 ps (total -3,464 ps) at the slow corner and +237 ps at the fast corner, on `s1_lookup_set` to `tsb_held_ways` (its second layout, on commit a2302ca, the TSB of this tree, 34,404 cells, 4,289 flops and 21 macros, 63 minutes with detailed routing at a peak of 13.3 GB; its first layout had -244 ps after global routing). After global routing: `bbl_acc_wcb` -214 ps on `lookup_line` to `lookup_mask`; `bbl_mesi_tu_mshr` -68 ps on `lookup_addr` to `lookup_gets` (-410 ps after routing with its pins on two edges; this is its third attempt); `bbl_acc_array` -43 ps on `plru_set` to `plru_bits`; `bbl_acc_finish`, which has no flops, -791 ps on `p2_word` to `write_row`. After clock tree synthesis: `bbl_dir_pipe` -393 ps on `pay_rd_data` to `s4_amo_operand` (its first layout). These runs were stopped after the stage named, to give the machine's memory to other runs. `bbl_acc_lookup`, which has no flops, has -261 ps before placement on `p1_line` to `tag_wr_states` and was not laid out. `bbl_datapath` meets setup after global routing (+69 ps), but its detailed routing was stopped by the machine's memory four times, the last two at 13.7 GB with three threads and 8.7 GB with two, beside other runs. `bbl_mem_unit` (+11 ps after global routing), `bbl_acc_wb` (+2 ps), `bbl_acc_rspq` (+620 ps) and `bbl_regs` (+637 ps) did not finish detailed routing here: the runs were stopped by the machine's memory or for other runs, or were still routing when the figures were written, so they are not signed off. The logic in the block tops themselves has no layout run (`doc/layout.rst`) | the through paths are the unit cuts of chains that fit the cycle in the whole block's floorplan timing. They need the RTL to register the result on one side of the cut, as was done for the TSB's match and the directory pipeline's S4 write lanes in this tree. The translation unit's lookup feeds its forward decode in the same cycle, so registering it moves the decode by a cycle and needs its own hazard analysis; the accelerator cache's lookup and finish stages are whole pipeline stages without flops. The data path needs the machine to itself |
+| After clock tree synthesis, the maximum delay that `syn/constraint.sdc` puts on a path from a unit input to a unit output (30% of the cycle) is tighter than its comment states by the clock insertion delay: the input delay counts from the clock arrival at a flop of the unit, while the required time of the maximum delay is taken from the ideal clock edge. In the runs of this tree that took 507 ps from `bbl_dir_pipe` and 339 ps from `bbl_mesi_tu_mshr` after clock tree synthesis, 273 ps from `bbl_tsb` after detailed routing, and 284 ps from `bbl_acc_array` and 260 ps from `bbl_acc_wcb` after global routing, on the failing paths of the row above | the error is on the safe side, and the layout is signed off under the constraints of this tree, so the constraint was left as it is. Counted from the same clock arrival on both sides, those paths would have +114, +212, +48, +241 and +46 ps at the same stages |
 | The rejection of an accelerator cache install and its back-off (`bbl_acc_line.v`, `bbl_acc_mshr.v`) can no longer fire: at most three ways of a set are held, every entry that can own words holds a write-back slot, and the request queue keeps a place for the ReqWB of each slot. The logic stays as a guard, and the checkers `unpinned_install_has_way`, `pinned_install_done` and `writeback_finds_place` assert that it is never used | removing it changes `bbl_acc_lookup`, which would then be laid out again and cannot meet its port budgets today |
 | The Icarus reset checks of `make gate` leave out payload outputs (17 of the LLC, 9 of the translation unit, 5 of the accelerator cache) | the specification asks them to be known only while their valid or ready is high |
 | `bbl_acc_lookup` cannot meet the port budgets of a unit layout: before placement it has -261 ps on `p1_line` to `tag_wr_states` and 441 failing endpoints, so it was not laid out. It has no flops: its P1 stage is a path from the unit inputs (the P1 line, the tag and state read) through the tag compare, the state decode and the access decision to the outputs that write the arrays, the MSHR and the queues. Registering the tag, state and replacement writes, with the array handing a same-set operation in P1 the write of the cycle before, and shortening the decision, reached -68 ps before placement; it is not in this tree, because the system tests had not been run on it | the decisions that go to the MSHR, buffers and queues still pass through the unit in one cycle, so the full fix is a stage of their own with the hazard handling of the next operation; in the whole accelerator cache the chain through the unit is timed by `make -C syn floorplan` (+605 ps) |
@@ -341,7 +341,7 @@ every other unit is in the known issues.
 | `mixed_soak` compares only LOOKUPS, FORWARDS and ERRORS exactly and HITS plus MISSES against LOOKUPS; it prints HITS, MISSES and RETRIES per class without checking them, and its ERRORS counters stay zero | the reference model leaves many lookups undecided under this load (for example 792 of one class's lookups in one slice), so it cannot count hits, misses and retries exactly |
 | A miss in the LLC whose permitted ways are all retired or hold fatal lines waits until an INVALIDATE walk over its set returns one of them, as `doc/interface.rst` states, so it completes only once software answers the FATAL interrupt | the miss never takes a way outside its class's mask, which keeps the victim choice of S1 as it was |
 | A completion that meets a directory entry turned fatal while it waited answers from one flag per TSB entry (`done_rsp`), which holds because a CPU cluster owns whole lines, so a waiting completion owes either every word or none. The directory pipeline checker asserts both cases | a mask per entry would remove the assumption at the cost of 512 flops |
-| The 4-entry TSB proof ties the two TSB inputs of the fatal-completion flag and of the set wakeup on a way freed by a walk to zero, so both are checked by simulation and the TSB checker only | the proof harness predates them |
+| The 4-entry TSB proof ties the TSB input of the fatal-completion flag (`s4_tsb_done_rsp`) to zero, so it is checked by simulation and the TSB checker only. The proof's walk passes never sleep: a pass on a way held by an owner does nothing, and a replayed waiter may take its line as a pass, which stands for the replay of a sleeping pass | the proof harness predates the flag, and a sleeping pass is the same TSB write as a request that waits on the held line |
 | In `bbl_mesi_tu`, a write-back entry left open by an RspErr still holds a later owner forward for its line and then answers it poisoned, not from its copy | error path, left as it was |
 | The accelerator cache unit test's `test_full_response_queue` fails at seeds 2, 7 and 12 of the seeds 2 to 12 (no FwdWTfwd meets a full response queue); CI runs seed 1, which passes | the check asks the random stimulus to reach a timing, and which seeds reach it moves whenever an earlier case changes the random state (before the held-way limit the failing seeds were 2, 4, 6 and 12) |
 | A store to a line whose write-out from the accelerator cache is still in flight waits at the head of the datapath queue and holds every younger request of that accelerator until the write and all its re-sends are acknowledged; the throughput cost is not measured | one line never has two writes outstanding, which keeps the write order per word |
