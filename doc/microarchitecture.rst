@@ -946,11 +946,13 @@ like a WAKE. The walker has one pass in flight and at most two TSB entries,
 which leaves two of the four internal entries for other internal operations.
 
 In S1 the pass looks at its own way only, in place of a victim, and takes it
-when it is valid with a tag inside ``tag_first`` to ``tag_last``. A FLUSH
-skips a fatal line. An INVALIDATE also takes a retired way, whatever its
-address. A way with an uncorrectable tag is left to the tag retirement, which
-replays the pass. The walk is not on a throughput path, so one way per pass
-keeps the S1 check to one tag mux and two compares, and a set takes 16 passes.
+when it is valid with a tag inside ``tag_first`` to ``tag_last``. A pass
+replayed as a WAKE takes its way only while the way still holds the line it
+slept on. A FLUSH skips a fatal line. An INVALIDATE also takes a retired way,
+whatever its address. A way with an uncorrectable tag is left to the tag
+retirement, which replays the pass. The walk is not on a throughput path, so
+one way per pass keeps the S1 check to one tag mux, two compares and the hit
+bit of the way, and a set takes 16 passes.
 The directory is read at the pass's way, and S3 decides with the entry:
 
 ========================================  ===================================================
@@ -972,6 +974,14 @@ A pass waits only on a way held by an owner entry, not on waiters of the
 line, so it can take a line whose oldest waiter has been woken and has not yet
 replayed. That waiter stays ready, and the TSB wakes no other waiter of the
 line until it has replayed (see the TSB's wakeups above).
+
+A sleeping pass can itself be such a waiter. A miss may then put another line
+of the range in its way before the pass replays, with the pass's line as its
+victim. The pass's own entry holds back the wakeups of its line, so the
+replayed pass does not take the new line onto that entry. It finds its way
+without its line, retires its entry, which wakes the next waiter of its line,
+and the walker moves on. The new line was fetched during the walk, so it
+needs no flush.
 
 The DONE of that entry finishes the line. An INVALIDATE clears the tag. A FLUSH
 writes the directory entry Valid, clean, with no sharers or owners, and stores
