@@ -359,6 +359,7 @@ every other unit is in the known issues.
 | The forwards of a maintenance walk carry requester 0, so the per-class FORWARDS counter counts them for the class of agent 0 (the CPU class after reset), as the specification states; the counter model does not model walk forwards or tag-error replays | a walk pass has no requester of its own, and the counters read the requester from the forward header |
 | A ReqO to a fatal line is answered RspO but the ownership is not recorded, so the agent's later write-back is dropped with the line's other writes | follows the rule that writes to a fatal line are dropped |
 | `class_share` keeps every class at the slice arbiter only with a stimulus built for it. Each agent reads its own four sets, the compute units read single words, and every fourth compute-unit request is an AMOADD whose write pass holds lookups back. With whole-line reads from every class, the two response links limit the slice and the compute units are often left with requests for the full link only. With sets shared between agents, a set in flight holds their head in about one cycle in ten. Either way the CPU and accelerator shares at 1:14:1 leave their band | the arbiter is work-conserving, so a cycle in which the heavy class cannot go is given to a class in debt, and the band of a class of weight 1 at 1:14:1 is only 31 lookups in 10,000 cycles |
+| An INVALIDATE pass takes a retired way whatever its address, also when the way is held by a TSB owner, and then waits in its entry on the line that the retired tag names (all ones), which no retirement ever wakes, so the walk would hang. The code has no path to it: a held way is written only by its holder's own last pass, and `ERR_INJECT` flips bits only as they are written, so only a stored tag bit that flips while the way is held reaches it. Found by reading the RTL, not by a test | making a held retired way wait on its set, or skipping it while held, changes `bbl_dir_pipe`, which would then be laid out again |
 | A maintenance walk takes one pipeline pass per way, sixteen per set, so a walk of a whole 512 KiB slice takes at least 8,192 passes | a walk is not a throughput path, and one way per pass removed a 16-way scan from the directory pipeline |
 | The accelerator cache predicts owners only from the configuration word | a hardware owner predictor is later work |
 | The accelerator cache serves one miss per line at a time | design limit, stated in the specification |
