@@ -2996,6 +2996,25 @@ module tb_slice #(
     end
   end
 
+  // Count the passes that sleep, and the WAKEs of a pass held at ingress or taken
+  int walk_sleeps = 0;
+  int pass_wake_held = 0;
+  int pass_replays = 0;
+  line_t pass_wake_line;
+  bit pass_wake;
+
+  assign pass_wake = dut.int_op_valid && (dut.int_op_kind == `BBL_OP_WAKE) &&
+      (dut.int_op_type == `BBL_MSG_MAINT);
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.maint_report_valid && dut.maint_report_sleep) walk_sleeps++;
+      if (pass_wake) pass_wake_line = dut.int_op_addr;
+      if (pass_wake && !dut.int_op_ready) pass_wake_held++;
+      if (pass_wake && dut.int_op_ready) pass_replays++;
+    end
+  end
+
   int sets_before;
   int lines_before;
 
@@ -3203,6 +3222,133 @@ module tb_slice #(
     wait_walk(done_before, "empty range");
     check_visits(0, 0, "empty range");
     expect_maint = 1'b0;
+  endtask
+
+  // A walk pass sleeps on a held line and is woken, and its WAKE is kept
+  // out of ingress while a miss of the same set evicts the line from the
+  // pass's way. The pass must then leave the line that moved into the way
+  // and hand the wakeup to the line it slept on.
+  task automatic walk_replay_line_moved(logic [1:0] op, int tag, string what);
+    int way;
+    int set;
+    int owner;
+    line_t slept_line;
+    line_t moved_line;
+    line_t filler_line;
+    int holder;
+    int line_key;
+    int moved_key;
+    int fillers[$];
+    int done_before;
+    int sleeps_before;
+    int held_before;
+    int replays_before;
+    int busy_before;
+    int waited;
+    way = 6;
+    set = 0;
+    owner = owner_for(12);
+    slept_line = line_of(tag, set);
+    moved_line = line_of(tag + 1, set);
+    filler_line = line_of(504, 3);
+    $display("test: %s pass woken on a line that a miss evicts before the pass replays", what);
+    expect_maint = 1'b1;
+    use_way(way);
+
+    // Fill the line that keeps link 0 busy, and give the slept line an owner
+    expect_read(4, `BBL_REQ_V, filler_line, 16'hFFFF, "filler line");
+    take_owner(12, slept_line, 16'h0001, "owner of the slept line");
+    check(find_way(slept_line) == way, $sformatf("%s: slept line in way %0d", what, way));
+    wait_quiet();
+
+    // Hold the line with a write-through that waits for the owner's revoke
+    hold_fwd[owner] = 1'b1;
+    holder = issue(7, `BBL_REQ_WT, slept_line, 16'h0003, random_line());
+    repeat (30) @(posedge clk);
+    check(!requests[holder].done, {what, ": write-through holds the line"});
+
+    // Start the walk and wait for its pass to sleep on the held way
+    done_before = maint_done_seen;
+    sleeps_before = walk_sleeps;
+    start_walk(op, slept_line, moved_line);
+    waited = 0;
+    while ((walk_sleeps == sleeps_before) && (waited < 2000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(walk_sleeps == sleeps_before + 1, {what, ": pass sleeps on the held line"});
+    check(dut.maint_walk.way_reg == 4'(way), $sformatf("%s: pass sleeps at way %0d", what, way));
+    $display("  %s: pass slept on line %h in way %0d", what, slept_line, way);
+
+    // Stop link 0 credits and queue reads on link 0 until a WAKE of the walk
+    // no longer fits, because the pass answers on link 0
+    rsp_hold[0] = 1'b1;
+    while (dut.ingress.rsp_free[0] && (fillers.size() < 16)) begin
+      fillers.push_back(issue(4 + 2 * (fillers.size() % 4), `BBL_REQ_V, filler_line, 16'hFFFF));
+      repeat (12) @(posedge clk);
+    end
+    check(!dut.ingress.rsp_free[0], {what, ": link 0 full"});
+    $display("  %s: link 0 full after %0d reads", what, fillers.size());
+
+    // Release the holder, so that its retirement wakes the pass
+    held_before = pass_wake_held;
+    replays_before = pass_replays;
+    hold_fwd[owner] = 1'b0;
+    wait_done(holder);
+    waited = 0;
+    while ((pass_wake_held == held_before) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(pass_wake_held > held_before, {what, ": pass woken and held at ingress"});
+    check(pass_wake_line == slept_line, {what, ": WAKE of the pass names the slept line"});
+    $display("  %s: pass woken, its WAKE for line %h held at ingress", what, pass_wake_line);
+
+    // Queue a request behind the woken pass
+    busy_before = int'(tsb_busy_count);
+    line_key = issue(9, `BBL_REQ_V, slept_line, 16'hFFFF);
+    repeat (60) @(posedge clk);
+    check(!requests[line_key].done, {what, ": read of the slept line waits"});
+    check(int'(tsb_busy_count) == busy_before + 1, {what, ": read waits in its own entry"});
+
+    // Evict the slept line with a miss allowed only the pass's way
+    moved_key = issue(5, `BBL_REQ_WT, moved_line, 16'hFFFF, random_line());
+    wait_done(moved_key);
+    repeat (20) @(posedge clk);
+    check(find_way(moved_line) == way, $sformatf("%s: miss took way %0d", what, way));
+    check(find_way(slept_line) < 0, {what, ": slept line evicted"});
+    check(pass_replays == replays_before, {what, ": pass not replayed yet"});
+    check(!requests[line_key].done, {what, ": read of the slept line still waits"});
+    $display("  %s: line %h evicted by line %h while the pass was ready, WAKE held %0d cycles",
+             what, slept_line, moved_line, pass_wake_held - held_before);
+
+    // Return the credits and let everything finish
+    rsp_hold[0] = 1'b0;
+    wait_done(line_key);
+    foreach (fillers[index]) wait_done(fillers[index]);
+    check(pass_replays == replays_before + 1, {what, ": pass replayed once"});
+    wait_walk(done_before, what);
+    check_visits(SETS, 0, what);
+    check(in_memory(slept_line), {what, ": evicted line in memory"});
+    wait_memory(moved_line, {what, ": line of the miss in memory"});
+    if (requests[line_key].done) begin
+      $display("  %s: read of the slept line completed after the pass replayed", what);
+    end
+    wait_quiet();
+
+    // Read both lines back
+    expect_read(11, `BBL_REQ_V, slept_line, 16'hFFFF, "read the slept line back");
+    expect_read(11, `BBL_REQ_V, moved_line, 16'hFFFF, "read the line of the miss back");
+    wait_quiet();
+    ways_cpu = 16'hFFFF;
+    ways_cu = 16'hFFFF;
+    ways_acc = 16'hFFFF;
+    expect_maint = 1'b0;
+  endtask
+
+  task automatic test_walk_replay_line_moved();
+    walk_replay_line_moved(`BBL_MAINT_FLUSH, 500, "FLUSH");
+    walk_replay_line_moved(`BBL_MAINT_INVALIDATE, 502, "INVALIDATE");
   endtask
 
   task automatic test_fatal_line();
@@ -3516,6 +3662,7 @@ module tb_slice #(
     test_reset_in_traffic();
     test_error_injection();
     test_maint_walk();
+    test_walk_replay_line_moved();
     test_fatal_line();
     test_retired_way();
     test_tag_single_and_double();
