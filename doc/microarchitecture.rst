@@ -556,8 +556,8 @@ entry, so a younger waiter never replays ahead of an older one. A line can
 have a ready entry and a holder at once, because a victim choice or a walk
 pass can take the line after its oldest waiter was woken and before that
 waiter replays. The waiter then replays behind the holder and waits again, so
-the holder's retirement wakes it, or it replays after the holder has retired,
-and its own retirement or rewrite wakes the next waiter. Ready entries
+the holder's retirement wakes it, or it replays after the holder has retired.
+Either way it keeps its line, and its retirement wakes the next waiter. Ready entries
 are offered to ingress as WAKE operations, oldest first. An owner entry whose
 ``count`` is zero, whose ``wait_mem`` is clear and whose victim has been
 handed to the memory unit (``wb_ready`` sent) is offered as a DONE operation,

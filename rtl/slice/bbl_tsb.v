@@ -415,9 +415,9 @@ module bbl_tsb #(
   // entry, so that entry replays first and keeps line order. A walk pass or a
   // victim choice can take a line after a waiter on it has been woken, and
   // the retirement of that holder must not wake a second waiter. The ready
-  // entry's own retirement or rewrite passes the wakeup on. Every retirement
-  // wakes a set waiter, because a woken set waiter that then hits must pass
-  // the wakeup on.
+  // entry keeps its line and passes the wakeup on when it retires. Every
+  // retirement wakes a set waiter, because a woken set waiter that then hits
+  // must pass the wakeup on.
   //
   // A way that a walk clears frees no entry, so it wakes the oldest set
   // waiter of its set on its own. A miss whose permitted ways are all retired
